@@ -405,6 +405,8 @@ package pdl_pkg;
   localparam int unsigned STAMP_W = 48;
 
   // Compare matrix entry of two cores, entries ordered (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+  // Callers pass loop indices as integers; only the two index bits are meaningful
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned entry_index(int unsigned first, int unsigned second);
     int unsigned low;
     int unsigned high;
@@ -421,6 +423,7 @@ package pdl_pkg;
       default: return 5;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int unsigned entry_first(int unsigned entry);
     case (entry)
@@ -438,10 +441,12 @@ package pdl_pkg;
     endcase
   endfunction
 
-  // Reserved window decode
+  // Reserved window decode on address bits 39:12
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic window_hit(axi_addr_t addr, granule_t base);
     return addr[AXI_ADDR_W-1:12] == base;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Payload of a channel gated by its valid, identical for every core
   function automatic core_out_t gate_payload(core_out_t value);
