@@ -1,0 +1,358 @@
+// Assertions of the port unit, bound to pdl_port
+module pdl_port_checker
+  import pdl_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input axi_req_t                       source_req,
+    input axi_rsp_t                       port_core_rsp_o,
+    input axi_req_t                       port_noc_req_o,
+    input axi_rsp_t                       noc_port_rsp_i,
+    input port_ctrl_t                     seq_port_ctrl_i,
+    input logic                           source_on,
+    input logic                           bypass,
+    input logic                           sinking,
+    input granule_t                       regs_port_win_base_i,
+    input fw_set_t                        fw_port_active_i,
+    input logic                           fw_port_refuse_all_i,
+    input logic                           fw_in_valid,
+    input logic                           fw_in_ready,
+    input logic                           fw_fresh,
+    input logic                           fw_allow_t,
+    input logic                           fw_allow_c,
+    input logic                           ar_fresh,
+    input logic                           aw_fresh,
+    input logic                           w_fresh,
+    input logic                           ar_local_take,
+    input logic                           aw_direct_local,
+    input logic                           ar_copy_valid_q,
+    input logic                           aw_copy_valid_q,
+    input logic                           w_copy_valid_q,
+    input logic       [OUTSTANDING_W-1:0] read_count_q,
+    input logic       [OUTSTANDING_W-1:0] write_count_q,
+    input logic       [             12:0] owed_q,
+    input logic                           local_read_busy,
+    input logic                           local_write_busy,
+    input logic                           local_read_select,
+    input logic                           local_write_select,
+    input logic                           record_push,
+    input logic                           record_pop,
+    input logic                           record_full,
+    input logic                           record_empty
+);
+
+  // Shadow state kept apart from the design
+  logic [7:0] reads_open_q;
+  logic [7:0] writes_open_q;
+  logic ar_wait_q;
+  logic aw_wait_q;
+  logic w_wait_q;
+  logic w_new;
+  logic [12:0] owed_open_q;
+  logic ar_new;
+  logic aw_new;
+  logic [7:0] fw_steady_q;
+  fw_set_t fw_active_q;
+  logic fw_refuse_all_q;
+  port_mode_e mode_q;
+  logic steady;
+  logic source_steady;
+  logic out_of_reset_q;
+
+  assign ar_new = port_noc_req_o.ar_valid && !ar_wait_q;
+  assign aw_new = port_noc_req_o.aw_valid && !aw_wait_q;
+  assign w_new = port_noc_req_o.w_valid && !w_wait_q;
+  assign steady = source_on && !sinking && seq_port_ctrl_i.mode == mode_q;
+  assign source_steady = steady && !seq_port_ctrl_i.clear;
+
+  // Checks run from the first cycle after the reset, and reset is only used asynchronously
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_open_q    <= '0;
+      writes_open_q   <= '0;
+      ar_wait_q       <= 1'b0;
+      aw_wait_q       <= 1'b0;
+      w_wait_q        <= 1'b0;
+      owed_open_q     <= '0;
+      fw_steady_q     <= '0;
+      fw_active_q     <= '0;
+      fw_refuse_all_q <= 1'b0;
+      mode_q          <= PORT_FREE;
+    end else begin
+      ar_wait_q <= port_noc_req_o.ar_valid && !noc_port_rsp_i.ar_ready;
+      aw_wait_q <= port_noc_req_o.aw_valid && !noc_port_rsp_i.aw_ready;
+      w_wait_q <= port_noc_req_o.w_valid && !noc_port_rsp_i.w_ready;
+      owed_open_q <= owed_open_q + (aw_new ? 13'(port_noc_req_o.aw.len) + 13'd1 : 13'd0) -
+          13'(w_new);
+      reads_open_q <= reads_open_q + 8'(ar_new) - 8'(noc_port_rsp_i.r_valid &&
+          port_noc_req_o.r_ready && noc_port_rsp_i.r.last && reads_open_q != 0);
+      writes_open_q <= writes_open_q + 8'(aw_new) - 8'(noc_port_rsp_i.b_valid &&
+          port_noc_req_o.b_ready && writes_open_q != 0);
+      mode_q <= seq_port_ctrl_i.mode;
+      fw_active_q <= fw_port_active_i;
+      fw_refuse_all_q <= fw_port_refuse_all_i;
+      if (fw_port_active_i != fw_active_q || fw_port_refuse_all_i != fw_refuse_all_q)
+        fw_steady_q <= '0;
+      else if (fw_steady_q != 8'hFF) fw_steady_q <= fw_steady_q + 8'd1;
+    end
+  end
+
+  // Region hit of an address against the current active set
+  function automatic logic region_hit(granule_t granule);
+    for (int unsigned r = 0; r < NUM_REGIONS; r++) begin
+      if (fw_port_active_i.region[r].enable && granule >= fw_port_active_i.region[r].base &&
+          granule <= fw_port_active_i.region[r].limit)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Interconnect side, which includes the stalled-copy rule
+  noc_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      port_noc_req_o.aw_valid && !noc_port_rsp_i.aw_ready
+      |=> port_noc_req_o.aw_valid && $stable(
+      port_noc_req_o.aw
+  ));
+
+  noc_w_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      port_noc_req_o.w_valid && !noc_port_rsp_i.w_ready
+      |=> port_noc_req_o.w_valid && $stable(
+      port_noc_req_o.w
+  ));
+
+  noc_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      port_noc_req_o.ar_valid && !noc_port_rsp_i.ar_ready
+      |=> port_noc_req_o.ar_valid && $stable(
+      port_noc_req_o.ar
+  ));
+
+  noc_r_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      noc_port_rsp_i.r_valid && !port_noc_req_o.r_ready
+      |=> noc_port_rsp_i.r_valid && $stable(
+      noc_port_rsp_i.r
+  ));
+
+  noc_b_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      noc_port_rsp_i.b_valid && !port_noc_req_o.b_ready
+      |=> noc_port_rsp_i.b_valid && $stable(
+      noc_port_rsp_i.b
+  ));
+
+  // Source side, while the source is neither in reset nor being switched. The condition is
+  // part of the property rather than a disable because simulators differ in when they read a
+  // disable condition.
+  source_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      source_steady && source_req.aw_valid && !port_core_rsp_o.aw_ready
+      |=> !source_steady || (source_req.aw_valid && $stable(
+      source_req.aw
+  )));
+
+  source_w_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      source_steady && source_req.w_valid && !port_core_rsp_o.w_ready
+      |=> !source_steady || (source_req.w_valid && $stable(
+      source_req.w
+  )));
+
+  source_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      source_steady && source_req.ar_valid && !port_core_rsp_o.ar_ready
+      |=> !source_steady || (source_req.ar_valid && $stable(
+      source_req.ar
+  )));
+
+  source_r_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      source_steady && port_core_rsp_o.r_valid && !source_req.r_ready
+      |=> !source_steady || (port_core_rsp_o.r_valid && $stable(
+      port_core_rsp_o.r
+  )));
+
+  source_b_stable :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      source_steady && port_core_rsp_o.b_valid && !source_req.b_ready
+      |=> !source_steady || (port_core_rsp_o.b_valid && $stable(
+      port_core_rsp_o.b
+  )));
+
+  // Frame reset, and the first cycle after it
+  quiet_in_reset :
+  assert property (@(posedge clk_i) !out_of_reset_q |-> !port_noc_req_o.aw_valid &&
+      !port_noc_req_o.w_valid && !port_noc_req_o.ar_valid && !port_noc_req_o.r_ready &&
+      !port_noc_req_o.b_ready && !port_core_rsp_o.aw_ready && !port_core_rsp_o.w_ready &&
+      !port_core_rsp_o.ar_ready && !port_core_rsp_o.r_valid && !port_core_rsp_o.b_valid);
+
+  // Counters
+  read_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) read_count_q <= OUTSTANDING_W'(MAX_OUTSTANDING));
+
+  write_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) write_count_q <= OUTSTANDING_W'(MAX_OUTSTANDING));
+
+  owed_in_range :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) owed_q <= 13'(MAX_OUTSTANDING * 256));
+
+  reads_open_limit :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) reads_open_q <= 8'(MAX_OUTSTANDING));
+
+  writes_open_limit :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) writes_open_q <= 8'(MAX_OUTSTANDING));
+
+  read_count_matches :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) 8'(read_count_q) == reads_open_q);
+
+  write_count_matches :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) 8'(write_count_q) == writes_open_q);
+
+  w_beat_is_owed :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      w_new |-> owed_open_q != '0 || aw_new);
+
+  owed_count_matches :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) ##2 owed_q == $past(
+      owed_open_q, 1
+  ));
+
+  // Window accesses and refused writes stay inside
+  window_read_stays :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) ar_new |-> !window_hit(
+      port_noc_req_o.ar.addr, regs_port_win_base_i
+  ));
+
+  window_write_stays :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) aw_new |-> !window_hit(
+      port_noc_req_o.aw.addr, regs_port_win_base_i
+  ));
+
+  refused_write_stays :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) fw_fresh |-> fw_allow_t && !fw_allow_c);
+
+  region_write_stays :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      fw_fresh && fw_steady_q >= 8'd4 |-> !fw_port_refuse_all_i &&
+      !region_hit(
+      port_noc_req_o.aw.addr[AXI_ADDR_W-1:12]
+  ));
+
+  write_waits_for_local_answer :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) aw_fresh |-> !local_write_busy);
+
+  read_waits_for_local_answer :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) ar_fresh |-> !local_read_busy);
+
+  // Local answers behind everything outstanding
+  local_read_ordered :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      local_read_select |-> reads_open_q == '0 && !noc_port_rsp_i.r_valid);
+
+  local_write_ordered :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      local_write_select |-> writes_open_q == '0 && !noc_port_rsp_i.b_valid);
+
+  // Holds, quiet mode and flush
+  hold_takes_nothing_new :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      seq_port_ctrl_i.hold |-> !ar_fresh && !ar_local_take && !aw_direct_local &&
+      !(fw_in_valid && fw_in_ready) && !(bypass && aw_fresh));
+
+  quiet_takes_nothing :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      seq_port_ctrl_i.mode == PORT_QUIET |-> !ar_fresh && !ar_local_take &&
+      !aw_direct_local && !fw_in_valid && !(bypass && aw_fresh) && !port_core_rsp_o.r_valid &&
+      !port_core_rsp_o.b_valid);
+
+  flush_sinks :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      sinking |-> !port_core_rsp_o.r_valid && !port_core_rsp_o.b_valid &&
+      port_noc_req_o.r_ready && port_noc_req_o.b_ready && !ar_fresh && !(bypass && aw_fresh) &&
+      !fw_fresh);
+
+  flush_fills_with_zero_strobes :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      sinking && w_fresh |-> port_noc_req_o.w.strb == '0);
+
+  flush_drops_local_answers :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      seq_port_ctrl_i.flush |=> !local_read_busy && !local_write_busy);
+
+  // Copies appear only behind a beat the interconnect did not take
+  ar_copy_after_stall :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) $rose(
+      ar_copy_valid_q
+  ) |-> $past(
+      port_noc_req_o.ar_valid && !noc_port_rsp_i.ar_ready
+  ));
+
+  aw_copy_after_stall :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) $rose(
+      aw_copy_valid_q
+  ) |-> $past(
+      port_noc_req_o.aw_valid && !noc_port_rsp_i.aw_ready
+  ));
+
+  w_copy_after_stall :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) $rose(
+      w_copy_valid_q
+  ) |-> $past(
+      port_noc_req_o.w_valid && !noc_port_rsp_i.w_ready
+  ));
+
+  // W routing record
+  record_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) record_push |-> !record_full);
+
+  record_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) record_pop |-> !record_empty);
+
+endmodule
+
+bind pdl_port pdl_port_checker u_pdl_port_checker (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .source_req          (source_req),
+    .port_core_rsp_o     (port_core_rsp_o),
+    .port_noc_req_o      (port_noc_req_o),
+    .noc_port_rsp_i      (noc_port_rsp_i),
+    .seq_port_ctrl_i     (seq_port_ctrl_i),
+    .source_on           (source_on),
+    .bypass              (bypass),
+    .sinking             (sinking),
+    .regs_port_win_base_i(regs_port_win_base_i),
+    .fw_port_active_i    (fw_port_active_i),
+    .fw_port_refuse_all_i(fw_port_refuse_all_i),
+    .fw_in_valid         (fw_in_valid),
+    .fw_in_ready         (fw_in_ready),
+    .fw_fresh            (fw_fresh),
+    .fw_allow_t          (fw_allow_t),
+    .fw_allow_c          (fw_allow_c),
+    .ar_fresh            (ar_fresh),
+    .aw_fresh            (aw_fresh),
+    .w_fresh             (w_fresh),
+    .ar_local_take       (ar_local_take),
+    .aw_direct_local     (aw_direct_local),
+    .ar_copy_valid_q     (ar_copy_valid_q),
+    .aw_copy_valid_q     (aw_copy_valid_q),
+    .w_copy_valid_q      (w_copy_valid_q),
+    .read_count_q        (read_count_q),
+    .write_count_q       (write_count_q),
+    .owed_q              (owed_q),
+    .local_read_busy     (local_read_busy),
+    .local_write_busy    (local_write_busy),
+    .local_read_select   (local_read_select),
+    .local_write_select  (local_write_select),
+    .record_push         (record_push),
+    .record_pop          (record_pop),
+    .record_full         (record_full),
+    .record_empty        (record_empty)
+);
