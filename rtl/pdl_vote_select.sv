@@ -1,0 +1,97 @@
+// Majority selection of the voted triple, true copy
+(* keep_hierarchy *)
+module pdl_vote_select
+  import pdl_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               active_i,
+    input  logic                               flush_i,
+    input  core_idx_t   [  MAX_SLOTS-1:0]      member_i,
+    input  logic        [  MAX_SLOTS-1:0]      live_i,
+    input  logic        [NUM_ENTRIES-1:0][1:0] pair_i,
+    input  entry_mask_t                        enable_i,
+    input  logic                               expect_i,
+    output logic                               push_o,
+    output slot_t                              select_o,
+    output logic        [  MAX_SLOTS-1:0]      named_o,
+    output logic                               no_majority_o,
+    output logic        [  MAX_SLOTS-1:0]      mask_o
+);
+
+  logic [NUM_ENTRIES-1:0] entry_agree;
+  logic [2:0] entry_01;
+  logic [2:0] entry_02;
+  logic [2:0] entry_12;
+  logic [MAX_SLOTS-1:0] voting;
+  logic agree_01;
+  logic agree_02;
+  logic agree_12;
+  logic vote_on;
+  logic [MAX_SLOTS-1:0] candidate;
+  logic [MAX_SLOTS-1:0] agree_selected;
+  logic [MAX_SLOTS-1:0] mask_q;
+  logic [MAX_SLOTS-1:0] mask_d;
+  logic mask_enable;
+
+  // Entry results
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      entry_agree[e] = enable_i[e] & (pair_i[e][1] ^ pair_i[e][0]) & (pair_i[e][1] ~^ expect_i);
+    end
+  end
+
+  assign entry_01 = 3'(entry_index(member_i[0], member_i[1]));
+  assign entry_02 = 3'(entry_index(member_i[0], member_i[2]));
+  assign entry_12 = 3'(entry_index(member_i[1], member_i[2]));
+
+  assign agree_01 = entry_agree[entry_01];
+  assign agree_02 = entry_agree[entry_02];
+  assign agree_12 = entry_agree[entry_12];
+
+  // Members taking part. Nothing is voted while the path is flushed.
+  assign voting = live_i & ~mask_q & {MAX_SLOTS{active_i & ~flush_i}};
+
+  // While the entries of the voting members are disabled (reset, release) there is no vote.
+  assign vote_on = (voting[0] & voting[1] & enable_i[entry_01]) |
+                   (voting[0] & voting[2] & enable_i[entry_02]) |
+                   (voting[1] & voting[2] & enable_i[entry_12]);
+
+  // First member in slot order agreeing with another
+  assign candidate[0] = voting[0] & ((voting[1] & agree_01) | (voting[2] & agree_02));
+  assign candidate[1] = voting[1] & ((voting[0] & agree_01) | (voting[2] & agree_12));
+  assign candidate[2] = voting[2] & ((voting[0] & agree_02) | (voting[1] & agree_12));
+
+  always_comb begin
+    if (candidate[0]) select_o = 2'd0;
+    else if (candidate[1]) select_o = 2'd1;
+    else select_o = 2'd2;
+  end
+
+  assign push_o = vote_on & (|candidate);
+  assign no_majority_o = vote_on & ~(|candidate);
+
+  // Outvoted members
+  always_comb begin
+    agree_selected[0] = (select_o == 2'd0) | ((select_o == 2'd1) ? agree_01 : agree_02);
+    agree_selected[1] = (select_o == 2'd1) | ((select_o == 2'd0) ? agree_01 : agree_12);
+    agree_selected[2] = (select_o == 2'd2) | ((select_o == 2'd0) ? agree_02 : agree_12);
+  end
+
+  assign named_o = {MAX_SLOTS{push_o}} & voting & ~agree_selected;
+
+  // Own mask of named members
+  assign mask_d = active_i ? (mask_q | named_o) : '0;
+  assign mask_enable = !active_i || (|named_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+    end else if (mask_enable) begin
+      mask_q <= mask_d;
+    end
+  end
+
+  assign mask_o = mask_q;
+
+endmodule

@@ -1,0 +1,95 @@
+// Majority selection of the voted triple, complement copy
+(* keep_hierarchy *)
+module pdl_vote_select_n
+  import pdl_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               active_i,
+    input  logic                               flush_i,
+    input  core_idx_t   [  MAX_SLOTS-1:0]      member_i,
+    input  logic        [  MAX_SLOTS-1:0]      live_i,
+    input  logic        [NUM_ENTRIES-1:0][1:0] pair_i,
+    input  entry_mask_t                        enable_i,
+    input  logic                               expect_i,
+    output logic                               push_n_o,
+    output slot_t                              select_n_o,
+    output logic        [  MAX_SLOTS-1:0]      named_n_o,
+    output logic                               no_majority_n_o,
+    output logic        [  MAX_SLOTS-1:0]      mask_n_o
+);
+
+  logic [NUM_ENTRIES-1:0] entry_differ;
+  logic [2:0] entry_01;
+  logic [2:0] entry_02;
+  logic [2:0] entry_12;
+  logic [MAX_SLOTS-1:0] silent;
+  logic differ_01;
+  logic differ_02;
+  logic differ_12;
+  logic vote_off;
+  logic [MAX_SLOTS-1:0] rejected;
+  logic no_candidate;
+  logic [MAX_SLOTS-1:0] differ_selected;
+  logic [MAX_SLOTS-1:0] mask_n_q;
+  logic [MAX_SLOTS-1:0] mask_n_d;
+  logic mask_enable;
+
+  // Entry results, failing side
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      entry_differ[e] = !enable_i[e] || (pair_i[e][1] == pair_i[e][0]) ||
+          (pair_i[e][1] != expect_i);
+    end
+  end
+
+  assign entry_01 = 3'(entry_index(member_i[1], member_i[0]));
+  assign entry_02 = 3'(entry_index(member_i[2], member_i[0]));
+  assign entry_12 = 3'(entry_index(member_i[2], member_i[1]));
+
+  assign differ_01 = entry_differ[entry_01];
+  assign differ_02 = entry_differ[entry_02];
+  assign differ_12 = entry_differ[entry_12];
+
+  // Members left out: not live, masked, path inactive or flushed
+  assign silent = ~live_i | ~mask_n_q | {MAX_SLOTS{~active_i | flush_i}};
+
+  assign vote_off = (silent[0] || silent[1] || !enable_i[entry_01]) &&
+                    (silent[0] || silent[2] || !enable_i[entry_02]) &&
+                    (silent[1] || silent[2] || !enable_i[entry_12]);
+
+  assign rejected[0] = silent[0] || ((silent[1] || differ_01) && (silent[2] || differ_02));
+  assign rejected[1] = silent[1] || ((silent[0] || differ_01) && (silent[2] || differ_12));
+  assign rejected[2] = silent[2] || ((silent[0] || differ_02) && (silent[1] || differ_12));
+  assign no_candidate = &rejected;
+
+  // Slot 0 gives 2'b11, slot 1 gives 2'b10, otherwise 2'b01
+  assign select_n_o[1] = !rejected[0] || !rejected[1];
+  assign select_n_o[0] = !rejected[0] || rejected[1];
+
+  assign push_n_o = vote_off || no_candidate;
+  assign no_majority_n_o = vote_off || !no_candidate;
+
+  always_comb begin
+    differ_selected[0] = (select_n_o != 2'b11) && ((select_n_o == 2'b10) ? differ_01 : differ_02);
+    differ_selected[1] = (select_n_o != 2'b10) && ((select_n_o == 2'b11) ? differ_01 : differ_12);
+    differ_selected[2] = (select_n_o != 2'b01) && ((select_n_o == 2'b11) ? differ_02 : differ_12);
+  end
+
+  assign named_n_o = {MAX_SLOTS{push_n_o}} | silent | ~differ_selected;
+
+  // Own mask, complement form
+  assign mask_n_d = active_i ? (mask_n_q & named_n_o) : '1;
+  assign mask_enable = !active_i || !(&named_n_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_n_q <= '1;
+    end else if (mask_enable) begin
+      mask_n_q <= mask_n_d;
+    end
+  end
+
+  assign mask_n_o = mask_n_q;
+
+endmodule

@@ -1,0 +1,108 @@
+// Majority voter of the voted triple. It reads the stage-2 compare entries of the three
+// members and selects the first live member, in slot order, that agrees with at least one
+// other live member, following the majority voter of "Dynamic Lockstep Processors for
+// Applications with Functional Safety Relevance" (section III). Live members disagreeing with
+// the selected one are named and masked from the next cycle by the voter's own register. The
+// selection is computed twice, the second copy in complement form, and checked two-rail.
+module pdl_voter
+  import pdl_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // The port and the holds are read by the voted path only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vote_ctrl_t                         seq_vote_ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [NUM_ENTRIES-1:0][1:0] cmp_vote_pair_i,
+    input  entry_mask_t                        cmp_vote_enable_i,
+    input  logic                               cmp_vote_expect_i,
+    output logic                               voter_path_push_o,
+    output slot_t                              voter_path_select_o,
+    output err_flags_t                         voter_err_o,
+    output core_mask_t                         voter_seq_named_o
+);
+
+  localparam int unsigned RAIL_W = 2 * MAX_SLOTS + 4;
+
+  logic                       push_a;
+  slot_t                      select_a;
+  logic       [MAX_SLOTS-1:0] named_a;
+  logic                       no_majority_a;
+  logic       [MAX_SLOTS-1:0] mask_a;
+  logic                       push_n;
+  slot_t                      select_n;
+  logic       [MAX_SLOTS-1:0] named_n;
+  logic                       no_majority_n;
+  logic       [MAX_SLOTS-1:0] mask_n;
+  logic                       copy_error;
+  core_mask_t                 group_cores;
+
+  // Selection copies
+  pdl_vote_select u_select (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .active_i     (seq_vote_ctrl_i.active),
+      .flush_i      (seq_vote_ctrl_i.flush),
+      .member_i     (seq_vote_ctrl_i.member),
+      .live_i       (seq_vote_ctrl_i.live),
+      .pair_i       (cmp_vote_pair_i),
+      .enable_i     (cmp_vote_enable_i),
+      .expect_i     (cmp_vote_expect_i),
+      .push_o       (push_a),
+      .select_o     (select_a),
+      .named_o      (named_a),
+      .no_majority_o(no_majority_a),
+      .mask_o       (mask_a)
+  );
+
+  pdl_vote_select_n u_select_n (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (seq_vote_ctrl_i.active),
+      .flush_i        (seq_vote_ctrl_i.flush),
+      .member_i       (seq_vote_ctrl_i.member),
+      .live_i         (seq_vote_ctrl_i.live),
+      .pair_i         (cmp_vote_pair_i),
+      .enable_i       (cmp_vote_enable_i),
+      .expect_i       (cmp_vote_expect_i),
+      .push_n_o       (push_n),
+      .select_n_o     (select_n),
+      .named_n_o      (named_n),
+      .no_majority_n_o(no_majority_n),
+      .mask_n_o       (mask_n)
+  );
+
+  pdl_vote_rail #(
+      .WIDTH(RAIL_W)
+  ) u_rail (
+      .true_i      ({push_a, select_a, named_a, no_majority_a, mask_a}),
+      .complement_i({push_n, select_n, named_n, no_majority_n, mask_n}),
+      .error_o     (copy_error)
+  );
+
+  // A push leaves only when both copies agree on it.
+  assign voter_path_push_o   = push_a & ~push_n;
+  assign voter_path_select_o = select_a;
+
+  // Cores behind the slots
+  always_comb begin
+    group_cores       = '0;
+    voter_seq_named_o = '0;
+    for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+      group_cores[seq_vote_ctrl_i.member[k]] = 1'b1;
+      if (named_a[k]) voter_seq_named_o[seq_vote_ctrl_i.member[k]] = 1'b1;
+    end
+    if (!seq_vote_ctrl_i.active) group_cores = '0;
+  end
+
+  // Error flags
+  always_comb begin
+    voter_err_o = '0;
+    voter_err_o[ERR_OUTVOTE] = voter_seq_named_o;
+    voter_err_o[ERR_NO_MAJORITY] = no_majority_a ? group_cores : '0;
+    if (copy_error) begin
+      voter_err_o[ERR_CTRL_COPY] = seq_vote_ctrl_i.active ? group_cores : '1;
+    end
+  end
+
+endmodule
