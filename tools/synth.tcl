@@ -1,0 +1,27 @@
+# Synthesis of pdl_frame for ASAP7 at the slow corner, with the frame's constraints
+# Words: build folder, file list, constraints, liberty files...
+set build [lindex $argv 0]
+set file_list [lindex $argv 1]
+set constraints [lindex $argv 2]
+set libraries [lrange $argv 3 end]
+
+foreach library $libraries {
+  read_liberty $library
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set sources {}
+set handle [open $file_list]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+    lappend sources $line
+  }
+}
+close $handle
+read_rtl -top pdl_frame {*}$sources
+read_sdc $constraints
+synthesize
+report_results > $build/results.rpt
+report_checks -path_delay max -group_count 20 > $build/timing_max.rpt
+report_checks -path_delay min -group_count 5 > $build/timing_min.rpt
+write_netlist $build/pdl_frame_synth.v

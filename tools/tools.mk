@@ -1,0 +1,15 @@
+# Team tool commands for the project's make targets
+
+TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+# Simulator: takes the simulator's own words, exits non-zero on $error or a failed assertion
+SIM := $(TOOLS_DIR)sim.sh
+
+# Simulator options for a random initial state of the design
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module pdl_frame
+
+# Elaboration check: no latch, combinational loop, undriven or multiply driven net
+ELAB_CMD = gatesyn lint --top pdl_frame --rules chip --no-latches -f $(RTL_F)
+
+# Synthesis and timing of the whole frame
+SYNTH_CMD = $(TOOLS_DIR)synth.sh
