@@ -38,7 +38,10 @@ module pdl_port_checker
     input logic                           record_push,
     input logic                           record_pop,
     input logic                           record_full,
-    input logic                           record_empty
+    input logic                           record_empty,
+    input win_req_t                       port_ctrl_win_o,
+    input win_rsp_t                       seq_port_win_i,
+    input win_rsp_t                       err_port_win_i
 );
 
   // Shadow state kept apart from the design
@@ -260,6 +263,17 @@ module pdl_port_checker
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
       local_write_select |-> writes_open_q == '0 && !noc_port_rsp_i.b_valid);
 
+  // A presented window access stays until it is answered, dropped by a flush or cleared
+  window_presentation_held :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      port_ctrl_win_o.valid && !seq_port_win_i.valid && !err_port_win_i.valid &&
+      !seq_port_ctrl_i.flush && !seq_port_ctrl_i.clear |=> port_ctrl_win_o.valid &&
+      port_ctrl_win_o.op == $past(
+      port_ctrl_win_o.op
+  ) && port_ctrl_win_o.data == $past(
+      port_ctrl_win_o.data
+  ));
+
   // Holds, quiet mode and flush
   hold_takes_nothing_new :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
@@ -354,5 +368,8 @@ bind pdl_port pdl_port_checker u_pdl_port_checker (
     .record_push         (record_push),
     .record_pop          (record_pop),
     .record_full         (record_full),
-    .record_empty        (record_empty)
+    .record_empty        (record_empty),
+    .port_ctrl_win_o     (port_ctrl_win_o),
+    .seq_port_win_i      (seq_port_win_i),
+    .err_port_win_i      (err_port_win_i)
 );

@@ -173,9 +173,14 @@ module tb_pdl_observer;
     heartbeat_due = 0;
     heartbeats = 0;
 
+    // No machine is in a timed state, so nothing may expire in or right after reset
     #1 rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (3) begin
+      @(negedge clk);
+      check(obs == '0 && obs_err == '0, "outputs in reset");
+    end
     rst_n = 1'b1;
+    #1 check(obs == '0 && obs_err == '0, "outputs in the first cycle after reset");
     @(negedge clk);
     started = 1;
     check(obs == '0 && obs_err == '0, "outputs after reset");

@@ -88,6 +88,7 @@ module tb;
   bit noc_withhold;
   bit stop_traffic;
   bit w_first;
+  bit w_dropped;
   int unsigned aw_lag;
   bit source_in_reset;
   bit source_junk;
@@ -342,7 +343,7 @@ module tb;
       w_go  = rng.chance(p_source_valid);
       if (source_aw == null && source_aw_queue.size() != 0 && aw_go)
         source_aw = source_aw_queue.pop_front();
-      if (source_w == null && source_w_queue.size() != 0 && w_go &&
+      if (source_w == null && source_w_queue.size() != 0 && w_go && !w_dropped &&
           (w_first || source_w_queue[0].txn.handed))
         source_w = source_w_queue.pop_front();
       if (source_ar != null) begin
@@ -860,6 +861,7 @@ module tb;
     force_ar_ready = -1;
     noc_withhold = 1'b0;
     w_first = 1'b1;
+    w_dropped = 1'b0;
     aw_lag = 70;
     join_hold = 1'b0;
     answer_noise = 1'b1;
@@ -1177,6 +1179,65 @@ module tb;
     force_w_ready = -1;
   endtask
 
+  // The source drops a stalled W beat without a flush and then shows the next one. The copy
+  // still owes the dropped beat to the interconnect, but its handshake belongs to nobody, so
+  // the next beat must wait and leave on its own.
+  task automatic test_dropped_w(port_mode_e mode, logic [1:0] lock_value);
+    axi_ax_t ax;
+    port_txn txn;
+    w_item orphan;
+    int unsigned waited;
+    set_mode(mode, lock_value);
+    p_source_valid = 100;
+    w_first = 1'b0;
+    force_aw_ready = 1;
+    force_w_ready = 0;
+    do begin
+      ax = make_ax(0, 1'b0);
+      ax.len = 8'd1;
+      txn = add_write(ax, 0);
+      if (txn.dest != DEST_NOC) begin
+        void'(source_aw_queue.pop_back());
+        repeat (2) void'(source_w_queue.pop_back());
+      end
+    end while (txn.dest != DEST_NOC);
+
+    // First beat stalled on the interconnect
+    waited = 0;
+    while (!noc_w_wait && waited < 40) begin
+      step();
+      waited++;
+    end
+    if (!noc_w_wait || source_w == null || source_w.index != 0) begin
+      fail("first W beat not stalled on the interconnect");
+      force_w_ready = -1;
+      return;
+    end
+
+    // Dropped for two cycles, the interconnect still gets it from the copy. The bound checker
+    // holds the source to AXI, so its W stability check is off while we break the rule.
+    $assertoff(0, u_dut.u_pdl_port_checker.source_w_stable);
+    orphan = new();
+    orphan.txn = txn;
+    orphan.beat = source_w.beat;
+    orphan.orphan = 1'b1;
+    expect_noc_w.push_back(orphan);
+    source_w  = null;
+    w_dropped = 1'b1;
+    step(2);
+
+    // The second beat waits beside the copy, then the interconnect takes the copy
+    w_dropped = 1'b0;
+    step(3);
+    if (source_w == null || source_w.index != 1) fail("second W beat not shown");
+    force_w_ready = 1;
+    step(2);
+    if (source_w == null) fail("second W beat taken with the copy of the dropped one");
+    $asserton(0, u_dut.u_pdl_port_checker.source_w_stable);
+    force_aw_ready = -1;
+    force_w_ready  = -1;
+  endtask
+
   task automatic test_random_flush(port_mode_e mode, logic [1:0] lock_value);
     set_mode(mode, lock_value);
     for (int i = 0; i < 6; i++) begin
@@ -1445,6 +1506,14 @@ module tb;
 
     begin_test("stalled AW, exit hold");
     test_stalled_hold();
+    end_test();
+
+    begin_test("dropped W beat, pair");
+    test_dropped_w(PORT_PAIR, 2'b10);
+    end_test();
+
+    begin_test("dropped W beat, free");
+    test_dropped_w(PORT_FREE, 2'b01);
     end_test();
 
     begin_test("random flush, free");

@@ -153,6 +153,14 @@ module tb_pdl_firewall;
     check(!slverr, "FW_CTRL write refused");
   endtask
 
+  task automatic check_reset_state(input string when);
+    check(fw_stat == '0, $sformatf(
+          "FW_STATUS pending %0d parity error %0d %s", fw_stat.pending, fw_stat.parity_error, when
+          ));
+    check(!refuse_all && fw_err == '0, $sformatf("parity error flags %s", when));
+    check(active.region == '0, $sformatf("active set not empty %s", when));
+  endtask
+
   task automatic pulse_boundary();
     @(negedge clk);
     boundary = 1'b1;
@@ -170,21 +178,32 @@ module tb_pdl_firewall;
     seq_stat = '0;
     err_stat = '0;
     boundary = 1'b0;
-    group_exists = 1'b0;
     model_shadow = '0;
     model_active = '0;
     model_pending = 0;
     model_parity_error = 0;
     copies = 0;
 
+    // Reset state. We hold group_exists high across the reset so that a PENDING set by the
+    // reset would stick until a boundary instead of clearing with a copy in the first cycle.
+    group_exists = 1'b1;
     #1 rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (3) begin
+      @(negedge clk);
+      check_reset_state("in reset");
+    end
     rst_n = 1'b1;
+    #1 check_reset_state("in the first cycle after reset");
     @(negedge clk);
-    monitor_on   = 1;
+    monitor_on = 1;
+    check_reset_state("in the second cycle after reset");
+
+    // Nothing pending, so region writes are taken at once
+    apb_access(0, 12'h0C4, 0, read_data, slverr);
+    check(read_data == 32'h0 && !slverr, $sformatf("FW_STATUS %h after reset", read_data));
+    shadow_write(0, 0, 32'h0000_0040);
 
     // Half-written region: base, boundary, limit; nothing moves without PENDING
-    group_exists = 1'b1;
     shadow_write(3, 0, 32'h0000_1000);
     pulse_boundary();
     shadow_write(3, 1, 32'h0000_1FFF);

@@ -52,6 +52,7 @@ module tb;
   logic port_clear = 1'b1;
   logic measure = 1'b0;
   logic check_latency = 1'b0;
+  logic credit_fault_planted = 1'b0;
 
   // Reaction-owned state: isolation of named members and the safe-state request
   logic [MAX_SLOTS-1:0] isolated = '0;
@@ -674,8 +675,16 @@ module tb;
     end
     if (busy) busy_high_cycles++;
 
-    // Nothing in these units may report a buffer, index or copy error
-    `CHECK(path_err == '0, "error flag of the voted path");
+    // Nothing in these units may report a buffer, index or copy error, except the copy error
+    // of a planted credit fault
+    if (credit_fault_planted) begin
+      err_flags_t others;
+      others = path_err;
+      others[ERR_CTRL_COPY] = '0;
+      `CHECK(others == '0, "error flag of the voted path besides the planted copy error");
+    end else begin
+      `CHECK(path_err == '0, "error flag of the voted path");
+    end
     `CHECK(voter_err[ERR_CTRL_COPY] == '0, "copy error of the voter");
 
     // Occupancies, and everything dropped when the path closes
@@ -1100,6 +1109,57 @@ module tb;
     finish_case("stray_lead_valid", $sformatf("busy in %0d cycles", busy_high_cycles));
   endtask
 
+  // The complement copy of the AR credit claims a ready four cycles back that the true copy
+  // never gave. A push needs both copies to agree, so the members' held AR must stay out of
+  // the buffer while the copy error is raised.
+  task automatic case_credit_copy();
+    int unsigned shown;
+    int unsigned waited;
+    start_group(1'b0, traffic(60, 0, 100, 100), port_mode(PORT_READY_ALWAYS, 100, 0));
+    seq_hold_read = 1'b1;
+
+    // Wait until every member has shown its held AR for a while and the buffer is empty
+    shown = 0;
+    waited = 0;
+    while (shown < 8 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+      if (member_out[0].req.ar_valid && member_out[1].req.ar_valid &&
+          member_out[2].req.ar_valid && expected[CHANNEL_AR].size() == 0) begin
+        shown++;
+      end else begin
+        shown = 0;
+      end
+    end
+    `CHECK(shown == 8, "members never held an AR behind the read hold");
+
+    // The bound checker would flag the disagreement we plant on purpose
+    $assertoff(0, u_path.u_vote_checker.g_channel[0].a_credit_copy);
+    credit_fault_planted = 1'b1;
+    force u_path.g_credit[0].u_credit.stage_n_q = '0;
+    for (int unsigned planted = 1; planted <= 6; planted++) begin
+      @(negedge clk);
+      if (planted >= 3) begin
+        `CHECK(path_err[ERR_CTRL_COPY] != '0, "credit copy disagreement not flagged");
+      end
+      `CHECK(!port_req.ar_valid, "AR reached the port without a credit from both copies");
+    end
+
+    // The planted zeros take four more cycles to leave the complement stages
+    release u_path.g_credit[0].u_credit.stage_n_q;
+    repeat (6) begin
+      @(negedge clk);
+      `CHECK(!port_req.ar_valid, "AR reached the port without a credit from both copies");
+    end
+
+    // The copy error sends the group to the safe state, which resets both copies
+    flush_group();
+    credit_fault_planted = 1'b0;
+    $asserton(0, u_path.u_vote_checker.g_channel[0].a_credit_copy);
+    `CHECK(path_err == '0, "credit copy error after the group closed");
+    finish_case("credit_copy", "");
+  endtask
+
   task automatic case_random(int unsigned rounds);
     for (int unsigned round = 0; round < rounds; round++) begin
       member_cfg_t cfg;
@@ -1146,6 +1206,7 @@ module tb;
     case_holds();
     case_flush();
     case_stray_lead();
+    case_credit_copy();
     case_random(rounds);
 
     $display("%0d passed, %0d failed", passed, failed);
