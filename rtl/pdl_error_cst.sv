@@ -85,8 +85,15 @@ module pdl_error_cst
   logic fail_seen_d;
   logic finish;
 
-  assign pair = cmp_pair_q_i[entry_q];
-  assign check_bad = cmp_enable_q_i[entry_q]
+  // The entry register is three bits wide, so the matrix is read as eight entries
+  logic [7:0][1:0] pair_all;
+  logic [7:0] enable_all;
+
+  assign pair_all = 16'(cmp_pair_q_i);
+  assign enable_all = 8'(cmp_enable_q_i);
+
+  assign pair = pair_all[entry_q];
+  assign check_bad = enable_all[entry_q]
       || (injected_q[1] ? (pair[1] != pair[0]) : (pair != {expect_q, ~expect_q}));
   assign fail_seen_d = fail_seen_q || (check_q[1] && check_bad);
   assign finish = state_q == CST_DRAIN && drain_q;

@@ -90,6 +90,12 @@ module pdl_regs
   logic access;
   logic write;
   logic [9:0] word;
+
+  // Timer limits read as eight words so that every index of the read is in range
+  logic [7:0][TIMER_W-1:0] timer_all;
+
+  assign timer_all = (8 * TIMER_W)'(timer_q);
+
   logic region_hit;
   logic [3:0] region;
   logic [1:0] region_field;
@@ -150,7 +156,7 @@ module pdl_regs
       endcase
       write_refused = fw_regs_stat_i.pending;
     end else if (word >= ADDR_TIMER_FIRST && word <= ADDR_TIMER_LAST) begin
-      read_data = 32'(timer_q[word-ADDR_TIMER_FIRST]);
+      read_data = 32'(timer_all[3'(word-ADDR_TIMER_FIRST)]);
     end else begin
       unique case (word)
         ADDR_ID: begin
@@ -312,7 +318,7 @@ module pdl_regs
         endcase
       end else if (word >= ADDR_TIMER_FIRST && word <= ADDR_TIMER_LAST) begin
         timer_q[word-ADDR_TIMER_FIRST] <=
-            clamp_timer(TIMER_W'(merge(32'(timer_q[word-ADDR_TIMER_FIRST]), wdata, strobe)));
+            clamp_timer(TIMER_W'(merge(32'(timer_all[3'(word-ADDR_TIMER_FIRST)]), wdata, strobe)));
       end else begin
         unique case (word)
           ADDR_WIN_BASE: win_base_q <= granule_t'(merge(32'(win_base_q), wdata, strobe));

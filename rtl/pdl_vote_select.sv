@@ -45,17 +45,24 @@ module pdl_vote_select
   assign entry_02 = 3'(entry_index(member_i[0], member_i[2]));
   assign entry_12 = 3'(entry_index(member_i[1], member_i[2]));
 
-  assign agree_01 = entry_agree[entry_01];
-  assign agree_02 = entry_agree[entry_02];
-  assign agree_12 = entry_agree[entry_12];
+  // Entry indexes are three bits wide, so both vectors are read as eight entries
+  logic [7:0] agree_all;
+  logic [7:0] enable_all;
+
+  assign agree_all = 8'(entry_agree);
+  assign enable_all = 8'(enable_i);
+
+  assign agree_01 = agree_all[entry_01];
+  assign agree_02 = agree_all[entry_02];
+  assign agree_12 = agree_all[entry_12];
 
   // Members taking part. Nothing is voted while the path is flushed.
   assign voting = live_i & ~mask_q & {MAX_SLOTS{active_i & ~flush_i}};
 
   // While the entries of the voting members are disabled (reset, release) there is no vote.
-  assign vote_on = (voting[0] & voting[1] & enable_i[entry_01]) |
-                   (voting[0] & voting[2] & enable_i[entry_02]) |
-                   (voting[1] & voting[2] & enable_i[entry_12]);
+  assign vote_on = (voting[0] & voting[1] & enable_all[entry_01]) |
+                   (voting[0] & voting[2] & enable_all[entry_02]) |
+                   (voting[1] & voting[2] & enable_all[entry_12]);
 
   // First member in slot order agreeing with another
   assign candidate[0] = voting[0] & ((voting[1] & agree_01) | (voting[2] & agree_02));

@@ -47,16 +47,23 @@ module pdl_vote_select_n
   assign entry_02 = 3'(entry_index(member_i[2], member_i[0]));
   assign entry_12 = 3'(entry_index(member_i[2], member_i[1]));
 
-  assign differ_01 = entry_differ[entry_01];
-  assign differ_02 = entry_differ[entry_02];
-  assign differ_12 = entry_differ[entry_12];
+  // Entry indexes are three bits wide, so both vectors are read as eight entries
+  logic [7:0] differ_all;
+  logic [7:0] enable_all;
+
+  assign differ_all = {2'b11, entry_differ};
+  assign enable_all = 8'(enable_i);
+
+  assign differ_01 = differ_all[entry_01];
+  assign differ_02 = differ_all[entry_02];
+  assign differ_12 = differ_all[entry_12];
 
   // Members left out: not live, masked, path inactive or flushed
   assign silent = ~live_i | ~mask_n_q | {MAX_SLOTS{~active_i | flush_i}};
 
-  assign vote_off = (silent[0] || silent[1] || !enable_i[entry_01]) &&
-                    (silent[0] || silent[2] || !enable_i[entry_02]) &&
-                    (silent[1] || silent[2] || !enable_i[entry_12]);
+  assign vote_off = (silent[0] || silent[1] || !enable_all[entry_01]) &&
+                    (silent[0] || silent[2] || !enable_all[entry_02]) &&
+                    (silent[1] || silent[2] || !enable_all[entry_12]);
 
   assign rejected[0] = silent[0] || ((silent[1] || differ_01) && (silent[2] || differ_02));
   assign rejected[1] = silent[1] || ((silent[0] || differ_01) && (silent[2] || differ_12));
