@@ -1,0 +1,824 @@
+// Unit testbench of the group sequencer
+module tb_pdl_sequencer;
+  import pdl_pkg::*;
+
+  localparam int unsigned WATCHDOG = 100000;
+
+  logic clk_i;
+  logic rst_ni;
+
+  win_req_t [NUM_CORES-1:0] port_seq_win;
+  win_rsp_t [NUM_CORES-1:0] seq_port_win;
+  port_stat_t [NUM_CORES-1:0] port_seq_stat;
+  logic vote_seq_busy;
+  core_mask_t core_seq_exit;
+  core_mask_t core_seq_rfire;
+  core_mask_t plat_seq_reset_req;
+  logic sync_seq_trigger;
+  cfg_t regs_seq_cfg;
+  cmd_t regs_seq_cmd;
+  obs_seq_t obs_seq;
+  err_seq_t err_seq;
+  port_ctrl_t [NUM_CORES-1:0] seq_port_ctrl;
+  core_ctrl_t [NUM_CORES-1:0] seq_core_ctrl;
+  vote_ctrl_t seq_vote_ctrl;
+  entry_mask_t seq_cmp_enable;
+  logic [NUM_CORES-1:0][1:0] seq_port_lock;
+  win_status_t [NUM_CORES-1:0] seq_port_status;
+  seq_stat_t seq_stat;
+  err_flags_t seq_err;
+
+  pdl_sequencer dut (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .port_seq_win_i      (port_seq_win),
+      .seq_port_win_o      (seq_port_win),
+      .port_seq_stat_i     (port_seq_stat),
+      .vote_seq_busy_i     (vote_seq_busy),
+      .core_seq_exit_i     (core_seq_exit),
+      .core_seq_rfire_i    (core_seq_rfire),
+      .plat_seq_reset_req_i(plat_seq_reset_req),
+      .sync_seq_trigger_i  (sync_seq_trigger),
+      .regs_seq_cfg_i      (regs_seq_cfg),
+      .regs_seq_cmd_i      (regs_seq_cmd),
+      .obs_seq_i           (obs_seq),
+      .err_seq_i           (err_seq),
+      .seq_port_ctrl_o     (seq_port_ctrl),
+      .seq_core_ctrl_o     (seq_core_ctrl),
+      .seq_vote_ctrl_o     (seq_vote_ctrl),
+      .seq_cmp_enable_o    (seq_cmp_enable),
+      .seq_port_lock_o     (seq_port_lock),
+      .seq_port_status_o   (seq_port_status),
+      .seq_stat_o          (seq_stat),
+      .seq_err_o           (seq_err)
+  );
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  longint unsigned cycle;
+  int unsigned passed;
+  int unsigned failed;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  initial begin
+    #(10 * WATCHDOG);
+    $display("FAIL watchdog after %0d cycles", WATCHDOG);
+    failed++;
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Reference helpers, written apart from the design
+  function automatic int unsigned ones(core_mask_t mask);
+    return $countones(mask);
+  endfunction
+
+  function automatic int unsigned ref_slot(core_mask_t members, int unsigned core);
+    int unsigned rank;
+    rank = 0;
+    for (int unsigned c = 0; c < core; c++) if (members[c]) rank++;
+    if (ones(members) == 2) return rank == 0 ? 0 : 2;
+    return rank;
+  endfunction
+
+  function automatic int unsigned ref_owner(core_mask_t members);
+    for (int unsigned c = 0; c < NUM_CORES; c++) if (members[c]) return c;
+    return 0;
+  endfunction
+
+  function automatic int unsigned ref_entry(int unsigned a, int unsigned b);
+    int unsigned table_of[4][4];
+    table_of = '{'{9, 0, 1, 2}, '{0, 9, 3, 4}, '{1, 3, 9, 5}, '{2, 4, 5, 9}};
+    return table_of[a][b];
+  endfunction
+
+  function automatic entry_mask_t ref_entries(core_mask_t members);
+    entry_mask_t mask;
+    mask = '0;
+    for (int unsigned a = 0; a < NUM_CORES; a++)
+    for (int unsigned b = a + 1; b < NUM_CORES; b++)
+    if (members[a] && members[b]) mask[ref_entry(a, b)] = 1'b1;
+    return mask;
+  endfunction
+
+  // Port models: a window access waits on port_seq_win_i until answered or flushed
+  typedef struct {
+    win_op_e op;
+    logic error;
+    logic [63:0] data;
+    longint unsigned at;
+  } answer_t;
+
+  logic [NUM_CORES-1:0] pend_valid;
+  win_op_e pend_op[NUM_CORES];
+  logic [63:0] pend_data[NUM_CORES];
+  answer_t answers[NUM_CORES][$];
+  int unsigned dropped[NUM_CORES];
+  logic [NUM_CORES-1:0] busy;
+
+  // Member view of the R handshake: slot k sees the answer k cycles after slot 0
+  core_mask_t exit_group[NUM_CORES];
+  int rfire_wait[NUM_CORES];
+  int unsigned stray_answers;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      port_seq_win[p].valid = pend_valid[p];
+      port_seq_win[p].op = pend_op[p];
+      port_seq_win[p].data = pend_data[p];
+      port_seq_stat[p] = '0;
+      port_seq_stat[p].busy = busy[p];
+      port_seq_stat[p].read_hold = pend_valid[p];
+      core_seq_rfire[p] = rfire_wait[p] == 0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NUM_CORES; c++)
+    if (rfire_wait[c] >= 0) rfire_wait[c] <= rfire_wait[c] - 1;
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      if (seq_port_win[p].valid) begin
+        if (!pend_valid[p]) begin
+          stray_answers++;
+        end else begin
+          answers[p].push_back('{pend_op[p], seq_port_win[p].error, seq_port_win[p].data, cycle});
+          pend_valid[p] <= 1'b0;
+          if (pend_op[p] == WIN_EXIT) begin
+            for (int unsigned c = 0; c < NUM_CORES; c++) begin
+              if (exit_group[p][c]) rfire_wait[c] <= 1 + int'(ref_slot(exit_group[p], c));
+            end
+          end
+        end
+      end else if (pend_valid[p] && (seq_port_ctrl[p].flush || seq_port_ctrl[p].clear)) begin
+        pend_valid[p] <= 1'b0;
+        dropped[p]++;
+      end
+    end
+  end
+
+  // Stimulus helpers, all driven from the falling edge
+  task automatic tick(int unsigned count = 1);
+    repeat (count) @(negedge clk_i);
+  endtask
+
+  task automatic issue(int unsigned port, win_op_e op, logic [63:0] data = '0);
+    while (pend_valid[port]) tick();
+    pend_valid[port] = 1'b1;
+    pend_op[port] = op;
+    pend_data[port] = data;
+  endtask
+
+  task automatic try_issue(int unsigned port, win_op_e op, logic [63:0] data = '0);
+    if (!pend_valid[port]) begin
+      pend_valid[port] = 1'b1;
+      pend_op[port] = op;
+      pend_data[port] = data;
+    end
+  endtask
+
+  task automatic apb_join(logic [1:0] size);
+    regs_seq_cmd.join_start = 1'b1;
+    regs_seq_cmd.join_size  = size;
+    tick();
+    regs_seq_cmd = '0;
+  endtask
+
+  task automatic pulse_exit(int unsigned core);
+    core_seq_exit[core] = 1'b1;
+    tick();
+    core_seq_exit[core] = 1'b0;
+  endtask
+
+  function automatic bit take_answer(int unsigned port, win_op_e op, logic error,
+                                     logic [63:0] data);
+    answer_t item;
+    if (answers[port].size() == 0) return 0;
+    item = answers[port].pop_front();
+    return item.op == op && item.error == error && item.data == data;
+  endfunction
+
+  task automatic wait_group_state(int unsigned group, group_state_e state, int unsigned limit,
+                                  string what);
+    int unsigned waited;
+    waited = 0;
+    while (seq_stat.table_q.group[group].state != state && waited < limit) begin
+      tick();
+      waited++;
+    end
+    check(seq_stat.table_q.group[group].state == state, $sformatf(
+          "%s (state %s, join %s, accepted %b)",
+          what,
+          seq_stat.table_q.group[group].state.name(),
+          seq_stat.join_state.name(),
+          seq_stat.accepted
+          ));
+  endtask
+
+  int unsigned pointer_ref;
+
+  // Opens a join for the cores in mask, lets them arrive one per cycle and waits for the lock
+  task automatic form_group(core_mask_t mask, int unsigned group);
+    regs_seq_cfg.eligible = mask;
+    apb_join(2'(ones(mask)));
+    tick();
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (mask[c]) begin
+        issue(c, WIN_JOIN);
+        tick();
+      end
+    end
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (mask[c]) begin
+        pointer_ref = (c + 1) % NUM_CORES;
+        break;
+      end
+    end
+    wait_group_state(group, GROUP_LOCKED, 60, "group reaches LOCKED");
+    for (int unsigned p = 0; p < NUM_CORES; p++) exit_group[p] = '0;
+    exit_group[ref_owner(mask)] = mask;
+    regs_seq_cfg.eligible = '1;
+  endtask
+
+  // Reads EXIT on every member, the owner's read waits at its port
+  task automatic exit_group_now(core_mask_t mask);
+    int unsigned owner;
+    owner = ref_owner(mask);
+    issue(owner, WIN_EXIT);
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      for (int unsigned c = 0; c < NUM_CORES; c++)
+      if (mask[c] && ref_slot(mask, c) == slot) core_seq_exit[c] = 1'b1;
+      tick();
+      core_seq_exit = '0;
+    end
+  endtask
+
+  task automatic frame_reset();
+    rst_ni = 1'b0;
+    pend_valid = '0;
+    busy = '0;
+    tick(3);
+    rst_ni = 1'b1;
+  endtask
+
+  // Frame reset: warm reset for FRAME_RESET_CYCLES cycles after the release, ports flushed
+  task automatic test_frame_reset();
+    int unsigned high;
+    high = 0;
+    check(seq_core_ctrl[0].warm_reset && seq_port_ctrl[0].flush, "warm reset in frame reset");
+    for (int unsigned k = 0; k < 14; k++) begin
+      tick();
+      if (seq_core_ctrl[0].warm_reset) high++;
+      check(seq_core_ctrl[0].warm_reset == seq_core_ctrl[3].warm_reset, "cores leave together");
+    end
+    check(high >= FRAME_RESET_CYCLES && high <= FRAME_RESET_CYCLES + 1, $sformatf(
+          "frame warm reset lasts %0d cycles", high));
+    check(seq_port_lock[0] == 2'b01 && seq_port_lock[3] == 2'b01, "all ports free");
+    check(seq_stat.table_q == '0, "empty table after reset");
+  endtask
+
+  // Pair from APB with the whole join and release checked cycle by cycle
+  task automatic test_join_apb();
+    longint unsigned last_arrival;
+    longint unsigned reset_step;
+    longint unsigned leader_out;
+    apb_join(2);
+    tick();
+    check(
+        seq_stat.join_state == JOIN_BARRIER && seq_stat.call == 4'b1111 &&
+          seq_stat.join_opened && !seq_stat.join_refused,
+        "APB opens a barrier calling all");
+    issue(3, WIN_JOIN);
+    tick(4);
+    check(seq_stat.arrived == 4'b1000 && answers[3].size() == 0, "core 3 held");
+    issue(1, WIN_JOIN);
+    last_arrival = cycle + 1;
+    tick(2);
+    check(seq_stat.join_state != JOIN_BARRIER && seq_stat.call == '0, "call drops at N");
+    pointer_ref = 0;
+    reset_step  = 0;
+    for (int unsigned k = 0; k < 10 && reset_step == 0; k++) begin
+      if (seq_stat.table_q.group[0].state == GROUP_RESET) reset_step = cycle;
+      else tick();
+    end
+    check(reset_step != 0, "reset step begins");
+    check(
+        seq_stat.table_q.group[0].members == 4'b1010 && seq_stat.table_q.group[0].port == 1 &&
+          seq_stat.table_q.group[0].size == 2,
+        "group 0 entry");
+    check(seq_stat.join_state == JOIN_IDLE, "join idle at the reset step");
+    check(seq_port_lock[1] == 2'b10 && seq_port_lock[3] == 2'b10 && seq_port_lock[0] == 2'b01,
+          "locks switch at the reset step");
+    check(
+        seq_port_ctrl[1].mode == PORT_PAIR && seq_port_ctrl[3].mode == PORT_QUIET &&
+          seq_port_ctrl[1].clear && seq_port_ctrl[3].clear,
+        "port modes and clear");
+    check(
+        seq_core_ctrl[3].source == 1 && seq_core_ctrl[3].slot == 2 &&
+          seq_core_ctrl[1].slot == 0 && seq_core_ctrl[3].vector == VEC_RESTORE,
+        "member controls");
+    leader_out = 0;
+    for (int unsigned k = 0; k < 22; k++) begin
+      check(seq_core_ctrl[1].warm_reset == (k < RESET_CYCLES), $sformatf("slot 0 reset at %0d", k));
+      check(seq_core_ctrl[3].warm_reset == (k < RESET_CYCLES + 2), $sformatf(
+            "slot 2 reset at %0d", k));
+      check(seq_cmp_enable == ((k >= RESET_CYCLES + 2) ? ref_entries(4'b1010) : '0), $sformatf(
+            "compare enable at %0d", k));
+      if (k == RESET_CYCLES) leader_out = cycle;
+      if (k == RESET_CYCLES + 3)
+        check(seq_stat.table_q.group[0].state == GROUP_LOCKED, "locked after the release");
+      tick();
+    end
+    check(leader_out - last_arrival <= 32, $sformatf(
+          "leader out %0d cycles after the last arrival", leader_out - last_arrival));
+    check(dropped[1] == 1 && dropped[3] == 1 && answers[1].size() == 0 && answers[3].size() == 0,
+          "accepted reads dropped unanswered");
+    dropped = '{default: 0};
+    for (int unsigned p = 0; p < NUM_CORES; p++) exit_group[p] = '0;
+    exit_group[1] = 4'b1010;
+  endtask
+
+  // Exit of the pair {1,3}, released member by member
+  task automatic test_exit_success();
+    longint unsigned last_exit;
+    longint unsigned released_at[NUM_CORES];
+    bit boundary_seen;
+    issue(1, WIN_EXIT);
+    core_seq_exit[1] = 1'b1;
+    tick();
+    core_seq_exit = '0;
+    check(seq_stat.table_q.group[0].state == GROUP_EXIT, "first exit read starts EXIT");
+    tick();
+    core_seq_exit[3] = 1'b1;
+    last_exit = cycle;
+    tick();
+    core_seq_exit = '0;
+    released_at   = '{default: 0};
+    boundary_seen = 0;
+    for (int unsigned k = 0; k < 12; k++) begin
+      if (released_at[1] == 0 && seq_core_ctrl[1].source == 1 && seq_port_ctrl[1].mode == PORT_FREE)
+        released_at[1] = cycle;
+      if (released_at[3] == 0 && seq_core_ctrl[3].source == 3 && seq_port_ctrl[3].mode == PORT_FREE)
+        released_at[3] = cycle;
+      if (seq_stat.boundary) boundary_seen = 1;
+      if (released_at[1] != 0 && released_at[3] == 0)
+        check(seq_cmp_enable == ref_entries(4'b1010), "compare stays on until the last release");
+      tick();
+    end
+    check(take_answer(1, WIN_EXIT, 0, WIN_CODE_SUCCESS), "EXIT answered SUCCESS");
+    check(released_at[1] != 0 && released_at[3] == released_at[1] + 2,
+          "checker released two cycles after the leader");
+    check(released_at[3] - last_exit <= 8, "last release within 8 cycles");
+    check(seq_stat.table_q.group[0].state == GROUP_NONE && seq_port_lock == '{4{2'b01}},
+          "group dissolved, locks free");
+    check(boundary_seen, "boundary at the last release");
+    check(seq_cmp_enable == '0, "compare off");
+  endtask
+
+  task automatic test_exit_busy();
+    form_group(4'b0101, 0);
+    busy[0] = 1'b1;
+    exit_group_now(4'b0101);
+    tick(3);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_BUSY), "EXIT answered BUSY while busy");
+    tick(4);
+    check(
+        seq_stat.table_q.group[0].state == GROUP_LOCKED && seq_port_lock[0] == 2'b10 &&
+          seq_core_ctrl[2].source == 0,
+        "group stays locked after BUSY");
+    busy[0] = 1'b0;
+    exit_group_now(4'b0101);
+    tick(8);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "retry answered SUCCESS");
+    check(seq_stat.table_q.group[0].state == GROUP_NONE, "retry dissolves");
+  endtask
+
+  // REQUEST writes, refusal and the barrier timer
+  task automatic test_request();
+    issue(2, WIN_REQUEST, 64'd2);
+    tick(2);
+    check(take_answer(2, WIN_REQUEST, 0, '0), "REQUEST opens with OKAY");
+    check(seq_stat.join_state == JOIN_BARRIER && seq_stat.join_size == 2, "barrier of 2");
+    issue(0, WIN_REQUEST, 64'd2);
+    tick(2);
+    check(take_answer(0, WIN_REQUEST, 1, '0), "REQUEST refused while a join runs");
+    issue(0, WIN_JOIN);
+    tick(3);
+    check(seq_stat.arrived == 4'b0001, "core 0 arrived");
+    obs_seq.join_expire = 1'b1;
+    tick();
+    obs_seq.join_expire = 1'b0;
+    check(seq_err[ERR_TIMER_BARRIER] == 4'b1111, "ERR_TIMER_BARRIER names the call mask");
+    check(take_answer(0, WIN_JOIN, 0, WIN_CODE_REJECT), "held read rejected at expiry");
+    check(seq_stat.join_state == JOIN_IDLE && seq_stat.call == '0, "join closed");
+    issue(1, WIN_REQUEST, 64'd1);
+    tick(2);
+    check(take_answer(1, WIN_REQUEST, 1, '0), "N = 1 refused");
+    regs_seq_cfg.eligible = 4'b0011;
+    issue(1, WIN_REQUEST, 64'd3);
+    tick(2);
+    check(take_answer(1, WIN_REQUEST, 1, '0), "N above the eligible count refused");
+    regs_seq_cfg.eligible = '1;
+    issue(0, WIN_JOIN);
+    tick(2);
+    check(take_answer(0, WIN_JOIN, 0, WIN_CODE_REJECT), "JOIN without a barrier rejected");
+    issue(3, WIN_EXIT);
+    tick(2);
+    check(take_answer(3, WIN_EXIT, 0, WIN_CODE_REJECT), "EXIT of a free core rejected");
+  endtask
+
+  task automatic test_trigger();
+    regs_seq_cfg.trigger_size = 2'd3;
+    sync_seq_trigger = 1'b1;
+    tick(3);
+    check(seq_stat.join_state == JOIN_IDLE, "trigger ignored while disabled");
+    sync_seq_trigger = 1'b0;
+    regs_seq_cfg.trigger_enable = 1'b1;
+    tick();
+    sync_seq_trigger = 1'b1;
+    tick(2);
+    check(seq_stat.join_state == JOIN_BARRIER && seq_stat.join_size == 3, "trigger edge opens");
+    tick(3);
+    check(seq_stat.join_opened, "trigger level opens once");
+    obs_seq.join_expire = 1'b1;
+    tick();
+    obs_seq.join_expire = 1'b0;
+    sync_seq_trigger = 1'b0;
+    regs_seq_cfg.trigger_enable = 1'b0;
+    tick();
+  endtask
+
+  // APB, REQUEST by port index, then trigger, all in one cycle
+  task automatic test_priority();
+    regs_seq_cfg.trigger_enable = 1'b1;
+    regs_seq_cfg.trigger_size   = 2'd2;
+    issue(0, WIN_REQUEST, 64'd2);
+    issue(3, WIN_REQUEST, 64'd2);
+    regs_seq_cmd.join_start = 1'b1;
+    regs_seq_cmd.join_size = 2'd3;
+    sync_seq_trigger = 1'b1;
+    tick();
+    regs_seq_cmd = '0;
+    tick(2);
+    check(seq_stat.join_size == 3, "APB opened first");
+    check(take_answer(0, WIN_REQUEST, 1, '0) && take_answer(3, WIN_REQUEST, 1, '0),
+          "same-cycle REQUESTs refused");
+    check(seq_stat.join_refused && !seq_stat.join_opened, "refused trigger sets refused last");
+    obs_seq.join_expire = 1'b1;
+    tick();
+    obs_seq.join_expire = 1'b0;
+    sync_seq_trigger = 1'b0;
+    regs_seq_cfg.trigger_enable = 1'b0;
+    tick();
+    pend_valid[1] = 1'b1;
+    pend_op[1] = WIN_REQUEST;
+    pend_data[1] = 64'd3;
+    pend_valid[2] = 1'b1;
+    pend_op[2] = WIN_REQUEST;
+    pend_data[2] = 64'd2;
+    tick(2);
+    check(take_answer(1, WIN_REQUEST, 0, '0) && take_answer(2, WIN_REQUEST, 1, '0),
+          "lower port index wins");
+    check(seq_stat.join_size == 3 && seq_stat.join_opened && !seq_stat.join_refused,
+          "REQUEST sets opened");
+    obs_seq.join_expire = 1'b1;
+    tick();
+    obs_seq.join_expire = 1'b0;
+    tick();
+  endtask
+
+  // Same-cycle arrivals ordered by the rotating pointer, then the drain timer
+  task automatic test_first_n(int unsigned early, core_mask_t same);
+    core_mask_t  expect_accept;
+    int unsigned chosen;
+    apb_join(2);
+    tick();
+    issue(early, WIN_JOIN);
+    tick(2);
+    for (int unsigned c = 0; c < NUM_CORES; c++) if (same[c]) issue(c, WIN_JOIN);
+    chosen = 0;
+    for (int unsigned i = 0; i < NUM_CORES; i++) begin
+      int unsigned c;
+      c = (pointer_ref + i) % NUM_CORES;
+      if (same[c]) begin
+        chosen = c;
+        break;
+      end
+    end
+    expect_accept = (core_mask_t'(1) << early) | (core_mask_t'(1) << chosen);
+    busy[early]   = 1'b1;
+    tick(2);
+    check(seq_stat.accepted == expect_accept, $sformatf(
+          "accepted %b, expected %b (pointer %0d)", seq_stat.accepted, expect_accept, pointer_ref));
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (same[c] && c != chosen)
+        check(take_answer(c, WIN_JOIN, 0, WIN_CODE_REJECT), $sformatf("core %0d rejected", c));
+    end
+    pointer_ref = (chosen + 1) % NUM_CORES;
+    obs_seq.join_expire = 1'b1;
+    tick();
+    obs_seq.join_expire = 1'b0;
+    check(seq_err[ERR_TIMER_DRAIN] == expect_accept, "ERR_TIMER_DRAIN names the accepted");
+    check(take_answer(early, WIN_JOIN, 0, WIN_CODE_REJECT) && take_answer(
+          chosen, WIN_JOIN, 0, WIN_CODE_REJECT), "accepted reads rejected");
+    busy = '0;
+    tick();
+  endtask
+
+  // A held core is reset by its platform: its read is withdrawn and forgotten
+  task automatic test_barrier_reset();
+    apb_join(2);
+    tick();
+    issue(1, WIN_JOIN);
+    tick(3);
+    plat_seq_reset_req[1] = 1'b1;
+    tick();
+    check(seq_core_ctrl[1].warm_reset && seq_port_ctrl[1].flush, "core 1 held and flushed");
+    tick(2);
+    plat_seq_reset_req[1] = 1'b0;
+    tick();
+    check(!seq_core_ctrl[1].warm_reset, "core 1 leaves reset the cycle after the request falls");
+    check(dropped[1] == 1 && answers[1].size() == 0 && seq_stat.arrived == '0,
+          "held read withdrawn without answer");
+    dropped = '{default: 0};
+    issue(0, WIN_JOIN);
+    tick(3);
+    check(seq_stat.join_state == JOIN_BARRIER && seq_stat.arrived == 4'b0001,
+          "withdrawn arrival does not count");
+    issue(2, WIN_JOIN);
+    busy[0] = 1'b1;
+    tick(2);
+    check(seq_stat.accepted == 4'b0101, "next arrivals complete the barrier");
+    pointer_ref = 3;
+    // Platform reset of an accepted core during the drain abandons the join
+    plat_seq_reset_req[2] = 1'b1;
+    tick();
+    check(seq_err[ERR_JOIN_ABANDON] == 4'b0101, "ERR_JOIN_ABANDON names the accepted");
+    tick();
+    plat_seq_reset_req[2] = 1'b0;
+    check(take_answer(0, WIN_JOIN, 0, WIN_CODE_REJECT) && answers[2].size() == 0,
+          "other accepted read rejected, reset one dropped");
+    check(seq_port_lock == '{4{2'b01}} && seq_stat.table_q.group[0].state == GROUP_NONE,
+          "no lock change");
+    busy = '0;
+    tick(2);
+    dropped = '{default: 0};
+  endtask
+
+  // Owner's platform reset of a pair: quiesce, reset at the owner's vector, release
+  task automatic test_group_warm_reset();
+    int unsigned reset_cycles;
+    form_group(4'b1010, 0);
+    plat_seq_reset_req[3] = 1'b1;
+    tick(4);
+    plat_seq_reset_req[3] = 1'b0;
+    check(seq_stat.table_q.group[0].state == GROUP_LOCKED && !seq_core_ctrl[3].warm_reset,
+          "non-owner request ignored");
+    busy[1] = 1'b1;
+    plat_seq_reset_req[1] = 1'b1;
+    tick(2);
+    check(
+        seq_stat.table_q.group[0].state == GROUP_QUIESCE && seq_core_ctrl[1].warm_reset &&
+          seq_core_ctrl[3].warm_reset && seq_port_ctrl[1].flush,
+        "quiesce holds and flushes");
+    plat_seq_reset_req[1] = 1'b0;
+    tick(3);
+    check(seq_stat.table_q.group[0].state == GROUP_QUIESCE, "quiesce waits for the port");
+    busy[1] = 1'b0;
+    tick(2);
+    check(seq_stat.table_q.group[0].state == GROUP_RESET && seq_core_ctrl[1].vector == VEC_OWNER,
+          "group reset at the owner's vector");
+    reset_cycles = 0;
+    while (seq_core_ctrl[1].warm_reset && reset_cycles < 40) begin
+      tick();
+      reset_cycles++;
+    end
+    check(reset_cycles <= RESET_CYCLES, "reset step length");
+    check(seq_core_ctrl[3].warm_reset, "slot 2 still held");
+    wait_group_state(0, GROUP_LOCKED, 8, "locked again");
+    check(seq_port_lock[1] == 2'b10 && seq_port_lock[3] == 2'b10, "lock kept through");
+  endtask
+
+  // Safe state, SAFE_RELEASE, isolation release and self-test pass
+  task automatic test_safe();
+    err_seq.safe_release[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(seq_stat.table_q.group[0].state == GROUP_LOCKED,
+          "SAFE_RELEASE of a locked group ignored");
+    err_seq.safe[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(
+        seq_stat.table_q.group[0].state == GROUP_SAFE && seq_core_ctrl[1].warm_reset &&
+          seq_core_ctrl[3].warm_reset && seq_port_ctrl[1].flush,
+        "safe state holds and flushes");
+    check(seq_stat.boundary, "boundary on safe entry");
+    check(seq_port_lock[1] == 2'b10 && seq_port_lock[3] == 2'b10, "lock unchanged in safe");
+    tick(5);
+    err_seq.safe_release[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(
+        seq_stat.table_q.group[0].state == GROUP_NONE &&
+          seq_stat.table_q.core[1].isolated && seq_stat.table_q.core[3].isolated,
+        "members isolated");
+    check(seq_port_lock == '{4{2'b01}}
+          && seq_port_ctrl[1].mode == PORT_FREE && seq_port_ctrl[1].flush &&
+              seq_core_ctrl[1].warm_reset,
+          "isolated cores held, ports free");
+    err_seq.iso_release = 4'b0010;
+    tick();
+    err_seq = '0;
+    check(
+        !seq_core_ctrl[1].warm_reset && seq_stat.untested == 4'b0010 &&
+          seq_port_status[1].isolated && seq_core_ctrl[3].warm_reset,
+        "ISO_RELEASE frees core 1");
+    err_seq.tested = 4'b0010;
+    tick();
+    err_seq = '0;
+    check(seq_stat.untested == '0, "tested clears untested");
+    err_seq.iso_release = 4'b1000;
+    tick();
+    err_seq = '0;
+  endtask
+
+  // Triple with a member and then the owner isolated
+  task automatic test_isolation();
+    form_group(4'b0111, 0);
+    check(
+        seq_vote_ctrl.active && seq_vote_ctrl.live == 3'b111 && seq_port_ctrl[0].mode == PORT_VOTED,
+        "triple on port 0 voted");
+    check(seq_cmp_enable == ref_entries(4'b0111), "three entries compared");
+    err_seq.isolate = 4'b0100;
+    tick();
+    err_seq = '0;
+    check(
+        seq_stat.table_q.group[0].members == 4'b0011 && seq_stat.table_q.core[2].isolated &&
+          seq_core_ctrl[2].warm_reset && seq_vote_ctrl.live == 3'b011,
+        "member 2 isolated");
+    check(seq_cmp_enable == ref_entries(4'b0011), "entries with core 2 off");
+    check(seq_port_lock[2] == 2'b01 && seq_port_lock[0] == 2'b10, "isolated port free");
+    err_seq.isolate = 4'b0001;
+    tick();
+    err_seq = '0;
+    check(
+        seq_port_ctrl[0].mode == PORT_VOTED && seq_port_lock[0] == 2'b10 &&
+          seq_core_ctrl[0].warm_reset && seq_core_ctrl[0].source != 0,
+        "isolated owner held, its port keeps the group");
+    err_seq.iso_release = 4'b0001;
+    tick();
+    err_seq = '0;
+    check(seq_core_ctrl[0].warm_reset, "ISO_RELEASE refused while the port carries the group");
+    err_seq.safe[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    err_seq.safe_release[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(seq_stat.table_q.group[0].state == GROUP_NONE && !seq_vote_ctrl.active,
+          "degraded triple dissolved");
+    err_seq.iso_release = 4'b0111;
+    tick();
+    err_seq = '0;
+    err_seq.tested = 4'b0111;
+    tick();
+    err_seq = '0;
+  endtask
+
+  // Copy disagreement
+  task automatic test_copy_error();
+    force dut.u_copy_b.stored_state_q.trigger = dut.u_copy_a.stored_state_q.trigger;
+    tick(2);
+    check(seq_err[ERR_CTRL_COPY] == '1, "ERR_CTRL_COPY names all cores");
+    release dut.u_copy_b.stored_state_q.trigger;
+    tick(2);
+    check(seq_err[ERR_CTRL_COPY] == '0, "compare clean again");
+  endtask
+
+  // Random operations, checked by the bound checker and the port models
+  task automatic test_random(int unsigned rounds);
+    int unsigned errors_before;
+    errors_before = stray_answers;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      int unsigned pick;
+      pick = $urandom_range(0, 9);
+      case (pick)
+        0: apb_join(2'($urandom_range(1, 3)));
+        1: try_issue($urandom_range(0, 3), WIN_REQUEST, 64'($urandom_range(1, 3)));
+        2, 3: try_issue($urandom_range(0, 3), WIN_JOIN);
+        4: begin
+          for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+            if (seq_stat.table_q.group[g].state == GROUP_LOCKED) begin
+              for (int unsigned p = 0; p < NUM_CORES; p++) exit_group[p] = '0;
+              exit_group[seq_stat.table_q.group[g].port] = seq_stat.table_q.group[g].members;
+              if (ones(
+                      seq_stat.table_q.group[g].members
+                  ) >= 2 && !pend_valid[seq_stat.table_q.group[g].port])
+                exit_group_now(seq_stat.table_q.group[g].members);
+            end
+          end
+        end
+        5: begin
+          int unsigned c;
+          c = $urandom_range(0, 3);
+          plat_seq_reset_req[c] = 1'b1;
+          tick($urandom_range(1, 4));
+          plat_seq_reset_req[c] = 1'b0;
+        end
+        6: begin
+          obs_seq.join_expire = 1'b1;
+          tick();
+          obs_seq.join_expire = 1'b0;
+        end
+        7: busy = 4'($urandom_range(0, 15));
+        8: begin
+          int unsigned g;
+          g = $urandom_range(0, 1);
+          if ($urandom_range(0, 3) == 0) begin
+            err_seq.safe[g] = 1'b1;
+            tick();
+            err_seq = '0;
+            tick(2);
+            err_seq.safe_release[g] = 1'b1;
+            tick();
+            err_seq = '0;
+            err_seq.iso_release = '1;
+            tick();
+            err_seq = '0;
+            err_seq.tested = '1;
+          end
+        end
+        default: ;
+      endcase
+      tick($urandom_range(1, 6));
+      err_seq = '0;
+      if (r % 50 == 49) busy = '0;
+    end
+    check(stray_answers == errors_before, "no answer without a pending access");
+    check(seq_err[ERR_CTRL_COPY] == '0, "copies agreed throughout");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    stray_answers = 0;
+    pend_valid = '0;
+    busy = '0;
+    rfire_wait = '{default: -1};
+    dropped = '{default: 0};
+    vote_seq_busy = 1'b0;
+    core_seq_exit = '0;
+    plat_seq_reset_req = '0;
+    sync_seq_trigger = 1'b0;
+    regs_seq_cfg = '0;
+    regs_seq_cfg.eligible = '1;
+    regs_seq_cfg.trigger_size = 2'd2;
+    regs_seq_cmd = '0;
+    obs_seq = '0;
+    err_seq = '0;
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      exit_group[p] = '0;
+      pend_op[p] = WIN_JOIN;
+      pend_data[p] = '0;
+    end
+
+    frame_reset();
+    test_frame_reset();
+    test_join_apb();
+    test_exit_success();
+    test_exit_busy();
+    test_request();
+    test_trigger();
+    test_priority();
+    test_first_n(2, 4'b1011);
+    test_first_n(0, 4'b1110);
+    test_first_n(3, 4'b0111);
+    test_barrier_reset();
+    test_group_warm_reset();
+    test_safe();
+    test_isolation();
+    test_copy_error();
+    frame_reset();
+    tick(12);
+    test_random(400);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,214 @@
+// Sequencer state and control types, shared by the two table copies and the top
+package pdl_seq_pkg;
+  import pdl_pkg::*;
+
+  localparam int unsigned STEP_W = 5;
+  localparam int unsigned FRAME_STEP_W = 4;
+  localparam logic [FRAME_STEP_W-1:0] FRAME_STEP_DONE = FRAME_STEP_W'(FRAME_RESET_CYCLES + 1);
+  localparam logic [STEP_W-1:0] RESET_STEP_LAST = STEP_W'(RESET_CYCLES - 1);
+  localparam logic [STEP_W-1:0] RELEASE_STEP_LAST = STEP_W'(MAX_SLOTS - 1);
+
+  // Everything that is held twice
+  typedef struct packed {
+    group_table_t table_q;
+    join_state_e join_state;
+    logic [1:0] join_size;
+    core_mask_t snapshot;
+    core_mask_t call;
+    core_mask_t arrived;
+    core_mask_t accepted;
+    core_idx_t pointer;
+    logic drained;
+    logic join_refused;
+    logic join_opened;
+    core_mask_t untested;
+    core_mask_t held;
+    core_mask_t exit_arrived;
+    core_mask_t released;
+    core_mask_t [NUM_GROUPS-1:0] formed;
+    logic [NUM_GROUPS-1:0] exit_success;
+    logic [NUM_GROUPS-1:0] exit_lead;
+    logic [NUM_GROUPS-1:0][1:0] exit_since;
+    logic [NUM_GROUPS-1:0] rewarm;
+    logic [NUM_GROUPS-1:0][STEP_W-1:0] step;
+    logic [FRAME_STEP_W-1:0] frame_step;
+    logic trigger;
+  } seq_state_t;
+
+  // Registered decodes of one copy
+  typedef struct packed {
+    port_ctrl_t [NUM_CORES-1:0] port;
+    core_ctrl_t [NUM_CORES-1:0] core;
+    vote_ctrl_t vote;
+    entry_mask_t cmp_enable;
+    core_mask_t locked;
+    core_mask_t drain;
+    win_status_t [NUM_CORES-1:0] status;
+  } seq_ctrl_t;
+
+  // Decisions of one cycle
+  typedef struct packed {
+    win_rsp_t [NUM_CORES-1:0] answer;
+    err_flags_t err;
+    logic boundary;
+    logic regroup;
+  } seq_event_t;
+
+  function automatic logic [2:0] count_of(core_mask_t mask);
+    logic [2:0] count;
+    count = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) count = count + 3'(mask[c]);
+    return count;
+  endfunction
+
+  function automatic core_idx_t lowest(core_mask_t mask);
+    core_idx_t index;
+    index = '0;
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (mask[c]) index = core_idx_t'(c);
+    end
+    return index;
+  endfunction
+
+  // Slot of a core among the cores its group was formed with, in core-index order
+  function automatic slot_t slot_in(core_mask_t formed, logic [1:0] size, int unsigned core);
+    logic [2:0] rank;
+    rank = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (c < core && formed[c]) rank = rank + 3'd1;
+    end
+    if (size == 2'd2) return (rank == 3'd0) ? 2'd0 : 2'd2;
+    return slot_t'(rank);
+  endfunction
+
+  // Datapath controls of a state, registered by each copy
+  // The decode reads the table, the join state and the step counters only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seq_ctrl_t seq_decode(seq_state_t state);
+    seq_ctrl_t ctrl;
+    logic frame_busy;
+    core_mask_t carried;
+    logic [NUM_CORES-1:0] carried_group;
+
+    ctrl = '0;
+    frame_busy = state.frame_step != FRAME_STEP_DONE;
+
+    carried = '0;
+    carried_group = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (state.table_q.group[g].state != GROUP_NONE &&
+          !state.released[state.table_q.group[g].port]) begin
+        carried[state.table_q.group[g].port] = 1'b1;
+        carried_group[state.table_q.group[g].port] = 1'(g);
+      end
+    end
+
+    // Cores
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      core_entry_t  core;
+      group_entry_t entry;
+      core = state.table_q.core[c];
+      entry = state.table_q.group[core.group_id];
+      ctrl.core[c].source = core_idx_t'(c);
+      ctrl.core[c].vector = VEC_OWN;
+      ctrl.core[c].warm_reset = frame_busy || core.isolated || state.held[c];
+      if (core.member) begin
+        ctrl.core[c].source = entry.port;
+        ctrl.core[c].slot   = core.slot;
+        ctrl.core[c].voted  = entry.size == 2'd3;
+        ctrl.core[c].vector = state.rewarm[core.group_id] ? VEC_OWNER : VEC_RESTORE;
+        unique case (entry.state)
+          GROUP_RESET: ctrl.core[c].warm_reset = 1'b1;
+          // The group port's delayed view still carries readys from before the flush, so
+          // members held here look at their own flushed or quiet port instead
+          GROUP_QUIESCE, GROUP_SAFE: begin
+            ctrl.core[c].warm_reset = 1'b1;
+            ctrl.core[c].source = core_idx_t'(c);
+            ctrl.core[c].slot = '0;
+            ctrl.core[c].voted = 1'b0;
+          end
+          GROUP_RELEASE:
+          ctrl.core[c].warm_reset = frame_busy || state.step[core.group_id] < STEP_W'(core.slot);
+          default: ctrl.core[c].warm_reset = frame_busy;
+        endcase
+      end else if (core.isolated && carried[c]) begin
+        // An isolated owner must not see its own port, which still carries the group
+        ctrl.core[c].source = lowest(state.table_q.group[carried_group[c]].members);
+      end
+    end
+
+    // Ports
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      group_entry_t entry;
+      ctrl.port[p].mode = PORT_FREE;
+      if (carried[p]) begin
+        entry = state.table_q.group[carried_group[p]];
+        ctrl.port[p].mode = (entry.size == 2'd3) ? PORT_VOTED : PORT_PAIR;
+        ctrl.port[p].hold = state.exit_success[carried_group[p]] || entry.state == GROUP_RESET;
+        ctrl.port[p].flush = entry.state == GROUP_QUIESCE || entry.state == GROUP_SAFE;
+        ctrl.port[p].clear = entry.state == GROUP_RESET;
+      end else if (state.table_q.core[p].member) begin
+        // A quiet port sinks whatever still arrives
+        entry = state.table_q.group[state.table_q.core[p].group_id];
+        ctrl.port[p].mode = PORT_QUIET;
+        ctrl.port[p].hold = 1'b1;
+        ctrl.port[p].flush = 1'b1;
+        ctrl.port[p].clear = entry.state == GROUP_RESET;
+      end else begin
+        ctrl.port[p].flush = state.held[p] || state.table_q.core[p].isolated;
+      end
+      if (frame_busy) ctrl.port[p].flush = 1'b1;
+      ctrl.locked[p] = carried[p] || state.table_q.core[p].member;
+      ctrl.drain[p]  = state.join_state == JOIN_DRAIN && state.accepted[p];
+      if (ctrl.drain[p] && state.drained) ctrl.port[p].hold = 1'b1;
+    end
+
+    // Voted path and compare entries
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_entry_t entry;
+      logic compared;
+      entry = state.table_q.group[g];
+      if (entry.state != GROUP_NONE && entry.size == 2'd3) begin
+        ctrl.vote.active = 1'b1;
+        ctrl.vote.port   = entry.port[0];
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          if (state.formed[g][c]) begin
+            ctrl.vote.member[slot_in(state.formed[g], entry.size, c)] = core_idx_t'(c);
+            ctrl.vote.live[slot_in(state.formed[g], entry.size, c)]   = entry.members[c];
+          end
+        end
+        ctrl.vote.hold_write = state.exit_success[g] || entry.state == GROUP_RESET;
+        ctrl.vote.hold_read = state.exit_success[g] || entry.state == GROUP_RESET;
+        ctrl.vote.flush = entry.state == GROUP_QUIESCE || entry.state == GROUP_SAFE;
+      end
+      compared = entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT ||
+          (entry.state == GROUP_RELEASE && state.step[g] == RELEASE_STEP_LAST);
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (compared && entry.members[entry_first(e)] && entry.members[entry_second(e)])
+          ctrl.cmp_enable[e] = 1'b1;
+      end
+    end
+
+    // STATUS words, a group port answers with its owner's view
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      core_entry_t core;
+      core = state.table_q.core[p];
+      ctrl.status[p].core = core_idx_t'(p);
+      ctrl.status[p].isolated = state.untested[p];
+      ctrl.status[p].call = state.call[p];
+      ctrl.status[p].locked = ctrl.locked[p];
+      if (carried[p]) begin
+        ctrl.status[p].size = state.table_q.group[carried_group[p]].size;
+        ctrl.status[p].group_id = carried_group[p];
+      end else if (core.member) begin
+        ctrl.status[p].size = state.table_q.group[core.group_id].size;
+        ctrl.status[p].group_id = core.group_id;
+        ctrl.status[p].slot = core.slot;
+      end
+    end
+
+    return ctrl;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
