@@ -9,15 +9,26 @@ foreach library $libraries {
   read_liberty $library
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set sources {}
-set handle [open $file_list]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
-    lappend sources $line
+# Source files of a list, following nested -f lists
+proc list_sources {file_list} {
+  set sources {}
+  set handle [open $file_list]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      lappend sources {*}[list_sources [string trim [string range $line 3 end]]]
+    } else {
+      lappend sources $line
+    }
   }
+  close $handle
+  return $sources
 }
-close $handle
+
+set sources [list_sources $file_list]
 read_rtl -top pdl_frame {*}$sources
 read_sdc $constraints
 synthesize
