@@ -24,6 +24,10 @@ package pdl_port_tb_pkg;
     longint unsigned handed_cycle;
     longint unsigned shown_cycle;
     bit shown;
+    longint unsigned decided_cycle;
+    bit decided;
+    longint unsigned answered_cycle;
+    bit answered;
   endclass
 
   // One W beat of a request

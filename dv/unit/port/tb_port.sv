@@ -94,6 +94,7 @@ module tb;
   bit source_junk;
   bit reset_junk;
   bit join_hold;
+  bit answer_hold;
   bit answer_noise;
   bit check_fw_latency;
 
@@ -149,6 +150,7 @@ module tb;
   bit stub_answered;
   longint unsigned stub_answer_cycle;
   win_op_e stub_op;
+  port_txn stub_txn;
 
   // Scenario counts, each must be reached
   int unsigned seen_stall[3];
@@ -427,10 +429,14 @@ module tb;
     seq_win.data = rng.next();
     err_win.data = rng.next();
     if (!rst_n) return;
-    if (stub_busy && win_req.valid && stub_wait == 0 && !stub_answered &&
+    if (stub_busy && win_req.valid && stub_wait == 0 && !stub_answered && !answer_hold &&
         !(stub_op == WIN_JOIN && join_hold)) begin
       stub_answered = 1'b1;
       stub_answer_cycle = cycle;
+      if (stub_txn != null) begin
+        stub_txn.decided = 1'b1;
+        stub_txn.decided_cycle = cycle;
+      end
       case (stub_op)
         WIN_JOIN: seq_win = '{valid: 1'b1, error: 1'b0, data: WIN_CODE_REJECT};
         WIN_EXIT:
@@ -631,6 +637,8 @@ module tb;
                r_expect
                ));
         if (r_expect.last) begin
+          txn.answered = 1'b1;
+          txn.answered_cycle = cycle;
           if (txn.dest == DEST_WINDOW) seen_window[txn.op]++;
           void'(expect_r.pop_front());
           expect_r_beat = 0;
@@ -661,6 +669,8 @@ module tb;
                core_rsp.b,
                b_expect
                ));
+        txn.answered = 1'b1;
+        txn.answered_cycle = cycle;
         if (local_writes.size() != 0 && txn == local_writes[0]) void'(local_writes.pop_front());
         if (txn.dest == DEST_WINDOW) seen_window[txn.op]++;
         if (txn.dest == DEST_REFUSED) seen_refused++;
@@ -766,6 +776,7 @@ module tb;
         stub_wait = rng.chance(30) ? rng.below(20) : rng.below(3);
         if (win_req.op == WIN_JOIN || win_req.op == WIN_EXIT) txn = local_read;
         else txn = local_writes.size() != 0 ? local_writes[0] : null;
+        stub_txn = txn;
         if (txn == null) begin
           fail("window access shown that the source never sent");
         end else begin
@@ -864,6 +875,7 @@ module tb;
     w_dropped = 1'b0;
     aw_lag = 70;
     join_hold = 1'b0;
+    answer_hold = 1'b0;
     answer_noise = 1'b1;
     check_fw_latency = 1'b0;
     source_junk = 1'b0;
@@ -1103,6 +1115,83 @@ module tb;
       if (i % 2 == 0) void'(add_read(ax));
       else void'(add_write(ax, 1 + i % 4));
       if (i % 6 == 5) drain();
+    end
+  endtask
+
+  // A window read taken while a window write waits for its answer must queue behind the
+  // write. The stand-ins withhold every answer until the read has been taken, so that the
+  // write is still presented when the read arrives.
+  task automatic test_write_presented_first();
+    port_txn write_txn;
+    port_txn read_txn;
+    axi_ax_t ax;
+    int unsigned waited;
+    int unsigned held;
+    int unsigned hold_cycles;
+    bit taken_over;
+    set_mode(PORT_FREE, 2'b01);
+    p_source_valid = 100;
+    p_source_ready = 100;
+    for (int i = 0; i < 8; i++) begin
+      answer_hold = 1'b1;
+
+      // REQUEST or SELFTEST, presented and left waiting
+      ax = make_ax(2, 1'b1);
+      ax.addr[11:0] = {i % 2 == 0 ? 9'h002 : 9'h004, 3'(rng.below(8))};
+      write_txn = add_write(ax, i < 4 ? 2 : 3);
+      waited = 0;
+      while (!write_txn.shown && waited < 40) begin
+        step();
+        waited++;
+      end
+      if (!write_txn.shown) begin
+        fail("window write not presented");
+        answer_hold = 1'b0;
+        drain();
+        continue;
+      end
+
+      // JOIN or EXIT behind it
+      ax = make_ax(2, 1'b1);
+      ax.addr[11:0] = {(i / 2) % 2 == 0 ? 9'h000 : 9'h001, 3'(rng.below(8))};
+      read_txn = add_read(ax);
+
+      // The write keeps the presentation while the read waits at the port
+      waited = 0;
+      held = 0;
+      hold_cycles = 4 + rng.below(12);
+      taken_over = 1'b0;
+      while (held < hold_cycles && waited < 60 && !taken_over) begin
+        step();
+        waited++;
+        if (read_txn.handed) held++;
+        if (!(win_req.valid && win_req.op == write_txn.op && win_req.data == write_txn.word)) begin
+          fail($sformatf(
+               "unanswered %s presentation replaced by %s (valid %0d)",
+               write_txn.op.name(),
+               win_req.op.name(),
+               win_req.valid
+               ));
+          taken_over = 1'b1;
+        end
+      end
+      if (!read_txn.handed) fail("window read not taken while a window write waited");
+      if (read_txn.shown) fail("window read presented ahead of the waiting write");
+
+      // Write answered first, then the read is presented and answered
+      answer_hold = 1'b0;
+      drain();
+      if (!write_txn.decided || !read_txn.decided) begin
+        fail("window access never answered by the control unit");
+      end else begin
+        if (!read_txn.shown || read_txn.shown_cycle <= write_txn.decided_cycle)
+          fail("window read presented before the write was answered");
+        if (read_txn.decided_cycle <= write_txn.decided_cycle)
+          fail("window read answered before the write");
+      end
+      if (!write_txn.answered || !read_txn.answered ||
+          read_txn.answered_cycle <= write_txn.answered_cycle)
+        fail("source did not get the write answer ahead of the read answer");
     end
   endtask
 
@@ -1484,6 +1573,10 @@ module tb;
 
     begin_test("window answers");
     test_window_answers();
+    end_test();
+
+    begin_test("window read behind a waiting window write");
+    test_write_presented_first();
     end_test();
 
     begin_test("local answer ordering");
