@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Prove a surviving mutant equivalent to the RTL with eqy, module by module.
+
+The module that holds the mutated line is compared, before and after the fault, with every
+other file of the frame read alongside. A pass is recorded in equivalent.txt by hand, with
+the reasoning; this script only runs the proof.
+"""
+
+import argparse
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "mutants"
+
+
+def frame_sources(file_list):
+    sources = []
+    for line in (ROOT / file_list).read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#") or line.startswith("//"):
+            continue
+        if line.startswith("-f "):
+            sources += frame_sources(line[3:].strip())
+        else:
+            sources.append(line)
+    return sources
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mutant")
+    parser.add_argument("--build", default=str(ROOT / "build" / "equivalence"))
+    args = parser.parse_args()
+
+    with (HERE / "mutants.tsv").open() as handle:
+        rows = [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    row = next((row for row in rows if row["id"] == args.mutant), None)
+    if row is None:
+        sys.exit(f"no mutant {args.mutant}")
+
+    work = Path(args.build).resolve() / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    (work / "gold").mkdir(parents=True)
+    (work / "gate").mkdir(parents=True)
+    sources = frame_sources("rtl/pdl_frame.f")
+    for source in sources:
+        shutil.copy(ROOT / source, work / "gold")
+        shutil.copy(ROOT / source, work / "gate")
+
+    target = work / "gate" / Path(row["file"]).name
+    lines = target.read_text().splitlines(keepends=True)
+    found = [int(row["line"]) - 1]
+    if found[0] >= len(lines) or lines[found[0]].strip() != row["old"]:
+        found = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(found) != 1:
+        sys.exit(f"{row['id']}: line not found once in {row['file']}")
+    line = lines[found[0]]
+    lines[found[0]] = line[: len(line) - len(line.lstrip())] + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    module = re.search(r"^module\s+(\w+)", target.read_text(), re.MULTILINE).group(1)
+    (work / "proof.eqy").write_text(
+        f"[gold]\nread_slang {' '.join('gold/' + Path(s).name for s in sources)} --top {module}\n"
+        f"prep -top {module}\n\n"
+        f"[gate]\nread_slang {' '.join('gate/' + Path(s).name for s in sources)} --top {module}\n"
+        f"prep -top {module}\n\n"
+        "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n"
+    )
+    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True)
+    print(result.stdout[-600:])
+    verdict = "proved equivalent" if result.returncode == 0 else "not proved"
+    print(f"{row['id']} {module}: {verdict}")
+    sys.exit(result.returncode)
+
+
+if __name__ == "__main__":
+    main()
