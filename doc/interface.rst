@@ -1311,7 +1311,8 @@ stays in reset until the request falls.
 ``rst_ni`` is meant to be applied together with the interconnect's and the cores' resets.
 Applied alone, it abandons the transactions in flight. The frame keeps no record of them.
 While a core is held in warm reset after the frame reset, its port sinks any response that
-still arrives (RREADY and BREADY high). A response that arrives after the core has left
+still arrives (RREADY and BREADY high from the second cycle after ``rst_ni`` is released,
+because the port's state registers leave reset at the first clock edge). A response that arrives after the core has left
 reset is passed to the core like any other, and the outstanding counts stay at zero.
 
 Warm reset of a free core

@@ -1,0 +1,1357 @@
+// Transaction-level model of the frame: configuration, group state, join and exit, firewall,
+// error reaction and the pins that follow from them. The scoreboard feeds it the events it sees
+// at the pins and asks it what must happen next.
+typedef class pdl_scoreboard;
+
+typedef enum int {
+  SRC_APB,
+  SRC_REQUEST,
+  SRC_TRIGGER
+} join_source_e;
+
+typedef struct packed {
+  logic [31:0] value;
+  logic [31:0] mask;
+  bit use_range;
+  longint unsigned low;
+  longint unsigned high;
+  bit slverr;
+  bit slverr_free;
+} reg_predict_t;
+
+class pdl_ref_model;
+  pdl_scoreboard sb;
+
+  // Registers
+  granule_t win_base;
+  axi_addr_t restore;
+  core_mask_t eligible;
+  logic [1:0] trigger_size;
+  logic trigger_enable;
+  logic [15:0] timer_limit[NUM_TIMERS];
+  logic [31:0] heartbeat;
+  logic [63:0] selftest_expect;
+  logic [2:0] cst_entry;
+  fw_region_t shadow[NUM_REGIONS];
+  fw_region_t active[NUM_REGIONS];
+  bit fw_pending;
+  longint unsigned fw_commit_at;
+
+  // Per core
+  bit member[NUM_CORES];
+  int core_group[NUM_CORES];
+  int core_slot[NUM_CORES];
+  bit isolated[NUM_CORES];
+  bit untested[NUM_CORES];
+  bit platform_held[NUM_CORES];
+  bit released[NUM_CORES];
+  bit in_group_reset[NUM_CORES];
+  core_mask_t selftest_pass;
+  core_mask_t selftest_fail;
+
+  // Per group
+  group_state_e group_state[NUM_GROUPS];
+  core_mask_t group_members[NUM_GROUPS];
+  core_mask_t group_live[NUM_GROUPS];
+  int group_size[NUM_GROUPS];
+  int group_port[NUM_GROUPS];
+  core_mask_t exit_arrived[NUM_GROUPS];
+  longint unsigned exit_first_at[NUM_GROUPS];
+  longint unsigned exit_last_at[NUM_GROUPS];
+  bit exit_deciding[NUM_GROUPS];
+  bit exit_idle_seen[NUM_GROUPS];
+  bit exit_busy_seen[NUM_GROUPS];
+  bit exit_success[NUM_GROUPS];
+  core_mask_t exit_released[NUM_GROUPS];
+  longint unsigned exit_release_at[NUM_GROUPS];
+  longint unsigned group_reset_at[NUM_GROUPS];
+  longint unsigned group_release_at[NUM_GROUPS];
+  bit group_compare[NUM_GROUPS];
+  bit group_degraded[NUM_GROUPS];
+  bit group_quiesce_wait[NUM_GROUPS];
+  bit group_rewarm[NUM_GROUPS];
+  bit group_owner_vector[NUM_GROUPS];
+  longint unsigned group_reset_seen[NUM_GROUPS];
+  longint unsigned timer_start[NUM_GROUPS];
+  int unsigned timer_kind[NUM_GROUPS];
+  bit timer_running[NUM_GROUPS];
+
+  // Join
+  join_state_e join_state;
+  int join_size;
+  core_mask_t join_call;
+  core_mask_t join_snapshot;
+  core_mask_t join_arrived;
+  core_mask_t join_accepted;
+  bit join_refused;
+  bit join_opened;
+  bit join_status_loose;
+  int join_pointer;
+  int join_group;
+  longint unsigned join_open_at;
+  longint unsigned join_arrive_at[NUM_CORES];
+  axi_id_t join_id[NUM_CORES];
+  longint unsigned join_decided_at;
+  longint unsigned join_last_arrival;
+  longint unsigned join_drain_at;
+  bit join_drained;
+  core_mask_t arrivals_now;
+  bit request_queue_valid[$];
+  join_source_e request_source[$];
+  int request_size[$];
+  int request_port[$];
+  axi_id_t request_id[$];
+  longint unsigned request_at[$];
+  int request_serial[$];
+  int serial_next = 1;
+  logic [2:0] request_result[int];
+
+  // Errors
+  logic [NUM_ERR_SRC-1:0] sticky;
+  core_mask_t integrity;
+  core_mask_t availability;
+  bit first_valid;
+  int first_sources[$];
+  core_mask_t first_cores;
+  longint unsigned first_low;
+  longint unsigned first_high;
+  bit errors_loose;
+  core_mask_t first_pins;
+  bit first_avail;
+  bit first_stamp_known;
+  longint unsigned first_stamp;
+
+  // Comparator self-test
+  bit cst_busy;
+  bit cst_pass;
+  bit cst_fail;
+  bit cst_refused;
+  int cst_first;
+  int cst_second;
+  longint unsigned cst_start_at;
+
+  // Timing
+  longint unsigned frame_start;
+  longint unsigned settle_until;
+  longint unsigned heartbeat_start;
+  logic platform_reset_q[NUM_CORES];
+  logic platform_request[NUM_CORES];
+  logic trigger_q;
+  logic trigger_sync[3];
+
+  // Pins
+  pdl_expect reset_pin[NUM_CORES];
+  pdl_expect call_pin[NUM_CORES];
+  pdl_expect lock_pin[NUM_CORES];
+  pdl_expect integrity_pin[NUM_CORES];
+  pdl_expect availability_pin[NUM_CORES];
+
+  function new();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      reset_pin[c] = new($sformatf("frame_core_reset_o[%0d]", c), 1);
+      call_pin[c] = new($sformatf("join call on frame_core_msip_o[%0d]", c), 0);
+      lock_pin[c] = new($sformatf("lock pin of port %0d", c), 0);
+      integrity_pin[c] = new($sformatf("integrity pin of port %0d", c), 0);
+      availability_pin[c] = new($sformatf("availability pin of port %0d", c), 0);
+    end
+    power_reset(0);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset
+
+  function void power_reset(longint unsigned now);
+    win_base = WIN_BASE_RESET;
+    restore = '0;
+    eligible = '1;
+    trigger_size = 2;
+    trigger_enable = 0;
+    for (int t = 0; t < NUM_TIMERS; t++) timer_limit[t] = 1024;
+    heartbeat = 0;
+    selftest_expect = 0;
+    cst_entry = 0;
+    for (int n = 0; n < NUM_REGIONS; n++) begin
+      shadow[n] = '0;
+      active[n] = '0;
+      fw_active[n] = '0;
+      fw_previous[n] = '0;
+    end
+    fw_pending = 0;
+    win_base_view = WIN_BASE_RESET;
+    win_base_previous = WIN_BASE_RESET;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      member[c] = 0;
+      core_group[c] = -1;
+      core_slot[c] = 0;
+      isolated[c] = 0;
+      untested[c] = 0;
+      platform_held[c] = 0;
+      released[c] = 0;
+      in_group_reset[c] = 0;
+      platform_reset_q[c] = 0;
+      reset_pin[c].set(1);
+      call_pin[c].set(0);
+      lock_pin[c].set(0);
+      integrity_pin[c].set(0);
+      availability_pin[c].set(0);
+    end
+    selftest_pass = 0;
+    selftest_fail = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) clear_group(g);
+    join_state = JOIN_IDLE;
+    join_size = 0;
+    join_call = 0;
+    join_snapshot = 0;
+    join_arrived = 0;
+    join_accepted = 0;
+    join_refused = 0;
+    join_opened = 0;
+    join_status_loose = 0;
+    join_pointer = 0;
+    join_group = -1;
+    arrivals_now = 0;
+    request_queue_valid.delete();
+    request_source.delete();
+    request_size.delete();
+    request_port.delete();
+    request_id.delete();
+    request_at.delete();
+    request_serial.delete();
+    request_result.delete();
+    sticky = 0;
+    integrity = 0;
+    availability = 0;
+    first_valid = 0;
+    first_sources.delete();
+    first_cores = 0;
+    errors_loose = 0;
+    cst_busy = 0;
+    cst_pass = 0;
+    cst_fail = 0;
+    cst_refused = 0;
+    trigger_q = 0;
+    trigger_sync = '{0, 0, 0};
+    settle_until = now + 4;
+  endfunction
+
+  function void clear_group(int g);
+    group_state[g] = GROUP_NONE;
+    group_members[g] = 0;
+    group_live[g] = 0;
+    group_size[g] = 0;
+    group_port[g] = 0;
+    exit_arrived[g] = 0;
+    exit_deciding[g] = 0;
+    exit_success[g] = 0;
+    exit_released[g] = 0;
+    group_compare[g] = 0;
+    group_degraded[g] = 0;
+    group_quiesce_wait[g] = 0;
+    group_rewarm[g] = 0;
+    group_owner_vector[g] = 0;
+    group_reset_seen[g] = 0;
+    timer_running[g] = 0;
+  endfunction
+
+  // First cycle with rst_ni high
+  function void frame_released(longint unsigned now);
+    frame_start = now;
+    heartbeat_start = now;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (platform_request[c]) platform_held[c] = 1;
+      else reset_pin[c].change(0, now + FRAME_RESET_CYCLES, now + FRAME_RESET_CYCLES + 2);
+    end
+  endfunction
+
+  function void settle(longint unsigned now, int unsigned span = 6);
+    if (now + span > settle_until) settle_until = now + span;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Queries used by the scoreboard
+
+  function bit group_exists();
+    for (int g = 0; g < NUM_GROUPS; g++) if (group_state[g] != GROUP_NONE) return 1;
+    return 0;
+  endfunction
+
+  function int group_count();
+    int count;
+    count = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) if (group_state[g] != GROUP_NONE) count++;
+    return count;
+  endfunction
+
+  function bit triple_exists();
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (group_state[g] != GROUP_NONE && group_size[g] == 3) return 1;
+    return 0;
+  endfunction
+
+  // Port p carries the traffic of core p, alone or as the group's port
+  function bit port_is_group(int p);
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (group_state[g] != GROUP_NONE && group_port[g] == p && !exit_released[g][p]) return 1;
+    return 0;
+  endfunction
+
+  function int port_group(int p);
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (group_state[g] != GROUP_NONE && group_port[g] == p) return g;
+    return -1;
+  endfunction
+
+  function bit port_voted(int p);
+    int g;
+    g = port_group(p);
+    return g >= 0 && group_size[g] == 3 && !exit_released[g][p];
+  endfunction
+
+  function axi_addr_t expected_vector(int c, axi_addr_t platform_vector[NUM_CORES]);
+    int g;
+    g = core_group[c];
+    if (member[c] && g >= 0) begin
+      if (group_owner_vector[g]) return platform_vector[group_port[g]];
+      return restore;
+    end
+    return platform_vector[c];
+  endfunction
+
+  function int hart_source(int c);
+    if (member[c] && core_group[c] >= 0 && !released[c]) return group_port[core_group[c]];
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Firewall
+
+  typedef enum int {
+    FW_ALLOW,
+    FW_REFUSE,
+    FW_EITHER
+  } fw_decision_e;
+
+  // Decision for a free port's AW handed over in cycle hs, taken two cycles later
+  function fw_decision_e firewall(int p, axi_addr_t addr, longint unsigned hs);
+    bit hit_now;
+    bit hit_before;
+    hit_now = region_hit(active, addr);
+    hit_before = region_hit(fw_previous, addr);
+    if (fw_changed > hs && fw_changed <= hs + 2 && hit_now != hit_before) return FW_EITHER;
+    return hit_now ? FW_REFUSE : FW_ALLOW;
+  endfunction
+
+  function void fw_commit(longint unsigned now);
+    if (!fw_pending) return;
+    for (int n = 0; n < NUM_REGIONS; n++) begin
+      fw_previous[n] = active[n];
+      active[n] = shadow[n];
+      fw_active[n] = shadow[n];
+    end
+    fw_changed = now;
+    fw_pending = 0;
+    settle(now);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Errors
+
+  function void raise(err_src_e source, core_mask_t cores, longint unsigned earliest,
+                      longint unsigned latest);
+    bit avail;
+    core_mask_t lit;
+    avail = ERR_AVAILABILITY_MASK[source];
+    sticky[source] = 1;
+    lit = cores;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (cores[c] && member[c] && core_group[c] >= 0) lit |= group_members[core_group[c]];
+    if (!first_valid) begin
+      first_valid = 1;
+      first_sources.delete();
+      first_sources.push_back(source);
+      first_cores = cores;
+      first_low = earliest;
+      first_high = latest;
+      first_pins = lit;
+      first_avail = avail;
+      first_stamp_known = 0;
+    end else if (earliest <= first_high && first_low + 2 >= earliest) begin
+      first_sources.push_back(source);
+      first_cores |= cores;
+    end
+    for (int p = 0; p < NUM_CORES; p++) begin
+      if (!lit[p]) continue;
+      if (avail) begin
+        availability[p] = 1;
+        availability_pin[p].change(1, earliest, latest);
+      end else begin
+        integrity[p] = 1;
+        integrity_pin[p].change(1, earliest, latest);
+      end
+    end
+    tb_info($sformatf("model: error %s cores %b expected in [%0d,%0d]", source.name(), cores,
+                      earliest, latest));
+    settle(latest);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+
+  function logic [31:0] strobe_merge(logic [31:0] old_value, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] merged;
+    merged = old_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) merged[b*8+:8] = data[b*8+:8];
+    return merged;
+  endfunction
+
+  function logic [7:0] group_status_byte(int c);
+    logic [7:0] value;
+    value = 0;
+    value[0] = in_member_mask(c);
+    value[1] = (core_group[c] > 0) && in_member_mask(c);
+    value[3:2] = in_member_mask(c) ? 2'(core_slot[c]) : 2'b0;
+    value[4] = isolated[c];
+    value[5] = untested[c];
+    value[6] = platform_request[c];
+    return value;
+  endfunction
+
+  // An outvoted core leaves the member mask, though its port may still carry the group
+  function bit in_member_mask(int c);
+    return member[c] && !released[c] && core_group[c] >= 0 && group_live[core_group[c]][c];
+  endfunction
+
+  function logic [31:0] group_register(int g);
+    logic [31:0] value;
+    value = 0;
+    value[2:0] = group_state[g];
+    value[7:4] = group_live[g];
+    value[9:8] = 2'(group_size[g]);
+    value[13:12] = 2'(group_port[g]);
+    return value;
+  endfunction
+
+  function bit dynamic_settled(longint unsigned now);
+    return now >= settle_until;
+  endfunction
+
+  function reg_predict_t read_register(logic [11:0] addr, longint unsigned now);
+    reg_predict_t p;
+    int n;
+    p = '0;
+    p.mask = '1;
+    case (addr)
+      12'h000: p.value = 32'h5044_4C53;
+      12'h004: p.value = 32'h0001_0000;
+      12'h008: p.value = {4'h0, win_base};
+      12'h00C: p.value = restore[31:0];
+      12'h010: p.value = {24'h0, restore[39:32]};
+      12'h014: p.value = {28'h0, eligible};
+      12'h018: p.value = {27'h0, trigger_enable, 2'b00, trigger_size};
+      12'h01C: begin
+        p.value = 0;
+        p.slverr_free = 1;
+      end
+      12'h020: begin
+        p.value[1:0] = join_state;
+        p.value[7:4] = join_call;
+        p.value[11:8] = join_arrived;
+        p.value[15:12] = join_accepted;
+        p.value[17:16] = 2'(join_size);
+        p.value[24] = join_refused;
+        p.value[25] = join_opened;
+        if (join_status_loose) p.mask[25:24] = 0;
+        if (join_state == JOIN_DRAIN) p.mask[11:8] = 0;
+        if (!dynamic_settled(now)) p.mask = 0;
+      end
+      12'h024: begin
+        for (int c = 0; c < NUM_CORES; c++) begin
+          p.value[c*8+:8] = group_status_byte(c);
+          if (isolated[c]) p.mask[c*8+5] = 0;
+        end
+        if (!dynamic_settled(now)) p.mask = 0;
+      end
+      12'h028, 12'h02C: begin
+        p.value = group_register(addr == 12'h028 ? 0 : 1);
+        if (!dynamic_settled(now)) p.mask = 0;
+      end
+      12'h030, 12'h034, 12'h038, 12'h03C, 12'h040, 12'h044:
+      p.value = {16'h0, timer_limit[(addr-12'h030)/4]};
+      12'h048: p.value = heartbeat;
+      12'h04C: begin
+        p.use_range = 1;
+        p.low = now - frame_start - 1;
+        p.high = now - frame_start + 1;
+        p.mask = '1;
+      end
+      12'h050: p.value = 0;
+      12'h060: begin
+        p.value = {9'h0, sticky};
+        p.value[0] = 0;
+        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+      end
+      12'h064: begin
+        p.value = {20'h0, availability, 4'h0, integrity};
+        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+      end
+      12'h068: begin
+        p.value[31] = first_valid;
+        p.mask = 32'h8000_0000;
+        if (first_valid && first_sources.size() == 1) begin
+          p.value[4:0] = first_sources[0];
+          p.mask[4:0] = '1;
+          for (int c = NUM_CORES - 1; c >= 0; c--) if (first_cores[c]) p.value[9:8] = 2'(c);
+          p.mask[9:8] = '1;
+        end
+        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+      end
+      12'h06C: begin
+        if (first_valid && first_stamp_known && !errors_loose) p.value = 32'(first_stamp);
+        else p.mask = 0;
+      end
+      12'h070: p.value = 0;
+      12'h080, 12'h088: begin
+        p.value = 0;
+        p.slverr_free = 1;
+      end
+      12'h084: begin
+        for (int c = 0; c < NUM_CORES; c++) begin
+          p.value[c] = isolated[c];
+          p.value[8+c] = untested[c];
+          if (isolated[c]) p.mask[8+c] = 0;
+        end
+        if (!dynamic_settled(now)) p.mask = 0;
+      end
+      12'h08C: p.value = selftest_expect[31:0];
+      12'h090: p.value = selftest_expect[63:32];
+      12'h094: begin
+        p.value = {20'h0, selftest_fail, 4'h0, selftest_pass};
+        if (!dynamic_settled(now)) p.mask = 0;
+      end
+      12'h0A0: p.value = {29'h0, cst_entry};
+      12'h0A4: begin
+        p.value = {28'h0, cst_refused, cst_fail, cst_pass, cst_busy};
+        if (cst_busy && now - cst_start_at > 2 * CMP_W - 8) p.mask[3:0] = 0;
+        if (!dynamic_settled(now)) p.mask = 0;
+      end
+      12'h0C0: begin
+        p.value = {31'h0, fw_pending};
+        if (!dynamic_settled(now)) p.mask = 0;
+      end
+      12'h0C4: begin
+        p.value = {30'h0, 1'b0, fw_pending};
+        if (!dynamic_settled(now)) p.mask = 0;
+      end
+      default: begin
+        if (addr >= 12'h100 && addr < 12'h200 && addr[3:2] != 2'b11) begin
+          n = (addr - 12'h100) / 16;
+          case (addr[3:2])
+            2'b00: p.value = {4'h0, shadow[n].base};
+            2'b01: p.value = {4'h0, shadow[n].limit};
+            default: p.value = {31'h0, shadow[n].enable};
+          endcase
+        end else begin
+          p.value = 0;
+          p.slverr = 1;
+        end
+      end
+    endcase
+    return p;
+  endfunction
+
+  function bit read_only(logic [11:0] addr);
+    return addr inside {12'h000, 12'h004, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h04C, 12'h050,
+                        12'h06C, 12'h070, 12'h084, 12'h094, 12'h0A4, 12'h0C4};
+  endfunction
+
+  // Returns the expected PSLVERR of a write and applies it
+  function bit write_register(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                              longint unsigned now, output bit slverr_free);
+    logic [31:0] merged;
+    reg_predict_t probe;
+    slverr_free = 0;
+    probe = read_register(addr, now);
+    if (probe.slverr) return 1;
+    if (read_only(addr)) return 1;
+    case (addr)
+      12'h008: begin
+        merged = strobe_merge({4'h0, win_base}, data, strb);
+        win_base_previous = win_base;
+        win_base = merged[27:0];
+        win_base_view = win_base;
+        win_changed = now;
+        rom_window = win_base;
+      end
+      12'h00C: restore[31:0] = strobe_merge(restore[31:0], data, strb);
+      12'h010: begin
+        merged = strobe_merge({24'h0, restore[39:32]}, data, strb);
+        restore[39:32] = merged[7:0];
+      end
+      12'h014: begin
+        merged = strobe_merge({28'h0, eligible}, data, strb);
+        eligible = merged[3:0];
+      end
+      12'h018: begin
+        merged = strobe_merge({27'h0, trigger_enable, 2'b00, trigger_size}, data, strb);
+        trigger_size = merged[1:0];
+        trigger_enable = merged[4];
+      end
+      12'h01C: queue_request(SRC_APB, data[1:0], -1, 0, now);
+      12'h030, 12'h034, 12'h038, 12'h03C, 12'h040, 12'h044: begin
+        merged = strobe_merge({16'h0, timer_limit[(addr-12'h030)/4]}, data, strb);
+        timer_limit[(addr-12'h030)/4] = (merged[15:0] < TIMER_MIN) ? 16'(TIMER_MIN) : merged[15:0];
+      end
+      12'h048: begin
+        merged = strobe_merge(heartbeat, data, strb);
+        heartbeat = (merged != 0 && merged < HEARTBEAT_MIN) ? HEARTBEAT_MIN : merged;
+        heartbeat_start = now;
+      end
+      12'h060: begin
+        for (int s = 1; s < NUM_ERR_SRC; s++) if (data[s]) sticky[s] = 0;
+        settle(now, 3);
+      end
+      12'h064: begin
+        for (int p = 0; p < NUM_CORES; p++) begin
+          if (data[p] && integrity[p]) begin
+            integrity[p] = 0;
+            integrity_pin[p].change(0, now + 1, now + 2);
+          end
+          if (data[8+p] && availability[p]) begin
+            availability[p] = 0;
+            availability_pin[p].change(0, now + 1, now + 2);
+          end
+        end
+        settle(now, 3);
+      end
+      12'h068: if (data[31]) begin
+        first_valid = 0;
+        settle(now, 3);
+      end
+      12'h080: begin
+        for (int g = 0; g < NUM_GROUPS; g++)
+          if (data[g] && group_state[g] == GROUP_SAFE) dissolve_safe(g, now);
+      end
+      12'h088: return iso_release(data[3:0], now);
+      12'h08C: selftest_expect[31:0] = strobe_merge(selftest_expect[31:0], data, strb);
+      12'h090: selftest_expect[63:32] = strobe_merge(selftest_expect[63:32], data, strb);
+      12'h0A0: begin
+        merged = strobe_merge({29'h0, cst_entry}, data, strb);
+        cst_entry = merged[2:0];
+        if (data[8]) cst_start(now);
+      end
+      12'h0C0: begin
+        if (data[0] && !fw_pending) begin
+          fw_pending = 1;
+          fw_commit_at = now;
+          if (!group_exists()) fw_commit(now + 1);
+          settle(now);
+        end
+      end
+      default: begin
+        if (addr >= 12'h100 && addr < 12'h200) begin
+          int n;
+          n = (addr - 12'h100) / 16;
+          if (fw_pending) return 1;
+          case (addr[3:2])
+            2'b00: begin
+              merged = strobe_merge({4'h0, shadow[n].base}, data, strb);
+              shadow[n].base = merged[27:0];
+            end
+            2'b01: begin
+              merged = strobe_merge({4'h0, shadow[n].limit}, data, strb);
+              shadow[n].limit = merged[27:0];
+            end
+            default: begin
+              merged = strobe_merge({31'h0, shadow[n].enable}, data, strb);
+              shadow[n].enable = merged[0];
+            end
+          endcase
+        end
+      end
+    endcase
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Join
+
+  function void queue_request(join_source_e source, int size, int port, axi_id_t id,
+                              longint unsigned when);
+    if (source == SRC_REQUEST) begin
+      sb.push_local_b(port, id, AXI_RESP_OKAY, TAG_REQUEST, 0, serial_next);
+      request_serial.push_back(serial_next++);
+    end else request_serial.push_back(0);
+    request_queue_valid.push_back(1);
+    request_source.push_back(source);
+    request_size.push_back(size);
+    request_port.push_back(port);
+    request_id.push_back(id);
+    request_at.push_back(when);
+    for (int c = 0; c < NUM_CORES; c++) call_pin[c].free();
+    settle(when + 6);
+  endfunction
+
+  function core_mask_t eligible_now();
+    core_mask_t mask;
+    mask = 0;
+    for (int c = 0; c < NUM_CORES; c++)
+      mask[c] = !member[c] && !isolated[c] && !untested[c] && !platform_held[c] &&
+          !cst_core(c) && eligible[c];
+    return mask;
+  endfunction
+
+  function bit cst_core(int c);
+    return cst_busy && (c == cst_first || c == cst_second);
+  endfunction
+
+  function bit refuse_reason(int size, output string reason);
+    core_mask_t snapshot;
+    snapshot = eligible_now();
+    reason = "";
+    if (join_state != JOIN_IDLE || join_group >= 0) reason = "a join is running";
+    else if (size != 2 && size != 3) reason = "size not 2 or 3";
+    else if (size > $countones(snapshot)) reason = "too few eligible cores";
+    else if (size == 3 && group_exists()) reason = "a group exists";
+    else if (size == 2 && (group_count() >= 2 || triple_exists())) reason = "no free group";
+    return reason != "";
+  endfunction
+
+  // Requests that met within a few cycles: the order in which the frame decodes them is not
+  // visible at the pins, so either may open
+  function void process_requests(longint unsigned now, bit at_once = 0);
+    int order[$];
+    bit ambiguous;
+    if (request_at.size() == 0) return;
+    if (now < request_at[0] + 2 && !at_once) return;
+    for (int i = 0; i < request_at.size(); i++) if (request_at[i] <= request_at[0] + 2) order.push_back(i);
+    ambiguous = order.size() > 1;
+    // Priority inside a cycle: APB, REQUEST writes by port, trigger
+    order.sort() with (request_at[item] * 16 + (request_source[item] == SRC_APB ? 0 :
+                        request_source[item] == SRC_REQUEST ? 1 + request_port[item] : 8));
+    foreach (order[k]) begin
+      int i;
+      string reason;
+      bit refused;
+      i = order[k];
+      refused = refuse_reason(request_size[i], reason);
+      if (ambiguous && k > 0 && join_state == JOIN_BARRIER && !refused) refused = 1;
+      if (refused) begin
+        tb_info($sformatf("model: join request from %s refused (%s)",
+                          request_source[i].name(), reason));
+        if (request_source[i] == SRC_REQUEST)
+          request_result[request_serial[i]] = {ambiguous, AXI_RESP_SLVERR};
+        else begin
+          join_refused = 1;
+          join_opened = 0;
+        end
+        if (ambiguous) join_status_loose = 1;
+      end else begin
+        open_join(request_size[i], request_at[i], ambiguous,
+                  request_source[i] == SRC_APB ? 2 : 4);
+        if (request_source[i] == SRC_REQUEST)
+          request_result[request_serial[i]] = {ambiguous, AXI_RESP_OKAY};
+      end
+    end
+    for (int c = 0; c < NUM_CORES; c++) if (call_pin[c].loose) call_pin[c].set(join_call[c]);
+    for (int k = order.size() - 1; k >= 0; k--) begin
+      request_queue_valid.delete(order[k]);
+      request_source.delete(order[k]);
+      request_size.delete(order[k]);
+      request_port.delete(order[k]);
+      request_id.delete(order[k]);
+      request_at.delete(order[k]);
+      request_serial.delete(order[k]);
+    end
+  endfunction
+
+  function void open_join(int size, longint unsigned when, bit ambiguous, int slack);
+    join_snapshot = eligible_now();
+    join_call = join_snapshot;
+    join_size = size;
+    join_state = JOIN_BARRIER;
+    join_arrived = 0;
+    join_accepted = 0;
+    join_refused = 0;
+    join_opened = 1;
+    join_status_loose = ambiguous;
+    join_open_at = when + 1;
+    join_drained = 0;
+    for (int c = 0; c < NUM_CORES; c++) if (join_call[c]) call_pin[c].change(1, when + 1, when + slack);
+    tb_info($sformatf("model: join of %0d opened, call %b", size, join_call));
+    settle(when + 4);
+  endfunction
+
+  // A JOIN read decoded at the port of core c (one cycle after the core-side handshake)
+  function void join_read(int c, axi_id_t id, longint unsigned arrival);
+    if (join_state == JOIN_BARRIER && join_call[c] && !join_arrived[c]) begin
+      join_arrived[c] = 1;
+      join_arrive_at[c] = arrival;
+      join_id[c] = id;
+      arrivals_now[c] = 1;
+      join_last_arrival = arrival;
+      tb_info($sformatf("model: core %0d arrived at the barrier", c));
+      settle(arrival);
+    end else begin
+      sb.push_local_r(c, id, {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
+    end
+  endfunction
+
+  function void decide_join(longint unsigned now);
+    int ranked[$];
+    int accepted_count;
+    int last_accepted;
+    if (join_state != JOIN_BARRIER || $countones(join_arrived) < join_size) return;
+    for (int c = 0; c < NUM_CORES; c++) if (join_arrived[c]) ranked.push_back(c);
+    ranked.sort() with (join_arrive_at[item] * 8 + ((item - join_pointer + NUM_CORES) % NUM_CORES));
+    accepted_count = 0;
+    last_accepted = 0;
+    foreach (ranked[k]) begin
+      if (accepted_count < join_size) begin
+        join_accepted[ranked[k]] = 1;
+        accepted_count++;
+        last_accepted = ranked[k];
+      end else begin
+        sb.push_local_r(ranked[k], join_id[ranked[k]], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1,
+                        TAG_JOIN);
+      end
+    end
+    join_pointer = (last_accepted + 1) % NUM_CORES;
+    join_state = JOIN_DRAIN;
+    join_decided_at = now;
+    join_drain_at = join_last_arrival;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (join_call[c]) call_pin[c].change(0, join_last_arrival, join_last_arrival + 2);
+    join_call = 0;
+    tb_info($sformatf("model: join decided, accepted %b, pointer %0d", join_accepted,
+                      join_pointer));
+    settle(now);
+  endfunction
+
+  function int free_group_index();
+    for (int g = 0; g < NUM_GROUPS; g++) if (group_state[g] == GROUP_NONE) return g;
+    return -1;
+  endfunction
+
+  // Drain done: the group is formed and its members go to reset
+  function void form_group(longint unsigned now);
+    int g;
+    int slot;
+    int members;
+    g = free_group_index();
+    if (g < 0) begin
+      tb_error("model: no free group entry for an accepted join");
+      return;
+    end
+    join_group = g;
+    sb.diverged[g] = 0;
+    group_state[g] = GROUP_RESET;
+    group_members[g] = join_accepted;
+    group_live[g] = join_accepted;
+    group_size[g] = join_size;
+    group_reset_at[g] = now;
+    members = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!join_accepted[c]) continue;
+      if (members == 0) group_port[g] = c;
+      slot = (join_size == 2) ? members * 2 : members;
+      members++;
+      member[c] = 1;
+      core_group[c] = g;
+      core_slot[c] = slot;
+      released[c] = 0;
+      in_group_reset[c] = 0;
+      reset_pin[c].change(1, now, now + RESET_CYCLES);
+      lock_pin[c].change(1, now + 1, now + RESET_CYCLES + 1);
+      sb.hold_from[c] = now;
+    end
+    join_state = JOIN_IDLE;
+    join_accepted = 0;
+    join_arrived = 0;
+    join_snapshot = 0;
+    join_drained = 1;
+    timer_start[g] = now;
+    timer_kind[g] = TIMER_RESET;
+    timer_running[g] = 1;
+    tb_info($sformatf("model: group %0d formed, members %b, port %0d", g, group_members[g],
+                      group_port[g]));
+    settle(now + 24);
+  endfunction
+
+  // The slot-0 member's warm reset fell: the others follow one cycle per slot
+  function void release_started(int g, longint unsigned now);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!member[c] || core_group[c] != g || core_slot[c] == 0 || isolated[c]) continue;
+      reset_pin[c].change(0, now + core_slot[c], now + core_slot[c]);
+    end
+    group_release_at[g] = now;
+    group_state[g] = GROUP_LOCKED;
+    timer_running[g] = 0;
+    for (int c = 0; c < NUM_CORES; c++) if (group_members[g][c]) in_group_reset[c] = 0;
+    if (!group_rewarm[g]) begin
+      heartbeat_start = now;
+      if (join_group == g) join_group = -1;
+      fw_commit(now);
+    end
+    group_rewarm[g] = 0;
+    settle(now + 4);
+  endfunction
+
+  // A change of a core's warm reset pin that the model announced has landed
+  function void reset_landed(int c, logic level, longint unsigned now);
+    int g;
+    g = core_group[c];
+    if (!member[c] || g < 0) return;
+    if (level && group_state[g] == GROUP_RESET && !group_rewarm[g]) begin
+      if (group_reset_seen[g] == 0) group_reset_seen[g] = now;
+      else if (group_reset_seen[g] != now)
+        tb_error($sformatf("members of group %0d entered warm reset in different cycles", g));
+      lock_pin[c].change(1, now + 1, now + 1);
+      if (core_slot[c] == 0) begin
+        reset_pin[c].change(0, now + RESET_CYCLES, now + RESET_CYCLES);
+        sb.note_reset_step(g, now);
+      end
+    end
+    if (!level && core_slot[c] == 0 && group_state[g] == GROUP_RESET) release_started(g, now);
+  endfunction
+
+  // Reserved-window access decoded at port p (for a write, once its data has arrived)
+  function void window_access(int p, axi_ax_t ax, bit is_write, logic [127:0] wdata,
+                              longint unsigned now);
+    logic [11:0] offset;
+    logic [63:0] lane;
+    bit legal;
+    offset = {ax.addr[11:3], 3'b000};
+    legal = ax.len == 0 && ax.size <= 3;
+    lane = wdata[63:0];
+    if (!is_write) begin
+      if (legal && offset == WIN_OFS_JOIN) join_read(p, ax.id, now + 1);
+      else if (legal && offset == WIN_OFS_EXIT) exit_read(p, ax.id, now);
+      else if (legal && offset == WIN_OFS_STATUS)
+        sb.push_local_r(p, ax.id, {2{status_word(p)}}, AXI_RESP_OKAY, 1, TAG_STATUS);
+      else sb.push_local_r(p, ax.id, 0, AXI_RESP_SLVERR, int'(ax.len) + 1, TAG_WINDOW);
+    end else begin
+      if (legal && offset == WIN_OFS_REQUEST) queue_request(SRC_REQUEST, lane[1:0], p, ax.id, now);
+      else if (legal && offset == WIN_OFS_SELFTEST) begin
+        selftest_write(p, lane, now);
+        sb.push_local_b(p, ax.id, AXI_RESP_OKAY, TAG_SELFTEST);
+      end else sb.push_local_b(p, ax.id, AXI_RESP_SLVERR, TAG_WINDOW);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Exit
+
+  function void exit_arrival(int c, longint unsigned now);
+    int g;
+    g = core_group[c];
+    if (g < 0 || !member[c] || released[c]) return;
+    if (group_state[g] != GROUP_LOCKED && group_state[g] != GROUP_EXIT) return;
+    if (exit_arrived[g] == 0) begin
+      exit_first_at[g] = now;
+      group_state[g] = GROUP_EXIT;
+      timer_start[g] = now;
+      timer_kind[g] = TIMER_EXIT;
+      timer_running[g] = 1;
+    end
+    exit_arrived[g][c] = 1;
+    exit_last_at[g] = now;
+    if ((exit_arrived[g] & group_live[g]) == group_live[g]) begin
+      exit_deciding[g] = 1;
+      exit_idle_seen[g] = 0;
+      exit_busy_seen[g] = 0;
+    end
+    settle(now);
+  endfunction
+
+  // The port's own EXIT read: answered once every member has arrived
+  function void exit_read(int p, axi_id_t id, longint unsigned now);
+    int g;
+    g = port_group(p);
+    if (g < 0 || !port_is_group(p) || group_state[g] == GROUP_SAFE) begin
+      sb.push_local_r(p, id, {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_EXIT);
+      return;
+    end
+    sb.push_local_r(p, id, 0, AXI_RESP_OKAY, 1, TAG_EXIT, g);
+  endfunction
+
+  // Check an EXIT answer as it reaches the port's core
+  function bit exit_answer_ok(int g, logic [63:0] code, longint unsigned now);
+    if (!exit_deciding[g]) begin
+      tb_error($sformatf("EXIT answered for group %0d before every member arrived", g));
+      return 0;
+    end
+    if (code == WIN_CODE_SUCCESS && !exit_idle_seen[g]) begin
+      tb_error($sformatf("EXIT of group %0d answered SUCCESS with transfers outstanding", g));
+      return 0;
+    end
+    if (code == WIN_CODE_BUSY && !exit_busy_seen[g]) begin
+      tb_error($sformatf("EXIT of group %0d answered BUSY with nothing outstanding", g));
+      return 0;
+    end
+    if (code != WIN_CODE_SUCCESS && code != WIN_CODE_BUSY) begin
+      tb_error($sformatf("EXIT of group %0d answered %h", g, code));
+      return 0;
+    end
+    exit_deciding[g] = 0;
+    if (code == WIN_CODE_BUSY) begin
+      exit_arrived[g] = 0;
+      group_state[g] = GROUP_LOCKED;
+      timer_running[g] = 0;
+      tb_info($sformatf("model: group %0d exit refused busy", g));
+    end else begin
+      exit_success[g] = 1;
+      tb_info($sformatf("model: group %0d exit succeeded", g));
+    end
+    settle(now);
+    return 1;
+  endfunction
+
+  // A member consumed the SUCCESS answer in its own view
+  function void exit_consumed(int c, longint unsigned now);
+    int g;
+    g = core_group[c];
+    if (g < 0 || !exit_success[g] || released[c]) return;
+    released[c] = 1;
+    exit_released[g][c] = 1;
+    exit_release_at[g] = now + 1;
+    sb.exit_release(g, c, now + 1);
+    lock_pin[c].change(0, now + 2, now + 2);
+    if ((exit_released[g] & group_live[g]) == group_live[g]) dissolve(g, now + 1);
+    settle(now + 4);
+  endfunction
+
+  function void dissolve(int g, longint unsigned now);
+    if (!group_live[g][group_port[g]]) lock_pin[group_port[g]].change(0, now + 1, now + 1);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (group_members[g][c]) begin
+        member[c] = 0;
+        core_group[c] = -1;
+        released[c] = 0;
+      end
+    end
+    clear_group(g);
+    heartbeat_start = now;
+    fw_commit(now);
+    tb_info($sformatf("model: group %0d dissolved", g));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Error reaction
+
+  function void enter_safe(int g, longint unsigned now, longint unsigned deadline = 0);
+    if (deadline == 0) deadline = now + 8;
+    if (group_state[g] == GROUP_SAFE) return;
+    group_state[g] = GROUP_SAFE;
+    sb.cancel_exit(g);
+    exit_arrived[g] = 0;
+    exit_deciding[g] = 0;
+    timer_running[g] = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (group_members[g][c] && !isolated[c] && !released[c]) begin
+        reset_pin[c].change(1, now, deadline);
+      end
+    end
+    fw_commit(now);
+    settle(now + 8);
+    tb_info($sformatf("model: group %0d to safe state", g));
+  endfunction
+
+  function void dissolve_safe(int g, longint unsigned now);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_members[g][c]) continue;
+      member[c] = 0;
+      core_group[c] = -1;
+      if (!released[c]) begin
+        isolated[c] = 1;
+        untested[c] = 1;
+        lock_pin[c].change(0, now + 1, now + 3);
+      end
+      released[c] = 0;
+    end
+    clear_group(g);
+    settle(now + 4);
+  endfunction
+
+  function bit iso_release(core_mask_t mask, longint unsigned now);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!mask[c]) continue;
+      if (!isolated[c] || port_group(c) >= 0) return 1;
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!mask[c]) continue;
+      isolated[c] = 0;
+      untested[c] = 1;
+      selftest_pass[c] = 0;
+      selftest_fail[c] = 0;
+      if (!platform_request[c]) reset_pin[c].change(0, now + 1, now + 3);
+      else platform_held[c] = 1;
+    end
+    settle(now + 4);
+    return 0;
+  endfunction
+
+  // A divergence seen at the cores' pins
+  function void pair_mismatch(int g, longint unsigned seen, longint unsigned latest);
+    core_mask_t named;
+    named = group_live[g];
+    if (group_state[g] == GROUP_SAFE) return;
+    raise(ERR_MISMATCH, named, seen > 2 ? seen - 2 : 0, latest);
+    enter_safe(g, seen, latest + 3);
+  endfunction
+
+  function void triple_outvote(int g, int c, longint unsigned seen, longint unsigned latest);
+    if (group_state[g] == GROUP_SAFE) return;
+    if (group_degraded[g] || c < 0) begin
+      triple_no_majority(g, seen, latest);
+      return;
+    end
+    raise(ERR_OUTVOTE, core_mask_t'(1 << c), seen > 2 ? seen - 2 : 0, latest);
+    group_live[g][c] = 0;
+    group_degraded[g] = 1;
+    isolated[c] = 1;
+    untested[c] = 1;
+    exit_arrived[g][c] = 0;
+    if ((exit_arrived[g] & group_live[g]) == 0 && group_state[g] == GROUP_EXIT) begin
+      group_state[g] = GROUP_LOCKED;
+      timer_running[g] = 0;
+      exit_deciding[g] = 0;
+    end
+    reset_pin[c].change(1, seen, latest + 3);
+    if (c != group_port[g]) lock_pin[c].change(0, seen, latest + 4);
+    settle(latest + 4);
+  endfunction
+
+  function void triple_no_majority(int g, longint unsigned seen, longint unsigned latest);
+    if (group_state[g] == GROUP_SAFE) return;
+    raise(ERR_NO_MAJORITY, group_live[g], seen > 2 ? seen - 2 : 0, latest);
+    enter_safe(g, seen, latest + 3);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Comparator self-test
+
+  // The stamp is the counter value of the cycle before the first error shows on the pins
+  function void pin_landed(int p, bit avail, longint unsigned now);
+    if (first_valid && !first_stamp_known && first_pins[p] && first_avail == avail) begin
+      first_stamp_known = 1;
+      first_stamp = now - 1 - frame_start;
+    end
+  endfunction
+
+  function void cst_start(longint unsigned now);
+    int first;
+    int second;
+    bit refuse;
+    if (cst_entry >= NUM_ENTRIES) begin
+      cst_refused = 1;
+      return;
+    end
+    first = entry_first(cst_entry);
+    second = entry_second(cst_entry);
+    refuse = cst_busy || member[first] || member[second] ||
+        ((join_state != JOIN_IDLE) && (join_snapshot[first] || join_snapshot[second] ||
+                                       join_accepted[first] || join_accepted[second]));
+    if (refuse) begin
+      cst_refused = 1;
+      settle(now, 3);
+      return;
+    end
+    cst_refused = 0;
+    cst_busy = 1;
+    cst_pass = 0;
+    cst_fail = 0;
+    cst_first = first;
+    cst_second = second;
+    cst_start_at = now;
+    settle(now, 3);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Platform events
+
+  function void platform_reset(int c, logic level, longint unsigned now);
+    int g;
+    g = core_group[c];
+    if (level) begin
+      if (member[c] && g >= 0 && !released[c]) begin
+        if (group_port[g] == c && group_state[g] inside {GROUP_LOCKED, GROUP_EXIT}) begin
+          group_state[g] = GROUP_QUIESCE;
+          group_quiesce_wait[g] = 1;
+          group_rewarm[g] = 1;
+          group_owner_vector[g] = 1;
+          for (int m = 0; m < NUM_CORES; m++) begin
+            if (group_members[g][m] && group_live[g][m]) begin
+              reset_pin[m].change(1, now, now + 4);
+              in_group_reset[m] = 1;
+            end
+          end
+          exit_arrived[g] = 0;
+          exit_deciding[g] = 0;
+          timer_start[g] = now;
+          timer_kind[g] = TIMER_QUIESCE;
+          timer_running[g] = 1;
+          settle(now + 6);
+        end
+        return;
+      end
+      platform_held[c] = 1;
+      if (join_accepted[c] && join_state == JOIN_DRAIN) begin
+        abandon_join(c, now);
+      end else if (join_state == JOIN_BARRIER && join_arrived[c]) begin
+        join_arrived[c] = 0;
+      end
+      if (!isolated[c]) begin
+        reset_pin[c].change(1, now + 1, now + 1);
+      end
+      settle(now, 4);
+    end else begin
+      if (platform_held[c]) begin
+        platform_held[c] = 0;
+        if (!isolated[c]) begin
+          longint unsigned release_at;
+          release_at = frame_start + FRAME_RESET_CYCLES;
+          if (now + 1 > release_at) reset_pin[c].change(0, now + 1, now + 1);
+          else reset_pin[c].change(0, release_at, release_at + 2);
+        end
+        settle(now, 4);
+      end
+    end
+  endfunction
+
+  function void abandon_join(int c, longint unsigned now);
+    for (int m = 0; m < NUM_CORES; m++)
+      if (join_accepted[m] && m != c)
+        sb.push_local_r(m, join_id[m], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
+    raise(ERR_JOIN_ABANDON, join_accepted, now, now + 4);
+    join_state = JOIN_IDLE;
+    join_accepted = 0;
+    join_arrived = 0;
+    join_snapshot = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Every cycle
+
+  function void tick(longint unsigned now);
+    process_requests(now);
+
+    // Join
+    if (arrivals_now != 0) begin
+      decide_join(now);
+      arrivals_now = 0;
+    end
+    if (join_state == JOIN_BARRIER && now == join_open_at + timer_limit[TIMER_BARRIER]) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (join_arrived[c])
+          sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
+        if (join_call[c]) call_pin[c].change(0, now - 1, now + 3);
+      end
+      raise(ERR_TIMER_BARRIER, join_call, now - 1, now + 4);
+      join_state = JOIN_IDLE;
+      join_call = 0;
+      join_arrived = 0;
+      join_snapshot = 0;
+    end
+    if (join_state == JOIN_DRAIN) begin
+      bit idle;
+      idle = 1;
+      for (int c = 0; c < NUM_CORES; c++) if (join_accepted[c] && !sb.port_idle(c)) idle = 0;
+      if (idle) begin
+        longint unsigned done;
+        done = join_last_arrival + 1;
+        for (int c = 0; c < NUM_CORES; c++)
+          if (join_accepted[c] && sb.last_response[c] + 1 > done) done = sb.last_response[c] + 1;
+        sb.note_drain(done, join_last_arrival);
+        form_group(done);
+      end else if (now == join_drain_at + timer_limit[TIMER_DRAIN]) begin
+        for (int c = 0; c < NUM_CORES; c++)
+          if (join_accepted[c])
+            sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
+        raise(ERR_TIMER_DRAIN, join_accepted, now - 1, now + 4);
+        join_state = JOIN_IDLE;
+        join_accepted = 0;
+        join_arrived = 0;
+        join_snapshot = 0;
+      end
+    end
+
+    // Groups
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (group_state[g] == GROUP_NONE) continue;
+      if (exit_deciding[g]) begin
+        if (sb.group_outstanding(g) == 0) exit_idle_seen[g] = 1;
+        else exit_busy_seen[g] = 1;
+      end
+      if (group_state[g] == GROUP_QUIESCE && group_quiesce_wait[g] &&
+          !platform_held_raw(group_port[g]) && sb.port_idle(group_port[g])) begin
+        group_quiesce_wait[g] = 0;
+        group_state[g] = GROUP_RESET;
+        group_reset_at[g] = now;
+        timer_start[g] = now;
+        timer_kind[g] = TIMER_RESET;
+        for (int c = 0; c < NUM_CORES; c++)
+          if (group_members[g][c] && group_live[g][c] && core_slot[c] == 0)
+            reset_pin[c].change(0, now + RESET_CYCLES, now + RESET_CYCLES + 4);
+        settle(now + RESET_CYCLES + 8);
+      end
+      if (timer_running[g] && now == timer_start[g] + timer_limit[timer_kind[g]]) begin
+        raise(err_src_e'(int'(ERR_TIMER_BARRIER) + timer_kind[g]), group_live[g], now - 1,
+              now + 4);
+        enter_safe(g, now, now + 7);
+      end
+    end
+
+    // Heartbeat
+    if (heartbeat != 0 && now == heartbeat_start + heartbeat) begin
+      raise(ERR_HEARTBEAT, '1, now - 1, now + 6);
+      heartbeat_start = now;
+    end
+  endfunction
+
+  function bit platform_held_raw(int c);
+    return platform_request[c];
+  endfunction
+
+  // The self-test finished as read from CST_STATUS, and only a pass is good
+  function void cst_finished(bit pass, bit fail, longint unsigned now);
+    if (!cst_busy) return;
+    cst_busy = 0;
+    cst_pass = 1;
+    cst_fail = 0;
+    if (!pass || fail) tb_error("comparator self-test did not pass");
+    settle(now, 2);
+  endfunction
+
+  // SELFTEST window write of core c
+  function void selftest_write(int c, logic [63:0] signature, longint unsigned now);
+    if (!untested[c]) return;
+    if (signature == selftest_expect) begin
+      untested[c] = 0;
+      selftest_pass[c] = 1;
+      selftest_fail[c] = 0;
+    end else begin
+      selftest_pass[c] = 0;
+      selftest_fail[c] = 1;
+      raise(ERR_SELFTEST, core_mask_t'(1 << c), now, now + 6);
+    end
+    settle(now, 4);
+  endfunction
+
+  function logic [63:0] status_word(int c);
+    win_status_t status;
+    int g;
+    status = '0;
+    status.core = core_idx_t'(c);
+    g = core_group[c];
+    if (member[c] && g >= 0 && !released[c]) begin
+      status.size = 2'(group_size[g]);
+      status.group_id = (g > 0);
+      status.slot = 2'(core_slot[c]);
+      status.locked = 1;
+    end
+    status.isolated = untested[c];
+    status.call = join_call[c];
+    return status;
+  endfunction
+
+endclass
