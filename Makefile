@@ -1,0 +1,49 @@
+# Porpoise-DCLS build and check targets
+
+RTL_F := rtl/pdl_frame.f
+BUILD := build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+.PHONY: mutants-equiv
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants model synth clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Wno-MULTITOP --top-module pdl_frame rtl/lint.vlt -f $(RTL_F)
+
+lint-slang:
+	slang --top pdl_frame -f $(RTL_F)
+
+test: test-unit test-top
+
+test-unit:
+	python3 dv/run_units.py --sim $(SIM) --build $(BUILD)/unit --jobs $(JOBS)
+
+test-top:
+	python3 dv/run_tests.py --sim $(SIM) --build $(BUILD)/test --jobs $(JOBS)
+
+elab:
+	$(ELAB_CMD)
+
+mutants:
+	python3 dv/mutants/run_mutants.py --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-equiv:
+	for id in $$(grep -o '^M[0-9]*' dv/mutants/equivalent.txt); do \
+	  python3 dv/mutants/prove_equivalent.py $$id --build $(BUILD)/equivalence || exit 1; \
+	done
+
+model:
+	model/run.sh $(BUILD)/model
+
+synth:
+	$(SYNTH_CMD) $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)
