@@ -24,7 +24,7 @@ it, with the fix and the test or run that covers it.
        delay. Outstanding counts include the voting pipeline and buffers from handover.
        An exit with anything else outstanding is answered BUSY and software retries after
        a fence.
-     - top_triple_exit_handover
+     - top_dr01_triple_exit_tail
    * - DR-2
      - A pair leader sends a W beat before its AW, and the AW turns out to be a window
        write answered locally. The beat has already gone to the interconnect, and every
@@ -33,7 +33,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - Each port and the voted path keep an in-order record of each AW's destination. A
        W beat is taken only once its AW is known.
-     - top_pair_w_before_aw, top_free_w_before_aw, top_triple_w_before_aw
+     - top_dr02_w_before_aw, top_w_before_aw, unit_port, unit_vote_path
    * - DR-3
      - A triple on port 0 loses core 0 to an outvote. Releasing core 0 for self-test
        makes it a free core on a port that still carries the group. Its writes bypass the
@@ -42,7 +42,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - The group's port is fixed at formation. An isolated port owner stays in warm reset
        until the group dissolves, and ISO_RELEASE is refused with PSLVERR until then.
-     - top_triple_outvote_owner
+     - top_dr03_outvote_owner
    * - DR-4
      - A comparator self-test on an entry whose two cores run unrelated code sees a
        mismatch on every injected position anyway, so a cell stuck at "equal" is never
@@ -50,7 +50,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - Both comparator inputs come from one core during the test. A match is required on
        clean cycles and a mismatch on each injected position.
-     - make test (comparator test with a planted stuck cell), top_cst_pass
+     - unit_comparator_planted, top_dr04_cst_pass, top_cst_pass
    * - DR-5
      - A self-test starts on entry (2,3), then a join forms the pair {2,3}. A real
        divergence during the rest of the test goes to the self-test logic and is not
@@ -58,7 +58,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - The entry's cores are left out of join snapshots while the test runs, and a start
        is refused if either core is in a group or in the running join.
-     - top_cst_join_race
+     - top_dr05_cst_join, top_cst_refused
    * - DR-6
      - The platform warm-resets the owner of pair {0,2} with a read burst outstanding.
        Both members restart and receive the old beats as fetch data, identically, so no
@@ -68,7 +68,7 @@ it, with the fix and the test or run that covers it.
      - A group warm reset holds the members in reset while the port completes open bursts
        with zero strobes, sinks old responses and empties the voted buffers. The members
        are then released staggered.
-     - top_group_warm_reset
+     - top_dr06_group_warm_reset
    * - DR-7
      - Core 2 waits in the join barrier and the platform warm-resets it. Core 3 then joins
        and core 2, now in boot code, is locked into a group, or its boot reads wait behind
@@ -76,7 +76,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - A warm reset of a free core withdraws its held window read and drops the port's
        pending local answer unanswered.
-     - top_barrier_warm_reset
+     - top_dr07_barrier_reset
    * - DR-8
      - Warm reset clears valids but not payload registers. Two cores whose last AW
        addresses differed raise a false mismatch in the first compared cycle after every
@@ -84,7 +84,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - Payload and its parity are gated by the channel's valid, the same way for each
        core, before comparison and voting.
-     - top_join_stale_payload
+     - top_dr08_stale_payload
    * - DR-9
      - The firewall's decide-and-forward cycle on a free port (magnitude compares for
        all regions, region OR, two-rail check, valid gating, output delay) needs about
@@ -92,7 +92,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - Three-cycle firewall stage (capture, registered bound compares, decide and
        forward) with the core-side AWREADY from registered state.
-     - make synth
+     - make synth (firewall stage paths)
    * - DR-10
      - Stuck-at coverage falls to about 98 percent. A stuck write-pointer bit in a voted
        buffer loses one request and resends a stale one with good parity, a stuck push
@@ -103,7 +103,7 @@ it, with the fix and the test or run that covers it.
        sequencer's masks and reset counter. Buffer entries carry parity and their index,
        each port checks outgoing parity, and the forward is gated by both decision rails.
        Controls that can let a request out are formed from both table copies.
-     - make fault
+     - fault simulation of the netlist (not yet built, see the README known issues)
    * - DR-11
      - In a triple, member 2 diverges and member 0 diverges one cycle later. The voter
        still counts member 2, pushes member 1's request as agreed by the faulty member 2
@@ -112,7 +112,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - The voter masks a named member from the next cycle with its own register. Any
        further disagreement in a degraded triple leads to the safe state.
-     - top_triple_double_divergence, make formal
+     - top_dr11_second_divergence, unit_vote_path, formal proof of the voted output
    * - DR-12
      - The reset step takes 16 cycles and the timer minimum was also 16, so at a legal
        setting the reset timer expires on every join. An expiry after the group table
@@ -120,13 +120,13 @@ it, with the fix and the test or run that covers it.
      - minor
      - Timer minimum raised to 32. An expiry in reset, release or exit leads to the safe
        state.
-     - top_timers_minimum
+     - top_dr12_timers_minimum, top_timers_minimum
    * - DR-13
      - Accepted JOIN reads are never answered, while the port holds further reads until
        a local answer is handed over, so the new group's first fetch waits forever.
      - minor
      - The join's reset step clears each member port's pending JOIN read and its hold.
-     - top_pair_join
+     - top_dr13_first_fetch
    * - DR-14
      - Software stores its context and then reads JOIN. The read overtakes the store
        inside the core, the drain treats the store as new, and the reset discards it.
@@ -134,39 +134,39 @@ it, with the fix and the test or run that covers it.
      - Software fences before JOIN and EXIT. Writes keep flowing through barrier and
        drain, and the request readys are low from the drain's completion, so nothing
        accepted is lost.
-     - top_join_store_after_read
+     - top_dr14_store_after_join
    * - DR-15
      - On a free port a refused AW and an allowed AW with the same ID are both inside
        the firewall stage. The allowed write goes out and its B overtakes the refusal's
        SLVERR.
      - minor
      - A pending local write answer also stops the AWs already inside the firewall stage.
-     - top_fw_refuse_then_allow
+     - top_dr15_refused_then_allowed, top_fw_same_id
    * - DR-16
      - The triple's exit was counted at 8 cycles with no margin.
      - minor
      - Member 0 sees responses by a bypass from the port, which brings the triple to
        about 7 cycles.
-     - top_exit_latency
+     - top_dr16_exit_latency
    * - DR-17
      - The exit was counted from the last outstanding response, which eased the 8-cycle
        target.
      - minor
      - An exit with anything else outstanding is answered BUSY, so every accepted exit
        starts from an idle group and is counted from the last EXIT read.
-     - top_exit_busy, top_exit_latency
+     - top_dr17_refused_exit, top_pair_exit_busy
    * - DR-18
      - At exit the group dissolved before the checker's copies of the leader's last
        locked outputs were compared.
      - minor
      - Members are released one by one after consuming the answer, and the group's
        compare entries stay enabled until the last release.
-     - top_exit_tail_divergence
+     - top_dr18_exit_tail_divergence
    * - DR-19
      - Voted responses reached member 0 one cycle after the port.
      - minor
      - Bypass from the port to member 0.
-     - top_triple_read_latency
+     - top_dr19_voted_round_trip
    * - R2-1
      - A request presented to the interconnect and not yet accepted is withdrawn when
        its source is reset, held, flushed or leaves the group, which breaks AXI and can
@@ -175,7 +175,7 @@ it, with the fix and the test or run that covers it.
      - Each port copies a stalled AW, AR or W beat and drives the copy from the next cycle
        until it is accepted, whatever the source does. A burst cut short by a reset is
        completed with zero-strobe beats and its B is sunk.
-     - top_stalled_beat_copy
+     - top_sr1_stall_free_reset, top_sr1_stall_mismatch, top_sr1_stall_exit_hold, top_sr1_stall_voted_flush, unit_port
    * - R2-2
      - Software writes a region's base, a group boundary copies the shadow set, and the
        limit is written after it. Until the next boundary the active region covers the
@@ -184,14 +184,14 @@ it, with the fix and the test or run that covers it.
      - FW_CTRL.PENDING. The shadow set is copied only while PENDING is set, in the next
        cycle without a group or at the next boundary, and PENDING then clears. Shadow
        writes while PENDING is set get PSLVERR.
-     - top_fw_pending_commit
+     - top_sr2_fw_pending, top_fw_pending, unit_firewall
    * - R2-3
      - Free and locked are both valid alternating codes on the lock pair, so a safety
        manager without the phase cannot tell them apart.
      - serious
      - The phase pair is a pin (frame_sm_phase_o). Free equals the phase pair and locked
        the inverted phase pair.
-     - top_lock_pin_decode
+     - top_sr3_lock_decode
    * - R2-4
      - The platform warm-resets a core whose JOIN read was accepted, before the group
        forms. The outcome was undefined, and a rebooting core could be locked into the
@@ -199,7 +199,7 @@ it, with the fix and the test or run that covers it.
      - serious
      - The join is abandoned, the other accepted reads are rejected, ERR_JOIN_ABANDON is
        raised and no lock indicator changes.
-     - top_join_abandon_reset
+     - top_sr4_abandon
    * - R2-5
      - A faulty member 0 raises a stray ARVALID and is outvoted. If the outstanding count
        came from member 0's handshakes it stays off by one, and the exit of members 1 and
@@ -208,4 +208,4 @@ it, with the fix and the test or run that covers it.
      - The voted path counts outstanding transactions from voted pushes to port
        completions. Each member's handshake bits travel with its bundle through the
        compare pipeline, and a masked member's bits are ignored.
-     - top_triple_stray_outvote_exit
+     - top_sr5_outvote_member0_exit, unit_vote_path
