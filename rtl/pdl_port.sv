@@ -82,6 +82,10 @@ module pdl_port
   logic [OUTSTANDING_W-1:0] read_count_d;
   logic [OUTSTANDING_W-1:0] write_count_q;
   logic [OUTSTANDING_W-1:0] write_count_d;
+  logic [OUTSTANDING_W-1:0] reads_open_q;
+  logic [OUTSTANDING_W-1:0] reads_open_d;
+  logic [OUTSTANDING_W-1:0] writes_open_q;
+  logic [OUTSTANDING_W-1:0] writes_open_d;
   logic [OWED_W-1:0] owed_q;
   logic [OWED_W-1:0] owed_d;
   logic read_room_q;
@@ -127,11 +131,11 @@ module pdl_port
   // No read is taken while the sequencer clears the local read, it would be dropped with it
   assign ar_open = accept && !ar_copy_valid_q && !local_read_busy && !seq_port_ctrl_i.clear;
   assign ar_fresh = ar_open && source_req.ar_valid && !ar_window && read_room_q;
-  assign ar_local_take = ar_open && source_req.ar_valid && ar_window;
+  assign ar_local_take = ar_open && source_req.ar_valid && ar_window && read_room_q;
 
   always_comb begin
     if (ar_copy_valid_q) ar_ready = noc_port_rsp_i.ar_ready && ar_copy_owned_q && !sinking;
-    else ar_ready = ar_open && (ar_window || (read_room_q && noc_port_rsp_i.ar_ready));
+    else ar_ready = ar_open && read_room_q && (ar_window || noc_port_rsp_i.ar_ready);
   end
 
   // AW channel, direct when locked. It waits for an empty firewall stage, so the two paths
@@ -145,7 +149,7 @@ module pdl_port
   assign aw_direct = bypass && accept && !aw_copy_valid_q && !local_write_busy && !fw_busy &&
       source_req.aw_valid;
   assign aw_direct_fresh = aw_direct && !aw_window && write_room_q;
-  assign aw_direct_local = aw_direct && aw_window;
+  assign aw_direct_local = aw_direct && aw_window && write_room_q;
 
   // AW channel through the firewall stage when free
   logic fw_in_valid;
@@ -161,12 +165,13 @@ module pdl_port
   logic fw_fresh;
   logic fw_local_take;
 
-  assign fw_in_valid = !bypass && accept && !local_write_busy && source_req.aw_valid;
+  // An AW counts as outstanding from the moment the stage takes it, so its exit needs no room
+  assign fw_in_valid = !bypass && accept && !local_write_busy && write_room_q &&
+      source_req.aw_valid;
 
   // Forward only when both rails allow, the window is answered here whatever the rails say
   assign fw_to_noc = fw_allow_t && !fw_allow_c && !fw_out_window;
-  assign fw_out_ready = live_q && !sinking && !local_write_busy &&
-      (!fw_to_noc || (write_room_q && !aw_copy_valid_q));
+  assign fw_out_ready = live_q && !sinking && !local_write_busy && (!fw_to_noc || !aw_copy_valid_q);
   assign fw_pop = fw_out_valid && fw_out_ready;
   assign fw_fresh = fw_pop && fw_to_noc;
   assign fw_local_take = fw_pop && !fw_to_noc;
@@ -203,11 +208,11 @@ module pdl_port
   assign aw_fresh_par = fw_out_valid ? fw_out_par : source_par.aw;
 
   always_comb begin
-    if (!bypass) aw_ready = accept && !local_write_busy && fw_in_ready;
+    if (!bypass) aw_ready = accept && !local_write_busy && write_room_q && fw_in_ready;
     else if (aw_copy_valid_q) aw_ready = noc_port_rsp_i.aw_ready && aw_copy_owned_q && !sinking;
     else
-      aw_ready = accept && !local_write_busy && !fw_busy &&
-          (aw_window || (write_room_q && noc_port_rsp_i.aw_ready));
+      aw_ready = accept && !local_write_busy && !fw_busy && write_room_q &&
+          (aw_window || noc_port_rsp_i.aw_ready);
   end
 
   // W routing record, one entry per AW in the order their destinations were fixed
@@ -413,16 +418,33 @@ module pdl_port
   end
 
   // Outstanding counters
+  // read_count_q and write_count_q hold what is at the interconnect and drive busy and the
+  // ordering of local answers. reads_open_q and writes_open_q also hold local answers and the
+  // firewall stage, and set the limit toward the source. We count a locked request when it is
+  // first shown, which can be before its handshake, so the limit errs on the safe side.
   // The owed beat count takes its operands from registers and so runs one cycle late. It
   // only ever adds to busy while the write count is already nonzero, so the lag is harmless.
   logic r_last_fire;
   logic b_fire;
+  logic read_taken;
+  logic read_noc_done;
+  logic read_local_done;
+  logic write_taken;
+  logic write_done;
   logic owed_new_q;
   logic [7:0] owed_len_q;
   logic owed_sub_q;
 
   assign r_last_fire = noc_port_rsp_i.r_valid && r_take && noc_port_rsp_i.r.last;
   assign b_fire = noc_port_rsp_i.b_valid && b_take;
+
+  // Source view
+  assign read_taken = ar_fresh || ar_local_take;
+  assign read_noc_done = r_last_fire && !sinking && read_count_q != '0;
+  assign read_local_done = local_read_busy &&
+      (seq_port_ctrl_i.clear || (local_read_beat && local_r.last));
+  assign write_taken = aw_direct_fresh || aw_direct_local || (fw_in_valid && fw_in_ready);
+  assign write_done = (b_fire && !sinking && write_count_q != '0) || local_write_beat;
 
   always_comb begin
     read_count_d = read_count_q;
@@ -432,6 +454,16 @@ module pdl_port
     write_count_d = write_count_q;
     if (aw_fresh) write_count_d = write_count_d + 1'b1;
     if (b_fire && write_count_q != '0) write_count_d = write_count_d - 1'b1;
+
+    // A sinking port answers nobody, so its source view drops to what the interconnect owes
+    if (sinking) begin
+      reads_open_d  = read_count_d;
+      writes_open_d = write_count_d;
+    end else begin
+      reads_open_d = reads_open_q + OUTSTANDING_W'(read_taken) - OUTSTANDING_W'(read_noc_done) -
+          OUTSTANDING_W'(read_local_done);
+      writes_open_d = writes_open_q + OUTSTANDING_W'(write_taken) - OUTSTANDING_W'(write_done);
+    end
 
     owed_d = owed_q + OWED_W'(owed_len_q) + OWED_W'(owed_new_q) - OWED_W'(owed_sub_q);
   end
@@ -447,6 +479,8 @@ module pdl_port
       sink_q        <= 1'b0;
       read_count_q  <= '0;
       write_count_q <= '0;
+      reads_open_q  <= '0;
+      writes_open_q <= '0;
       owed_q        <= '0;
       owed_new_q    <= 1'b0;
       owed_len_q    <= '0;
@@ -459,12 +493,14 @@ module pdl_port
       sink_q        <= seq_port_ctrl_i.flush || (sink_q && !idle);
       read_count_q  <= read_count_d;
       write_count_q <= write_count_d;
+      reads_open_q  <= reads_open_d;
+      writes_open_q <= writes_open_d;
       owed_q        <= owed_d;
       owed_new_q    <= aw_fresh;
       owed_len_q    <= aw_fresh ? aw_fresh_ax.len : 8'd0;
       owed_sub_q    <= w_fresh;
-      read_room_q   <= read_count_d < OUTSTANDING_W'(MAX_OUTSTANDING);
-      write_room_q  <= write_count_d < OUTSTANDING_W'(MAX_OUTSTANDING);
+      read_room_q   <= reads_open_d < OUTSTANDING_W'(MAX_OUTSTANDING);
+      write_room_q  <= writes_open_d < OUTSTANDING_W'(MAX_OUTSTANDING);
       record_beat_q <= record_beat_d;
     end
   end

@@ -30,6 +30,9 @@ module pdl_port_checker
     input logic                           w_copy_valid_q,
     input logic       [OUTSTANDING_W-1:0] read_count_q,
     input logic       [OUTSTANDING_W-1:0] write_count_q,
+    input logic       [OUTSTANDING_W-1:0] reads_open_q,
+    input logic       [OUTSTANDING_W-1:0] writes_open_q,
+    input logic                           fw_busy,
     input logic       [             12:0] owed_q,
     input logic                           local_read_busy,
     input logic                           local_write_busy,
@@ -45,8 +48,15 @@ module pdl_port_checker
 );
 
   // Shadow state kept apart from the design
-  logic [7:0] reads_open_q;
-  logic [7:0] writes_open_q;
+  logic [7:0] noc_reads_q;
+  logic [7:0] noc_writes_q;
+  logic [7:0] source_reads_q;
+  logic [7:0] source_writes_q;
+  logic source_ar_fire;
+  logic source_aw_fire;
+  logic source_r_last_fire;
+  logic source_b_fire;
+  logic [OUTSTANDING_W-1:0] writes_outside_fw;
   logic ar_wait_q;
   logic aw_wait_q;
   logic w_wait_q;
@@ -68,6 +78,13 @@ module pdl_port_checker
   assign steady = source_on && !sinking && seq_port_ctrl_i.mode == mode_q;
   assign source_steady = steady && !seq_port_ctrl_i.clear;
 
+  assign source_ar_fire = source_req.ar_valid && port_core_rsp_o.ar_ready;
+  assign source_aw_fire = source_req.aw_valid && port_core_rsp_o.aw_ready;
+  assign source_r_last_fire = port_core_rsp_o.r_valid && source_req.r_ready &&
+      port_core_rsp_o.r.last;
+  assign source_b_fire = port_core_rsp_o.b_valid && source_req.b_ready;
+  assign writes_outside_fw = write_count_q + OUTSTANDING_W'(local_write_busy);
+
   // Checks run from the first cycle after the reset, and reset is only used asynchronously
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) out_of_reset_q <= 1'b0;
@@ -76,8 +93,10 @@ module pdl_port_checker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reads_open_q    <= '0;
-      writes_open_q   <= '0;
+      noc_reads_q     <= '0;
+      noc_writes_q    <= '0;
+      source_reads_q  <= '0;
+      source_writes_q <= '0;
       ar_wait_q       <= 1'b0;
       aw_wait_q       <= 1'b0;
       w_wait_q        <= 1'b0;
@@ -92,10 +111,23 @@ module pdl_port_checker
       w_wait_q <= port_noc_req_o.w_valid && !noc_port_rsp_i.w_ready;
       owed_open_q <= owed_open_q + (aw_new ? 13'(port_noc_req_o.aw.len) + 13'd1 : 13'd0) -
           13'(w_new);
-      reads_open_q <= reads_open_q + 8'(ar_new) - 8'(noc_port_rsp_i.r_valid &&
-          port_noc_req_o.r_ready && noc_port_rsp_i.r.last && reads_open_q != 0);
-      writes_open_q <= writes_open_q + 8'(aw_new) - 8'(noc_port_rsp_i.b_valid &&
-          port_noc_req_o.b_ready && writes_open_q != 0);
+      noc_reads_q <= noc_reads_q + 8'(ar_new) - 8'(noc_port_rsp_i.r_valid &&
+          port_noc_req_o.r_ready && noc_port_rsp_i.r.last && noc_reads_q != 0);
+      noc_writes_q <= noc_writes_q + 8'(aw_new) - 8'(noc_port_rsp_i.b_valid &&
+          port_noc_req_o.b_ready && noc_writes_q != 0);
+
+      // A flushed source is owed nothing, and a cleared local read is dropped
+      if (sinking) begin
+        source_reads_q  <= '0;
+        source_writes_q <= '0;
+      end else begin
+        source_reads_q <= source_reads_q + 8'(source_ar_fire) - 8'(source_r_last_fire &&
+            source_reads_q != 0) - 8'(seq_port_ctrl_i.clear && local_read_busy &&
+            !(source_r_last_fire && local_read_select) && source_reads_q != 0);
+        source_writes_q <= source_writes_q + 8'(source_aw_fire) - 8'(source_b_fire &&
+            source_writes_q != 0);
+      end
+
       mode_q <= seq_port_ctrl_i.mode;
       fw_active_q <= fw_port_active_i;
       fw_refuse_all_q <= fw_port_refuse_all_i;
@@ -206,17 +238,43 @@ module pdl_port_checker
   owed_in_range :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q) owed_q <= 13'(MAX_OUTSTANDING * 256));
 
-  reads_open_limit :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) reads_open_q <= 8'(MAX_OUTSTANDING));
+  noc_reads_limit :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) noc_reads_q <= 8'(MAX_OUTSTANDING));
 
-  writes_open_limit :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) writes_open_q <= 8'(MAX_OUTSTANDING));
+  noc_writes_limit :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) noc_writes_q <= 8'(MAX_OUTSTANDING));
 
   read_count_matches :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) 8'(read_count_q) == reads_open_q);
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) 8'(read_count_q) == noc_reads_q);
 
   write_count_matches :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) 8'(write_count_q) == writes_open_q);
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) 8'(write_count_q) == noc_writes_q);
+
+  // Source-side limit, counted from the handshake until the response is handed back
+  source_reads_limit :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      source_ar_fire |-> source_reads_q < 8'(MAX_OUTSTANDING));
+
+  source_writes_limit :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      source_aw_fire |-> source_writes_q < 8'(MAX_OUTSTANDING));
+
+  // The design may count a locked request before its handshake but never later
+  reads_open_covers_source :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) 8'(reads_open_q) >= source_reads_q);
+
+  writes_open_covers_source :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) 8'(writes_open_q) >= source_writes_q);
+
+  reads_open_parts :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      reads_open_q == read_count_q + OUTSTANDING_W'(local_read_busy));
+
+  // The firewall stage holds one to three addresses while busy
+  writes_open_parts :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      writes_open_q >= writes_outside_fw + OUTSTANDING_W'(fw_busy) &&
+      writes_open_q <= writes_outside_fw + OUTSTANDING_W'(fw_busy) * 3);
 
   w_beat_is_owed :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
@@ -257,11 +315,11 @@ module pdl_port_checker
   // Local answers behind everything outstanding
   local_read_ordered :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
-      local_read_select |-> reads_open_q == '0 && !noc_port_rsp_i.r_valid);
+      local_read_select |-> noc_reads_q == '0 && !noc_port_rsp_i.r_valid);
 
   local_write_ordered :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
-      local_write_select |-> writes_open_q == '0 && !noc_port_rsp_i.b_valid);
+      local_write_select |-> noc_writes_q == '0 && !noc_port_rsp_i.b_valid);
 
   // A presented window access stays until it is answered, dropped by a flush or cleared
   window_presentation_held :
@@ -360,6 +418,9 @@ bind pdl_port pdl_port_checker u_pdl_port_checker (
     .w_copy_valid_q      (w_copy_valid_q),
     .read_count_q        (read_count_q),
     .write_count_q       (write_count_q),
+    .reads_open_q        (reads_open_q),
+    .writes_open_q       (writes_open_q),
+    .fw_busy             (fw_busy),
     .owed_q              (owed_q),
     .local_read_busy     (local_read_busy),
     .local_write_busy    (local_write_busy),

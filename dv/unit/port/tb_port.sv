@@ -576,6 +576,8 @@ module tb;
         txn.handed = 1'b1;
         txn.handed_cycle = cycle;
         source_ar_count++;
+        if (expect_r.size() >= MAX_OUTSTANDING)
+          fail($sformatf("AR taken with %0d reads outstanding", expect_r.size()));
         if (flush_epoch && !noc_idle()) fail("AR taken before the port was idle after a flush");
         if (local_read != null) fail("AR taken while a local read answer was pending");
         if (ctrl.hold && !(noc_ar_wait && noc_ar_last == txn.ax)) fail("AR taken during hold");
@@ -590,6 +592,8 @@ module tb;
         txn.handed = 1'b1;
         txn.handed_cycle = cycle;
         source_aw_count++;
+        if (expect_b.size() >= MAX_OUTSTANDING)
+          fail($sformatf("AW taken with %0d writes outstanding", expect_b.size()));
         if (flush_epoch && !noc_idle()) fail("AW taken before the port was idle after a flush");
         if (ctrl.hold && !(noc_aw_wait && noc_aw_last == txn.ax)) fail("AW taken during hold");
         if (!fw_applies() && local_writes.size() != 0)
@@ -1044,31 +1048,80 @@ module tb;
     end
   endtask
 
+  // A locally answered access counts toward the limit, so the window access that follows
+  // the last interconnect request must wait for a response
+  function automatic axi_ax_t window_ax(logic [11:0] offset);
+    axi_ax_t ax;
+    ax = make_ax(2, 1'b1);
+    ax.addr[11:0] = offset;
+    ax.size = 3'd3;
+    return ax;
+  endfunction
+
   task automatic test_limits(port_mode_e mode, logic [1:0] lock_value);
     int unsigned noc_before;
+    int unsigned source_before;
     set_mode(mode, lock_value);
     force_ar_ready = 1;
     force_aw_ready = 1;
-    force_w_ready = 1;
+    force_w_ready  = 1;
     p_source_valid = 100;
-    noc_withhold = 1'b1;
-    noc_before = noc_ar_count;
-    for (int i = 0; i < MAX_OUTSTANDING + 4; i++) void'(add_read(make_ax(0, 1'b0)));
-    step(80);
-    if (noc_ar_count - noc_before != MAX_OUTSTANDING)
-      fail($sformatf("%0d reads outstanding, limit %0d", noc_ar_count - noc_before, MAX_OUTSTANDING
-           ));
-    if (stat.busy != 1'b1) fail("port not busy with reads outstanding");
-    noc_withhold = 1'b0;
-    drain();
-    noc_withhold = 1'b1;
-    noc_before   = noc_aw_count;
-    for (int i = 0; i < MAX_OUTSTANDING + 4; i++) begin
-      void'(add_write(make_ax(0, 1'b0), 0));
+
+    // Reads
+    for (int round = 0; round < 2; round++) begin
+      noc_withhold  = 1'b1;
+      noc_before    = noc_ar_count;
+      source_before = source_ar_count;
+      for (int i = 0; i < MAX_OUTSTANDING + 4; i++) begin
+        if (round == 1 && i == MAX_OUTSTANDING) void'(add_read(window_ax(WIN_OFS_STATUS)));
+        else void'(add_read(make_ax(0, 1'b0)));
+      end
+      step(80);
+      if (source_ar_count - source_before != MAX_OUTSTANDING)
+        fail($sformatf(
+             "%0d reads taken, limit %0d", source_ar_count - source_before, MAX_OUTSTANDING));
+      if (noc_ar_count - noc_before != MAX_OUTSTANDING)
+        fail($sformatf(
+             "%0d reads at the interconnect, limit %0d", noc_ar_count - noc_before, MAX_OUTSTANDING
+             ));
+      if (stat.busy != 1'b1) fail("port not busy with reads outstanding");
+      noc_withhold = 1'b0;
+      drain();
     end
-    step(200);
-    if (noc_aw_count - noc_before != MAX_OUTSTANDING)
-      fail($sformatf("%0d writes outstanding, limit %0d", noc_aw_count - noc_before, MAX_OUTSTANDING
+
+    // Writes, the last one a write to a read-only window word
+    for (int round = 0; round < 2; round++) begin
+      noc_withhold  = 1'b1;
+      noc_before    = noc_aw_count;
+      source_before = source_aw_count;
+      for (int i = 0; i < MAX_OUTSTANDING + 4; i++) begin
+        if (round == 1 && i == MAX_OUTSTANDING) void'(add_write(window_ax(WIN_OFS_STATUS), 0));
+        else void'(add_write(make_ax(0, 1'b0), 0));
+      end
+      step(200);
+      if (source_aw_count - source_before != MAX_OUTSTANDING)
+        fail($sformatf(
+             "%0d writes taken, limit %0d", source_aw_count - source_before, MAX_OUTSTANDING));
+      if (noc_aw_count - noc_before != MAX_OUTSTANDING)
+        fail($sformatf(
+             "%0d writes at the interconnect, limit %0d", noc_aw_count - noc_before, MAX_OUTSTANDING
+             ));
+      noc_withhold = 1'b0;
+      drain();
+    end
+
+    // A local answer held behind 15 interconnect reads is the 16th
+    noc_withhold  = 1'b1;
+    source_before = source_ar_count;
+    for (int i = 0; i < MAX_OUTSTANDING - 1; i++) void'(add_read(make_ax(0, 1'b0)));
+    void'(add_read(window_ax(WIN_OFS_STATUS)));
+    void'(add_read(make_ax(0, 1'b0)));
+    step(80);
+    if (source_ar_count - source_before != MAX_OUTSTANDING)
+      fail($sformatf(
+           "%0d reads taken with a local answer pending, expected %0d",
+           source_ar_count - source_before,
+           MAX_OUTSTANDING
            ));
     noc_withhold = 1'b0;
   endtask
