@@ -1,8 +1,8 @@
 // Error unit: gathers the flags of every unit, drives the safety-manager pins, keeps the
 // sticky status and the first-error record, and asks the sequencer for safe states and
-// isolations. Compare pairs reach the pins without a register of ours, everything else is
-// registered once on the way in. It also answers SELFTEST window writes and runs the
-// comparator self-test.
+// isolations. Compare pairs and the voter's decisions reach the pins without a register of
+// ours, everything else is registered once on the way in. It also answers SELFTEST window
+// writes and runs the comparator self-test.
 module pdl_error
   import pdl_pkg::*;
 (
@@ -42,6 +42,21 @@ module pdl_error
 
   localparam int unsigned NUM_INPUTS = 8;
 
+  // Voter decisions
+  // Outvote and no majority skip our input register, like the compare pairs, because the
+  // voter decides one cycle after the comparator and the pins must still follow at t+5.
+  err_flags_t voter_fast;
+  err_flags_t voter_slow;
+
+  always_comb begin
+    voter_fast = '0;
+    voter_fast[ERR_OUTVOTE] = voter_err_i[ERR_OUTVOTE] | voter_err_named_i;
+    voter_fast[ERR_NO_MAJORITY] = voter_err_i[ERR_NO_MAJORITY];
+    voter_slow = voter_err_i;
+    voter_slow[ERR_OUTVOTE] = '0;
+    voter_slow[ERR_NO_MAJORITY] = '0;
+  end
+
   // Our own flags
   core_mask_t selftest_fail_q;
   core_mask_t cst_fail_cores;
@@ -49,7 +64,6 @@ module pdl_error
 
   always_comb begin
     own_flags = '0;
-    own_flags[ERR_OUTVOTE] = voter_err_named_i;
     own_flags[ERR_SELFTEST] = selftest_fail_q;
     own_flags[ERR_CMP_SELFTEST] = cst_fail_cores;
   end
@@ -57,26 +71,56 @@ module pdl_error
   err_flags_t [NUM_INPUTS-1:0] unit_flags;
 
   assign unit_flags = {
-    own_flags, fw_err_i, obs_err_i, seq_err_i, vote_err_i, voter_err_i, port_err_i, repl_err_i
+    own_flags, fw_err_i, obs_err_i, seq_err_i, vote_err_i, voter_slow, port_err_i, repl_err_i
   };
 
-  // Compare entries
-  entry_mask_t cmp_mismatch;
-  entry_mask_t cmp_code;
+  // Cores of a triple
+  core_mask_t triple_cores;
 
   always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      triple_cores[core] = seq_err_stat_i.table_q.core[core].member
+          && seq_err_stat_i.table_q.group[seq_err_stat_i.table_q.core[core].group_id].size == 2'd3;
+    end
+  end
+
+  // Compare entries
+  // A disagreement inside a triple, degraded or not, belongs to the voter (ERR_OUTVOTE or
+  // ERR_NO_MAJORITY), so only pair entries name cores for ERR_MISMATCH. The reaction still
+  // sees every mismatch.
+  entry_mask_t cmp_voted;
+  entry_mask_t cmp_mismatch;
+  entry_mask_t cmp_code;
+  core_mask_t  mismatch_cores;
+
+  always_comb begin
+    mismatch_cores = '0;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      cmp_voted[entry] = triple_cores[entry_first(entry)] || triple_cores[entry_second(entry)];
       cmp_mismatch[entry] = cmp_err_enable_i[entry]
           && cmp_err_pair_i[entry][1] == cmp_err_pair_i[entry][0];
       cmp_code[entry] = cmp_err_enable_i[entry]
           && cmp_err_pair_i[entry][1] != cmp_err_pair_i[entry][0]
           && cmp_err_pair_i[entry][1] != cmp_err_expect_i;
+      if (cmp_mismatch[entry] && !cmp_voted[entry]) begin
+        mismatch_cores[entry_first(entry)]  = 1'b1;
+        mismatch_cores[entry_second(entry)] = 1'b1;
+      end
     end
   end
 
-  // All flags, registered once
+  // Flags that reach the pins one cycle after they are raised
+  err_flags_t fast_flags;
+
+  always_comb begin
+    fast_flags = voter_fast;
+    fast_flags[ERR_MISMATCH] = mismatch_cores;
+  end
+
+  // Other flags, registered once
   err_flags_t  flags_d;
   err_flags_t  flags_q;
+  err_flags_t  fast_flags_q;
   entry_mask_t cmp_mismatch_q;
   entry_mask_t cmp_code_q;
 
@@ -86,10 +130,6 @@ module pdl_error
       flags_d = flags_d | unit_flags[unit];
     end
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      if (cmp_mismatch[entry]) begin
-        flags_d[ERR_MISMATCH][entry_first(entry)]  = 1'b1;
-        flags_d[ERR_MISMATCH][entry_second(entry)] = 1'b1;
-      end
       if (cmp_code[entry]) begin
         flags_d[ERR_CMP_CODE][entry_first(entry)]  = 1'b1;
         flags_d[ERR_CMP_CODE][entry_second(entry)] = 1'b1;
@@ -101,14 +141,25 @@ module pdl_error
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_q <= '0;
+      fast_flags_q <= '0;
       cmp_mismatch_q <= '0;
       cmp_code_q <= '0;
     end else begin
       flags_q <= flags_d;
+      fast_flags_q <= fast_flags;
       cmp_mismatch_q <= cmp_mismatch;
       cmp_code_q <= cmp_code;
     end
   end
+
+  // Flags for the status and the first record
+  // The first record takes the fast flags in the cycle they are raised, so every stamp is
+  // the cycle before the pins show the error.
+  err_flags_t status_flags;
+  err_flags_t first_flags;
+
+  assign status_flags = flags_q | fast_flags_q;
+  assign first_flags  = flags_q | fast_flags;
 
   // Cycle counter
   // The low half reports its wrap one cycle ahead, so the two 24-bit halves count
@@ -142,7 +193,7 @@ module pdl_error
       sticky_q <= '0;
     end else begin
       for (int unsigned source = 1; source < NUM_ERR_SRC; source++) begin
-        sticky_q[source] <= (|flags_q[source])
+        sticky_q[source] <= (|status_flags[source])
             || (sticky_q[source] && !regs_err_cmd_i.err_clear[source]);
       end
     end
@@ -157,7 +208,7 @@ module pdl_error
   pdl_error_first u_first (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .flags_i (flags_q),
+      .flags_i (first_flags),
       .cycle_i (cycle),
       .rearm_i (regs_err_cmd_i.first_clear),
       .valid_o (first_valid),
@@ -185,6 +236,7 @@ module pdl_error
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .unit_flags_i        (unit_flags),
+      .fast_flags_i        (voter_fast),
       .cmp_pair_i          (cmp_err_pair_i),
       .cmp_enable_i        (cmp_err_enable_i),
       .cmp_expect_i        (cmp_err_expect_i),
@@ -205,6 +257,7 @@ module pdl_error
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .unit_flags_i        (unit_flags),
+      .fast_flags_i        (voter_fast),
       .cmp_pair_i          (cmp_err_pair_i),
       .cmp_enable_i        (cmp_err_enable_i),
       .cmp_expect_i        (cmp_err_expect_i),
@@ -296,7 +349,7 @@ module pdl_error
   pdl_error_react u_react (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flags_i       (flags_q),
+      .flags_i       (status_flags),
       .cmp_mismatch_i(cmp_mismatch_q),
       .cmp_code_i    (cmp_code_q),
       .table_i       (seq_err_stat_i.table_q),

@@ -9,6 +9,7 @@ module pdl_error_pin_comp
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  err_flags_t   [ NUM_INPUTS-1:0]      unit_flags_i,
+    input  err_flags_t                          fast_flags_i,
     input  logic         [NUM_ENTRIES-1:0][1:0] cmp_pair_i,
     input  entry_mask_t                         cmp_enable_i,
     input  logic                                cmp_expect_i,
@@ -63,6 +64,21 @@ module pdl_error_pin_comp
     end
   end
 
+  // Voter flags, unregistered
+  core_mask_t integrity_fast_quiet;
+  core_mask_t availability_fast_quiet;
+
+  always_comb begin
+    integrity_fast_quiet = '1;
+    availability_fast_quiet = '1;
+    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
+      integrity_fast_quiet = integrity_fast_quiet
+          & (~fast_flags_i[source] | {NUM_CORES{QUIET_INTEGRITY[source]}});
+      availability_fast_quiet = availability_fast_quiet
+          & (~fast_flags_i[source] | {NUM_CORES{QUIET_AVAILABILITY[source]}});
+    end
+  end
+
   // Ports left dark by each core
   core_mask_t [NUM_CORES-1:0] core_dark;
 
@@ -82,15 +98,30 @@ module pdl_error_pin_comp
     end
   end
 
+  // Cores outside a triple
+  core_mask_t unvoted_cores;
+
+  always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      unvoted_cores[core] = ~table_i.core[core].member
+          | (table_i.group[table_i.core[core].group_id].size != 2'd3);
+    end
+  end
+
   // Compare entries
+  // A mismatch of a triple entry counts as quiet here, and only its code errors darken a port.
+  entry_mask_t entry_voted;
   entry_mask_t entry_ok;
   core_mask_t  compare_ok;
 
   always_comb begin
     compare_ok = '1;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_voted[entry] =
+          ~(unvoted_cores[entry_first(entry)] & unvoted_cores[entry_second(entry)]);
       entry_ok[entry] = ~cmp_enable_i[entry]
-          | (~(cmp_pair_i[entry][1] ^ cmp_expect_i) & (cmp_pair_i[entry][0] ^ cmp_expect_i));
+          | (~(cmp_pair_i[entry][1] ^ cmp_expect_i) & (cmp_pair_i[entry][0] ^ cmp_expect_i))
+          | (entry_voted[entry] & ~(cmp_pair_i[entry][1] ^ cmp_pair_i[entry][0]));
       compare_ok = compare_ok & ({NUM_CORES{entry_ok[entry]}} |
                                  (core_dark[entry_first(entry)] & core_dark[entry_second(entry)]));
     end
@@ -104,9 +135,11 @@ module pdl_error_pin_comp
     integrity_quiet = compare_ok & {NUM_CORES{copy_quiet_q}};
     availability_quiet = '1;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      integrity_quiet = integrity_quiet & ({NUM_CORES{integrity_quiet_q[core]}} | core_dark[core]);
+      integrity_quiet = integrity_quiet
+          & ({NUM_CORES{integrity_quiet_q[core] & integrity_fast_quiet[core]}} | core_dark[core]);
       availability_quiet = availability_quiet
-          & ({NUM_CORES{availability_quiet_q[core]}} | core_dark[core]);
+          & ({NUM_CORES{availability_quiet_q[core] & availability_fast_quiet[core]}}
+             | core_dark[core]);
     end
   end
 

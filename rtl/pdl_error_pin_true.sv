@@ -1,7 +1,8 @@
 // True-rail copy of the error pins. We OR the unit flags per core and class, spread them
 // over the ports of the core's group and hold them per port until APB clears them. Compare
-// pairs come in unregistered, so a divergence reaches the pin register in the cycle the
-// comparator shows it. pdl_error_pin_comp computes the complement rails from its own logic.
+// pairs and the voter's flags come in unregistered, so a divergence reaches the pin register
+// in the cycle the comparator or the voter shows it. pdl_error_pin_comp computes the
+// complement rails from its own logic.
 module pdl_error_pin_true
   import pdl_pkg::*;
 #(
@@ -10,6 +11,7 @@ module pdl_error_pin_true
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  err_flags_t   [ NUM_INPUTS-1:0]      unit_flags_i,
+    input  err_flags_t                          fast_flags_i,
     input  logic         [NUM_ENTRIES-1:0][1:0] cmp_pair_i,
     input  entry_mask_t                         cmp_enable_i,
     input  logic                                cmp_expect_i,
@@ -69,6 +71,23 @@ module pdl_error_pin_true
     end
   end
 
+  // Voter flags, unregistered
+  core_mask_t integrity_fast;
+  core_mask_t availability_fast;
+
+  always_comb begin
+    integrity_fast = '0;
+    availability_fast = '0;
+    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
+      if (INTEGRITY_SOURCES[source]) begin
+        integrity_fast = integrity_fast | fast_flags_i[source];
+      end
+      if (AVAILABILITY_SOURCES[source]) begin
+        availability_fast = availability_fast | fast_flags_i[source];
+      end
+    end
+  end
+
   // Ports lit by each core
   // A flag naming the core whose port carries a group lights the whole group, because
   // port units report by port index and the owner may have been isolated.
@@ -90,15 +109,30 @@ module pdl_error_pin_true
     end
   end
 
+  // Cores of a triple
+  core_mask_t triple_cores;
+
+  always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      triple_cores[core] = table_i.core[core].member
+          & (table_i.group[table_i.core[core].group_id].size == 2'd3);
+    end
+  end
+
   // Compare entries
+  // A triple entry lights the pins on a code error only. Its mismatches are the voter's
+  // to report, and ERR_NO_MAJORITY must leave the integrity pins alone.
+  entry_mask_t entry_voted;
   entry_mask_t entry_error;
   core_mask_t  compare_ports;
 
   always_comb begin
     compare_ports = '0;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_voted[entry] = triple_cores[entry_first(entry)] | triple_cores[entry_second(entry)];
       entry_error[entry] = cmp_enable_i[entry]
-          & ((cmp_pair_i[entry][1] ^ cmp_expect_i) | ~(cmp_pair_i[entry][0] ^ cmp_expect_i));
+          & ((cmp_pair_i[entry][1] ^ cmp_expect_i) | ~(cmp_pair_i[entry][0] ^ cmp_expect_i))
+          & ~(entry_voted[entry] & ~(cmp_pair_i[entry][1] ^ cmp_pair_i[entry][0]));
       if (entry_error[entry]) begin
         compare_ports = compare_ports | core_ports[entry_first(entry)] |
             core_ports[entry_second(entry)];
@@ -114,8 +148,12 @@ module pdl_error_pin_true
     integrity_new = compare_ports | {NUM_CORES{global_q}};
     availability_new = '0;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      if (integrity_core_q[core]) integrity_new = integrity_new | core_ports[core];
-      if (availability_core_q[core]) availability_new = availability_new | core_ports[core];
+      if (integrity_core_q[core] || integrity_fast[core]) begin
+        integrity_new = integrity_new | core_ports[core];
+      end
+      if (availability_core_q[core] || availability_fast[core]) begin
+        availability_new = availability_new | core_ports[core];
+      end
     end
   end
 

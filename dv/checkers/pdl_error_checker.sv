@@ -126,7 +126,7 @@ bind pdl_error pdl_error_checker u_pdl_error_checker (
     .availability_ok   (port_availability_ok),
     .integrity_clear   (regs_err_cmd_i.integrity_clear),
     .availability_clear(regs_err_cmd_i.availability_clear),
-    .flags             (flags_q[NUM_ERR_SRC-1:1]),
+    .flags             (status_flags[NUM_ERR_SRC-1:1]),
     .sticky            (sticky_q),
     .sticky_clear      (regs_err_cmd_i.err_clear[NUM_ERR_SRC-1:1]),
     .first_valid       (first_valid),

@@ -6,6 +6,7 @@ module tb_pdl_error;
   localparam int unsigned WATCHDOG_CYCLES = 60000;
   localparam int unsigned NUM_UNITS = 7;
   localparam int unsigned UNIT_NAMED = NUM_UNITS;
+  localparam int unsigned UNIT_VOTER = 2;
   localparam int unsigned PAIR_BOUND = 1;
   localparam int unsigned FLAG_BOUND = 3;
   localparam int unsigned REACTION_BOUND = 3;
@@ -433,6 +434,19 @@ module tb_pdl_error;
     return entries;
   endfunction
 
+  // Disagreements in a triple, degraded or not, are the voter's to report
+  function automatic bit voted_entry(int entry, group_table_t table_value);
+    int cores[2];
+    cores = '{entry_first(entry), entry_second(entry)};
+    foreach (cores[index]) begin
+      if (table_value.core[cores[index]].member
+          && table_value.group[table_value.core[cores[index]].group_id].size == 2'd3) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Stimulus state
   err_flags_t [NUM_UNITS:0] staged_flags;
   pair_kind_e staged_pairs[NUM_ENTRIES];
@@ -480,6 +494,7 @@ module tb_pdl_error;
     err_flags_t   total;
     entry_mask_t  mismatch;
     entry_mask_t  code;
+    err_flags_t   fast;
     group_table_t table_value;
 
     last_fire_cycle = cycle;
@@ -491,15 +506,16 @@ module tb_pdl_error;
     enable_comb = staged_enable;
     mismatch = '0;
     code = '0;
+    fast = '0;
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       force_kind[entry] = staged_pairs[entry];
       if (staged_enable[entry]) begin
         mismatch[entry] = staged_pairs[entry] == PAIR_ZERO || staged_pairs[entry] == PAIR_ONE;
         code[entry] = staged_pairs[entry] == PAIR_CODE;
       end
-      if (mismatch[entry]) begin
-        total[ERR_MISMATCH][entry_first(entry)]  = 1'b1;
-        total[ERR_MISMATCH][entry_second(entry)] = 1'b1;
+      if (mismatch[entry] && !voted_entry(entry, table_value)) begin
+        fast[ERR_MISMATCH][entry_first(entry)]  = 1'b1;
+        fast[ERR_MISMATCH][entry_second(entry)] = 1'b1;
       end
       if (code[entry]) begin
         total[ERR_CMP_CODE][entry_first(entry)]  = 1'b1;
@@ -509,9 +525,20 @@ module tb_pdl_error;
 
     // Pins
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-      if (mismatch[entry] || code[entry]) begin
+      if ((mismatch[entry] && !voted_entry(entry, table_value)) || code[entry]) begin
         owe(0, ports_of(entry_first(entry), table_value) | ports_of(entry_second(entry), table_value
             ), PAIR_BOUND);
+      end
+    end
+
+    // The voter's outvote and no majority reach the pins as fast as a pair mismatch
+    fast[ERR_OUTVOTE] = staged_flags[UNIT_VOTER][ERR_OUTVOTE]
+        | staged_flags[UNIT_NAMED][ERR_OUTVOTE];
+    fast[ERR_NO_MAJORITY] = staged_flags[UNIT_VOTER][ERR_NO_MAJORITY];
+    for (int source = ERR_OUTVOTE; source <= ERR_NO_MAJORITY; source++) begin
+      if (fast[source] != '0) begin
+        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, ports_of_mask(fast[source], table_value),
+            PAIR_BOUND);
       end
     end
     for (int source = 1; source < NUM_ERR_SRC; source++) begin
@@ -526,6 +553,22 @@ module tb_pdl_error;
     end
 
     // Sticky status and first record
+    // The fast flags show on the pins a cycle before the registered ones, so they are
+    // recorded first, stamped with the fire cycle.
+    for (int source = 1; source < NUM_ERR_SRC; source++) begin
+      if (fast[source] != '0) begin
+        model_sticky[source] = 1'b1;
+        if (!model_first_valid) begin
+          model_first_valid  = 1;
+          model_first_source = err_src_e'(source);
+          model_first_stamp  = cycle;
+          for (int core = NUM_CORES - 1; core >= 0; core--) begin
+            if (fast[source][core]) model_first_core = core_idx_t'(core);
+          end
+        end
+      end
+    end
+    total[ERR_MISMATCH] |= fast[ERR_MISMATCH];
     for (int source = 1; source < NUM_ERR_SRC; source++) begin
       if (total[source] != '0) begin
         model_sticky[source] = 1'b1;
