@@ -138,10 +138,18 @@ module pdl_replicate
     assign view = (slot < slot_t'(MAX_SLOTS)) ? vote_repl_view_i[slot] : '0;
 
     // Response bundle
+    // A member released from a triple runs on its own port while the rest of the group still
+    // takes credit readys through that port's taps, so a core that is not voted reads the
+    // readys of the port itself when it sits in slot 0.
     always_comb begin
       repl_core_rsp_o[c].aw_ready = delivered.aw_ready;
       repl_core_rsp_o[c].w_ready  = delivered.w_ready;
       repl_core_rsp_o[c].ar_ready = delivered.ar_ready;
+      if (!voted && slot == 2'd0) begin
+        repl_core_rsp_o[c].aw_ready = port_repl_rsp_i[source].aw_ready;
+        repl_core_rsp_o[c].w_ready  = port_repl_rsp_i[source].w_ready;
+        repl_core_rsp_o[c].ar_ready = port_repl_rsp_i[source].ar_ready;
+      end
       if (voted) begin
         repl_core_rsp_o[c].r_valid = view.r_valid;
         repl_core_rsp_o[c].r = view.r;

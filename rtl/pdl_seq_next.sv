@@ -93,8 +93,10 @@ module pdl_seq_next
   logic triple_exists;
 
   always_comb begin
-    eligible = free_core & ~q.untested & ~plat_seq_reset_req_i & ~q.held & ~err_seq_i.cst_busy
-        & regs_seq_cfg_i.eligible;
+    // A member released in an exit tail waits until its old group has dissolved, so that
+    // it cannot form a new group on a port the old group still carries
+    eligible = free_core & ~q.untested & ~q.released & ~plat_seq_reset_req_i & ~q.held &
+        ~err_seq_i.cst_busy & regs_seq_cfg_i.eligible;
     eligible_count = count_of(eligible);
     group_count = '0;
     triple_exists = 1'b0;
@@ -388,7 +390,9 @@ module pdl_seq_next
             end
             d.exit_lead[g] = lead_now;
             if (lead_now && since_now != 2'd3) d.exit_since[g] = since_now + 2'd1;
-            if ((members & ~d.released) == '0) begin
+            // A safe request in the cycle of the last release keeps the group, the safe
+            // branch below takes back this cycle's releases
+            if ((members & ~d.released) == '0 && !safe) begin
               arrivals = '0;
               entry = '0;
               d.formed[g] = '0;

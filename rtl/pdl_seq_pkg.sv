@@ -167,6 +167,7 @@ package pdl_seq_pkg;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_entry_t entry;
       logic compared;
+      core_mask_t aligned;
       entry = state.table_q.group[g];
       if (entry.state != GROUP_NONE && entry.size == 2'd3) begin
         ctrl.vote.active = 1'b1;
@@ -174,7 +175,8 @@ package pdl_seq_pkg;
         for (int unsigned c = 0; c < NUM_CORES; c++) begin
           if (state.formed[g][c]) begin
             ctrl.vote.member[slot_in(state.formed[g], entry.size, c)] = core_idx_t'(c);
-            ctrl.vote.live[slot_in(state.formed[g], entry.size, c)]   = entry.members[c];
+            ctrl.vote.live[slot_in(state.formed[g], entry.size, c)] = entry.members[c] &&
+                !state.released[c];
           end
         end
         ctrl.vote.hold_write = state.exit_success[g] || entry.state == GROUP_RESET;
@@ -183,8 +185,19 @@ package pdl_seq_pkg;
       end
       compared = entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT ||
           (entry.state == GROUP_RELEASE && state.step[g] == RELEASE_STEP_LAST);
+
+      // Exit tail. A released member in slot 1 or 2 moves to slot 0 of its own port, which
+      // shifts its deskew tap at once, so its entries stop in its release cycle. A released
+      // slot-0 member keeps its tap, and its free outputs reach the compare two cycles after
+      // its release.
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        aligned[c] = entry.members[c] &&
+            (!state.released[c] ||
+             (slot_in(state.formed[g], entry.size, c) == 2'd0 && state.exit_since[g] != 2'd3));
+      end
+
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-        if (compared && entry.members[entry_first(e)] && entry.members[entry_second(e)])
+        if (compared && aligned[entry_first(e)] && aligned[entry_second(e)])
           ctrl.cmp_enable[e] = 1'b1;
       end
     end

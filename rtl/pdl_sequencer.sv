@@ -140,9 +140,19 @@ module pdl_sequencer
   core_mask_t busy;
   logic drain_idle;
 
+  // A pair port holds its writes while the group's EXIT read waits there. The port's busy
+  // counts a handshake only from the next cycle, so without this a write taken in the cycle
+  // the exit is granted would still be at the interconnect when the group dissolves. A
+  // voted port needs no such hold, the voted path counts a handover as busy at once.
+  core_mask_t pair_exit;
+
   always_comb begin
     drain = ctrl_a.drain | ctrl_b.drain;
-    for (int unsigned p = 0; p < NUM_CORES; p++) busy[p] = port_seq_stat_i[p].busy;
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      busy[p] = port_seq_stat_i[p].busy;
+      pair_exit[p] = port_seq_win_i[p].valid && port_seq_win_i[p].op == WIN_EXIT &&
+          (ctrl_a.port[p].mode == PORT_PAIR || ctrl_b.port[p].mode == PORT_PAIR);
+    end
     drain_idle = (drain & busy) == '0;
   end
 
@@ -152,7 +162,7 @@ module pdl_sequencer
       seq_port_ctrl_o[p].mode = (ctrl_a.port[p].mode == ctrl_b.port[p].mode) ?
           ctrl_a.port[p].mode : PORT_QUIET;
       seq_port_ctrl_o[p].hold = ctrl_a.port[p].hold || ctrl_b.port[p].hold ||
-          (drain[p] && drain_idle);
+          (drain[p] && drain_idle) || pair_exit[p];
       seq_port_ctrl_o[p].flush = ctrl_a.port[p].flush || ctrl_b.port[p].flush;
       seq_port_ctrl_o[p].clear = ctrl_a.port[p].clear || ctrl_b.port[p].clear;
 

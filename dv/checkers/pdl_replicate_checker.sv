@@ -71,6 +71,13 @@ module pdl_replicate_checker
         2'd1: expected = port_bundle1_q[ctrl.source];
         default: expected = port_bundle2_q[ctrl.source];
       endcase
+
+      // A core released from a triple sees its own port, whose taps still carry credits
+      if (ctrl.slot == 2'd0 && !ctrl.voted) begin
+        expected.rsp.aw_ready = port_repl_rsp_i[ctrl.source].aw_ready;
+        expected.rsp.w_ready  = port_repl_rsp_i[ctrl.source].w_ready;
+        expected.rsp.ar_ready = port_repl_rsp_i[ctrl.source].ar_ready;
+      end
       view = (ctrl.slot == 2'd3) ? '0 : vote_repl_view_i[ctrl.slot];
     end
 

@@ -403,6 +403,52 @@ module tb_pdl_sequencer;
     check(seq_stat.table_q.group[0].state == GROUP_NONE, "retry dissolves");
   endtask
 
+  // Exit of the triple {0,1,2}. Each member leaves one cycle after the one before it. A
+  // member that moves from slot 1 or 2 to its own port loses its deskew alignment at once,
+  // while the slot-0 member's own outputs reach the compare two cycles after its release.
+  task automatic test_triple_exit();
+    longint unsigned released_at[MAX_SLOTS];
+    longint unsigned since;
+    core_mask_t aligned;
+    logic [MAX_SLOTS-1:0] live;
+
+    form_group(4'b0111, 0);
+    exit_group_now(4'b0111);
+    released_at = '{default: 0};
+    for (int unsigned k = 0; k < 12; k++) begin
+      for (int unsigned c = 0; c < MAX_SLOTS; c++) begin
+        if (released_at[c] == 0 && !seq_core_ctrl[c].voted && seq_core_ctrl[c].source == c)
+          released_at[c] = cycle;
+      end
+
+      if (released_at[0] != 0 && seq_stat.table_q.group[0].state != GROUP_NONE) begin
+        since = cycle - released_at[0] + 1;
+        aligned = 4'b0111;
+        live = 3'b111;
+        if (since > 2) aligned[0] = 1'b0;
+        for (int unsigned c = 0; c < MAX_SLOTS; c++) begin
+          if (released_at[c] != 0) live[c] = 1'b0;
+          if (c != 0 && released_at[c] != 0) aligned[c] = 1'b0;
+        end
+        check(seq_cmp_enable == ref_entries(aligned), $sformatf(
+              "exit tail compares the aligned members %b, enables %b", aligned, seq_cmp_enable));
+        check(seq_vote_ctrl.active && seq_vote_ctrl.live == live, $sformatf(
+              "exit tail votes the unreleased members %b, live %b", live, seq_vote_ctrl.live));
+      end
+      tick();
+    end
+
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "triple EXIT answered SUCCESS");
+    check(
+        released_at[0] != 0 && released_at[1] == released_at[0] + 1 &&
+            released_at[2] == released_at[0] + 2,
+        "members released one cycle apart");
+    check(
+        seq_stat.table_q.group[0].state == GROUP_NONE && !seq_vote_ctrl.active &&
+            seq_cmp_enable == '0,
+        "triple dissolved, compare and vote off");
+  endtask
+
   // REQUEST writes, refusal and the barrier timer
   task automatic test_request();
     issue(2, WIN_REQUEST, 64'd2);
@@ -815,6 +861,7 @@ module tb_pdl_sequencer;
     test_copy_error();
     frame_reset();
     tick(12);
+    test_triple_exit();
     test_random(400);
 
     $display("%0d passed, %0d failed", passed, failed);
