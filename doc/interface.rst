@@ -519,7 +519,8 @@ A triple's requests are compared and voted, and the voted request is pushed into
 request buffer of eight entries per channel (AW, W, AR). The buffer head is a register
 that drives the group's port. If member 0 hands a request over in cycle t and the buffer
 of its channel holds nothing ahead of it, the request is presented on the port in cycle
-t+5. Otherwise it is presented in the cycle after the request ahead of it was accepted.
+t+5. A member that has been named by the voter takes no part in later votes, so when
+member 0 is outvoted, t is the slot-0 time of the first handover by a member still voting. Otherwise it is presented in the cycle after the request ahead of it was accepted.
 
 The readys seen by the members come from credits, not from the port. A channel's ready is
 high for member 0 only if the buffer occupancy plus the handovers still in the voting

@@ -126,6 +126,7 @@ typedef struct packed {
   longint unsigned hs0;
   longint unsigned hs1;
   longint unsigned hs2;
+  logic [2:0][1:0] core;
   bit at_port;
   bit local_only;
   bit decoded;
@@ -189,6 +190,8 @@ class pdl_scoreboard;
 
   // Groups as seen by the comparison
   longint unsigned running_since[NUM_CORES];
+  // Last slot-0 cycle in which an outvoted member still takes part in the vote
+  longint unsigned outvoted_after[NUM_CORES];
   longint unsigned locked_until[NUM_CORES];
   bit diverged[NUM_GROUPS];
   longint unsigned drain_seen;
@@ -243,6 +246,7 @@ class pdl_scoreboard;
       recent_r[c].delete();
       recent_b[c].delete();
       running_since[c] = 0;
+      outvoted_after[c] = '1;
       locked_until[c] = '1;
       last_response[c] = 0;
       hold_from[c] = '1;
@@ -593,7 +597,7 @@ class pdl_scoreboard;
         end
       end
       if (voted) vote_fill(model.group_port[model.core_group[c]], 0, model.core_slot[c],
-                           AX_BITS'(req.ar), now);
+                           AX_BITS'(req.ar), now, c);
       if (model.member[c] && model.core_group[c] >= 0 && diverged[model.core_group[c]])
         item.kind = KIND_ANY;
       core_reads[c].push_back(item);
@@ -632,7 +636,7 @@ class pdl_scoreboard;
         expect_aw[p].push_back(e);
       end else item.kind = KIND_PORT;
       if (voted) vote_fill(model.group_port[model.core_group[c]], 1, model.core_slot[c],
-                           AX_BITS'(req.aw), now);
+                           AX_BITS'(req.aw), now, c);
       if (pending_index >= 0) core_writes[c][pending_index] = item;
       else core_writes[c].push_back(item);
       transfers++;
@@ -648,7 +652,7 @@ class pdl_scoreboard;
         end
       end
       if (voted) vote_fill(model.group_port[model.core_group[c]], 2, model.core_slot[c],
-                           AX_BITS'(req.w), now);
+                           AX_BITS'(req.w), now, c);
 
       // A W beat ahead of its AW: taken only while that AW is presented, except by the credits
       // of the voted path
@@ -725,7 +729,8 @@ class pdl_scoreboard;
   // ---------------------------------------------------------------------------------------------
   // Voted path
 
-  function void vote_fill(int p, int ch, int slot, logic [AX_BITS-1:0] value, longint unsigned now);
+  function void vote_fill(int p, int ch, int slot, logic [AX_BITS-1:0] value, longint unsigned now,
+                          int core);
     int index;
     vote_entry_t entry;
     index = vote_count[p][ch][slot] - vote_base[p][ch];
@@ -751,6 +756,7 @@ class pdl_scoreboard;
     endcase
     if (votes[p][ch][index].filled == 0) votes[p][ch][index].first_hs = now;
     votes[p][ch][index].filled[slot] = 1;
+    votes[p][ch][index].core[slot] = 2'(core);
     vote_decode(p, ch, index, now);
   endfunction
 
@@ -848,12 +854,16 @@ class pdl_scoreboard;
         longint unsigned handed;
         vote_entry_t e;
 
-        // Handover in the time of slot 0, by the members that agree on the voted value
+        // Handover in the time of slot 0, by the members that agree on the voted value and
+        // still take part in the vote (a member is masked from the cycle after it is named)
         e = votes[p][ch][i];
         handed = '1;
-        if (e.filled[0] && e.value0 == value && e.hs0 < handed) handed = e.hs0;
-        if (e.filled[1] && e.value1 == value && e.hs1 < handed) handed = e.hs1;
-        if (e.filled[2] && e.value2 == value && e.hs2 < handed) handed = e.hs2;
+        if (e.filled[0] && e.value0 == value && e.hs0 < handed && e.hs0 <= outvoted_after[e.core[0]])
+          handed = e.hs0;
+        if (e.filled[1] && e.value1 == value && e.hs1 < handed && e.hs1 <= outvoted_after[e.core[1]])
+          handed = e.hs1;
+        if (e.filled[2] && e.value2 == value && e.hs2 < handed && e.hs2 <= outvoted_after[e.core[2]])
+          handed = e.hs2;
         votes[p][ch][i].first_hs = handed;
         ready_at = handed + 5;
 
@@ -1437,6 +1447,7 @@ class pdl_scoreboard;
       divergence(g, differs, now, latest);
       model.triple_outvote(g, differs, now, now + 3);
       running_since[differs] = 0;
+      outvoted_after[differs] = now - latest;
     end
   endfunction
 
@@ -1493,6 +1504,7 @@ class pdl_scoreboard;
     axi_addr_t vector;
     int source;
     running_since[c] = now;
+    outvoted_after[c] = '1;
     hold_from[c] = '1;
     abandoned[c] = 0;
     vector = model.expected_vector(c, plat_vector_prev);
