@@ -8,6 +8,9 @@ SIM := $(TOOLS_DIR)sim.sh
 # Simulator options for a random initial state of the design
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module pdl_frame
 
+# Verilator in place of the simulator, for line and branch coverage of the same tests
+VERILATOR_SIM := $(TOOLS_DIR)verilator_sim.sh
+
 # Elaboration check: no latch, combinational loop, undriven or multiply driven net
 ELAB_CMD = gatesyn lint --top pdl_frame --rules chip --no-latches -f $(RTL_F)
 
