@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: mutants-equiv
+.PHONY: mutants-equiv coverage formal
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
@@ -33,6 +33,9 @@ elab:
 
 mutants:
 	python3 dv/mutants/run_mutants.py --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
+
+coverage:
+	python3 dv/coverage.py --sim $(VERILATOR_SIM) --build $(BUILD)/coverage --jobs $(JOBS)
 
 mutants-equiv:
 	for id in $$(grep -o '^M[0-9]*' dv/mutants/equivalent.txt); do \
