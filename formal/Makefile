@@ -1,0 +1,90 @@
+# Formal proofs of the frame and the simulation runs of the same properties
+
+ROOT := $(abspath ..)
+BUILD ?= $(ROOT)/build/formal
+SBY ?= sby
+SIM ?= $(ROOT)/tools/sim.sh
+SEEDS ?= 1 2 3
+
+PROOFS := detect vote port lock
+SIM_RUNS := $(addprefix sim-,$(PROOFS))
+
+# Tasks of each proof, as named in its .sby file
+detect_TASKS := detect.prove detect.cover
+vote_TASKS := vote.prove vote.cover
+port_TASKS := port.prove port.accounting port.routing port.beats port.cover
+lock_TASKS := lock.prove lock.bounded lock.cover
+TASKS := $(foreach proof,$(PROOFS),$($(proof)_TASKS))
+
+.PHONY: all $(PROOFS) $(TASKS) sim $(SIM_RUNS) sim-port-bypass sim-lock-safe summary clean
+
+all: $(PROOFS) sim
+
+# A task records its status and never stops the others; its proof target judges it.
+$(TASKS):
+	@mkdir -p $(BUILD)
+	@proof=$(basename $@); task=$(subst .,,$(suffix $@)); dir=$(BUILD)/$${proof}_$${task}; \
+	start=$$(date +%s); \
+	$(SBY) -f pdl_$$proof.sby $$task -d $$dir > $$dir.log 2>&1; \
+	echo "$$(( $$(date +%s) - start )) s" > $$dir.time; \
+	echo "$$proof $$task: $$(cat $$dir/status 2>/dev/null || echo 'no status'), $$(cat $$dir.time)"
+
+# A proof passes only when every one of its tasks passed
+define check_tasks
+	@status=0; \
+	for name in $(1); do \
+	  dir=$(BUILD)/$$(echo $$name | tr . _); \
+	  case "$$(cat $$dir/status 2>/dev/null)" in PASS*) ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
+endef
+
+detect: $(detect_TASKS)
+	$(call check_tasks,$^)
+
+vote: $(vote_TASKS)
+	$(call check_tasks,$^)
+
+port: $(port_TASKS)
+	$(call check_tasks,$^)
+
+lock: $(lock_TASKS)
+	$(call check_tasks,$^)
+
+sim: $(SIM_RUNS)
+
+# Each run passes only with its summary line and no failure, on every seed
+$(SIM_RUNS): sim-%:
+	@mkdir -p $(BUILD)/sim
+	@status=0; \
+	for seed in $(SEEDS); do \
+	  log=$(BUILD)/sim/$*_$$seed.log; \
+	  (cd $(ROOT) && $(SIM) -f formal/sim/$*.f --top tb --seed $$seed) > $$log 2>&1 || status=1; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	  echo "$* seed $$seed: $${line:-no summary line}"; \
+	  case "$$line" in *" passed, 0 failed") ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
+
+# Directed runs of the two open design cases, which fail until the design changes
+sim-port-bypass: SIM_CASE := port +bypass_faults
+sim-lock-safe: SIM_CASE := lock +safe_at_last_release
+
+sim-port-bypass sim-lock-safe:
+	@mkdir -p $(BUILD)/sim
+	@set -- $(SIM_CASE); name=$$1; shift; log=$(BUILD)/sim/$@.log; \
+	(cd $(ROOT) && $(SIM) -f formal/sim/$$name.f --top tb --seed 1 "$$@") > $$log 2>&1; \
+	status=$$?; \
+	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	echo "$@: $${line:-no summary line}"; \
+	case "$$line" in *" passed, 0 failed") exit $$status ;; *) exit 1 ;; esac
+
+summary:
+	@for name in $(TASKS); do \
+	  dir=$(BUILD)/$$(echo $$name | tr . _); \
+	  if [ -f $$dir/status ]; then echo "$$name: $$(cat $$dir/status), $$(cat $$dir.time)"; \
+	  else echo "$$name: not run"; fi; \
+	done
+
+clean:
+	rm -rf $(BUILD)

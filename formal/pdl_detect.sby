@@ -1,0 +1,34 @@
+# Every divergence of an enabled entry reaches the integrity pins in time
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 5
+cover: mode cover
+cover: vcd off
+cover: depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_comparator.sv pdl_compare_matrix.sv pdl_deskew.sv pdl_error_pin_true.sv pdl_error_pin_comp.sv pdl_error_first.sv pdl_error_react.sv pdl_error_cst.sv pdl_error.sv pdl_detect_props.sv pdl_detect_harness.sv --top pdl_detect_harness
+prep -top pdl_detect_harness
+
+[files]
+../rtl/pdl_pkg.sv
+../rtl/pdl_two_rail_cell.sv
+../rtl/pdl_two_rail_tree.sv
+../rtl/pdl_comparator.sv
+../rtl/pdl_compare_matrix.sv
+../rtl/pdl_deskew.sv
+../rtl/pdl_error_pin_true.sv
+../rtl/pdl_error_pin_comp.sv
+../rtl/pdl_error_first.sv
+../rtl/pdl_error_react.sv
+../rtl/pdl_error_cst.sv
+../rtl/pdl_error.sv
+pdl_detect_props.sv
+pdl_detect_harness.sv

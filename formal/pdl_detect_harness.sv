@@ -1,0 +1,113 @@
+// Divergence detection path: deskew, compare matrix and error unit, inputs left free
+module pdl_detect_harness
+  import pdl_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  core_out_t   [NUM_CORES-1:0]      core_out_i,
+    input  core_ctrl_t  [NUM_CORES-1:0]      core_ctrl_i,
+    input  entry_mask_t                      cmp_enable_i,
+    input  err_flags_t  [          6:0]      unit_flags_i,
+    input  core_mask_t                       voter_named_i,
+    input  seq_stat_t                        seq_stat_i,
+    input  cfg_t                             cfg_i,
+    input  cmd_t                             cmd_i,
+    input  win_req_t    [NUM_CORES-1:0]      port_win_i,
+    output logic        [NUM_CORES-1:0][1:0] integrity_o
+);
+
+  core_cmp_t [NUM_CORES-1:0] desk_cmp;
+  logic test_active;
+  logic [2:0] test_entry;
+  cmp_vec_t test_pattern;
+
+  logic [NUM_ENTRIES-1:0][1:0] pair_comb;
+  entry_mask_t enable_comb;
+  logic expect_comb;
+  logic [NUM_ENTRIES-1:0][1:0] pair_q;
+  entry_mask_t enable_q;
+  logic expect_q;
+
+  pdl_deskew u_deskew (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .core_desk_out_i(core_out_i),
+      .seq_desk_ctrl_i(core_ctrl_i),
+      .desk_port_par_o(),
+      .desk_cmp_o     (desk_cmp)
+  );
+
+  pdl_compare_matrix u_matrix (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .desk_cmp_i            (desk_cmp),
+      .seq_cmp_enable_i      (cmp_enable_i),
+      .err_cmp_test_active_i (test_active),
+      .err_cmp_test_entry_i  (test_entry),
+      .err_cmp_test_pattern_i(test_pattern),
+      .cmp_pair_comb_o       (pair_comb),
+      .cmp_enable_comb_o     (enable_comb),
+      .cmp_expect_comb_o     (expect_comb),
+      .cmp_pair_q_o          (pair_q),
+      .cmp_enable_q_o        (enable_q),
+      .cmp_expect_q_o        (expect_q)
+  );
+
+  pdl_error u_error (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cmp_err_pair_i        (pair_comb),
+      .cmp_err_enable_i      (enable_comb),
+      .cmp_err_expect_i      (expect_comb),
+      .cmp_err_pair_q_i      (pair_q),
+      .cmp_err_enable_q_i    (enable_q),
+      .repl_err_i            (unit_flags_i[0]),
+      .port_err_i            (unit_flags_i[1]),
+      .voter_err_i           (unit_flags_i[2]),
+      .vote_err_i            (unit_flags_i[3]),
+      .seq_err_i             (unit_flags_i[4]),
+      .obs_err_i             (unit_flags_i[5]),
+      .fw_err_i              (unit_flags_i[6]),
+      .voter_err_named_i     (voter_named_i),
+      .seq_err_stat_i        (seq_stat_i),
+      .regs_err_cfg_i        (cfg_i),
+      .regs_err_cmd_i        (cmd_i),
+      .port_err_win_i        (port_win_i),
+      .err_port_win_o        (),
+      .err_seq_o             (),
+      .err_cmp_test_active_o (test_active),
+      .err_cmp_test_entry_o  (test_entry),
+      .err_cmp_test_pattern_o(test_pattern),
+      .err_sm_integrity_o    (integrity_o),
+      .err_sm_availability_o (),
+      .err_sm_phase_o        (),
+      .err_phase_o           (),
+      .err_stat_o            ()
+  );
+
+`ifdef FORMAL
+  // Reset in the first step only
+  logic formal_started_q = 1'b0;
+
+  always_ff @(posedge clk_i) formal_started_q <= 1'b1;
+
+  always_comb assume (rst_ni == formal_started_q);
+
+  // The comparator self-test is refused for cores in a group, so it never selects an entry
+  // that the sequencer has enabled. A pattern on an enabled entry could cancel a one-bit
+  // divergence.
+  always_comb assume (!(test_active && test_entry < 3'(NUM_ENTRIES) && cmp_enable_i[test_entry]));
+
+  pdl_detect_props u_props (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .core_out_i (core_out_i),
+      .core_ctrl_i(core_ctrl_i),
+      .desk_cmp_i (desk_cmp),
+      .enable_i   (cmp_enable_i),
+      .table_i    (seq_stat_i.table_q),
+      .integrity_i(integrity_o)
+  );
+`endif
+
+endmodule

@@ -1,0 +1,149 @@
+// Proof properties of divergence detection, in the single-expression form the prover takes
+module pdl_detect_props
+  import pdl_pkg::*;
+(
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input core_out_t    [NUM_CORES-1:0]      core_out_i,
+    input core_ctrl_t   [NUM_CORES-1:0]      core_ctrl_i,
+    input core_cmp_t    [NUM_CORES-1:0]      desk_cmp_i,
+    input entry_mask_t                       enable_i,
+    input group_table_t                      table_i,
+    input logic         [NUM_CORES-1:0][1:0] integrity_i
+);
+
+  // Payloads count only under their valid
+  function automatic logic bundles_differ(core_out_t first, core_out_t second);
+    return first.req.aw_valid != second.req.aw_valid
+        || (first.req.aw_valid && first.req.aw != second.req.aw)
+        || first.req.w_valid != second.req.w_valid
+        || (first.req.w_valid && first.req.w != second.req.w)
+        || first.req.ar_valid != second.req.ar_valid
+        || (first.req.ar_valid && first.req.ar != second.req.ar)
+        || first.req.r_ready != second.req.r_ready || first.req.b_ready != second.req.b_ready
+        || first.halted != second.halted || first.wfi != second.wfi;
+  endfunction
+
+  // Members of a triple, whose disagreements the voter reports instead
+  function automatic logic in_triple(group_table_t table_value, int unsigned core);
+    return table_value.core[core].member &&
+        table_value.group[table_value.core[core].group_id].size == 2'd3;
+  endfunction
+
+  // An error naming a core lights its own port and, for a member, every member's port
+  function automatic core_mask_t lit_ports(group_table_t table_value, int unsigned core);
+    core_mask_t ports;
+    ports = core_mask_t'(1) << core;
+    if (table_value.core[core].member) begin
+      ports = ports | table_value.group[table_value.core[core].group_id].members;
+    end
+    return ports;
+  endfunction
+
+  // Core outputs of the last two cycles
+  logic [1:0] age_q;
+  core_out_t [NUM_CORES-1:0] out_1_q;
+  core_out_t [NUM_CORES-1:0] out_2_q;
+  core_out_t [NUM_CORES-1:0] aligned;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q   <= '0;
+      out_1_q <= '0;
+      out_2_q <= '0;
+    end else begin
+      if (age_q != 2'd2) age_q <= age_q + 2'd1;
+      out_1_q <= core_out_i;
+      out_2_q <= out_1_q;
+    end
+  end
+
+  // Slot k runs k cycles behind slot 0
+  always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      case (core_ctrl_i[core].slot)
+        2'd0: aligned[core] = out_2_q[core];
+        2'd1: aligned[core] = out_1_q[core];
+        default: aligned[core] = core_out_i[core];
+      endcase
+    end
+  end
+
+  // Divergences per entry and the ports they must light
+  entry_mask_t matrix_diverge;
+  entry_mask_t core_diverge;
+  entry_mask_t matrix_1_q;
+  entry_mask_t matrix_2_q;
+  entry_mask_t core_1_q;
+  entry_mask_t core_2_q;
+  core_mask_t [NUM_ENTRIES-1:0] lit_now;
+  core_mask_t [NUM_ENTRIES-1:0] lit_q;
+  entry_mask_t paired_now;
+  entry_mask_t paired_q;
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
+    localparam int unsigned FIRST = entry_first(e);
+    localparam int unsigned SECOND = entry_second(e);
+
+    assign matrix_diverge[e] = enable_i[e] && desk_cmp_i[FIRST] != desk_cmp_i[SECOND];
+    assign core_diverge[e] = age_q == 2'd2 && enable_i[e] && bundles_differ(
+        aligned[FIRST], aligned[SECOND]
+    );
+    assign lit_now[e] = lit_ports(table_i, FIRST) | lit_ports(table_i, SECOND);
+    assign paired_now[e] = !in_triple(table_i, FIRST) && !in_triple(table_i, SECOND);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      matrix_1_q <= '0;
+      matrix_2_q <= '0;
+      core_1_q <= '0;
+      core_2_q <= '0;
+      lit_q <= '0;
+      paired_q <= '0;
+    end else begin
+      matrix_1_q <= matrix_diverge;
+      matrix_2_q <= matrix_1_q;
+      core_1_q <= core_diverge;
+      core_2_q <= core_1_q;
+      lit_q <= lit_now;
+      paired_q <= paired_now;
+    end
+  end
+
+  core_mask_t matrix_want;
+  core_mask_t core_want;
+
+  always_comb begin
+    matrix_want = '0;
+    core_want   = '0;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      if (matrix_2_q[e] && paired_q[e]) matrix_want = matrix_want | lit_q[e];
+      if (core_2_q[e] && paired_q[e]) core_want = core_want | lit_q[e];
+    end
+  end
+
+  // A divergence of the aligned core outputs is one at the matrix input
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_align
+    core_divergence_reaches_matrix :
+    assert property (@(posedge clk_i) !rst_ni || !core_diverge[e] || matrix_diverge[e]);
+  end
+
+  // Pins two cycles after the matrix input, four after the leading core, for entries outside
+  // a triple in the cycle the pins are set
+  for (genvar port = 0; port < NUM_CORES; port++) begin : g_port
+    matrix_divergence_shown :
+    assert property (@(posedge clk_i) !rst_ni || !matrix_want[port] || integrity_i[port] == 2'b00);
+
+    core_divergence_shown :
+    assert property (@(posedge clk_i) !rst_ni || !core_want[port] || integrity_i[port] == 2'b00);
+  end
+
+  // Reachability of the checks above
+  matrix_divergence_reached :
+  cover property (@(posedge clk_i) rst_ni && matrix_want != '0);
+
+  core_divergence_reached :
+  cover property (@(posedge clk_i) rst_ni && core_want != '0);
+
+endmodule

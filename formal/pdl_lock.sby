@@ -1,0 +1,35 @@
+# The lock indicators change only when the join, exit and reaction protocol says so
+[tasks]
+prove
+bounded
+cover
+
+[options]
+prove: mode prove
+bounded: mode bmc
+bounded: depth 30
+cover: mode cover
+cover: depth 40
+cover: vcd off
+
+[engines]
+prove: abc pdr
+bounded: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+prove: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+bounded: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+cover: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+prep -top pdl_lock_harness
+
+[files]
+../rtl/pdl_pkg.sv
+../rtl/pdl_two_rail_cell.sv
+../rtl/pdl_two_rail_tree.sv
+../rtl/pdl_seq_pkg.sv
+../rtl/pdl_seq_next.sv
+../rtl/pdl_seq_copy.sv
+../rtl/pdl_sequencer.sv
+pdl_lock_props.sv
+pdl_lock_harness.sv

@@ -1,0 +1,141 @@
+// Proof properties of the lock indicators: they change only when the protocol says so
+module pdl_lock_props
+  import pdl_pkg::*;
+  import pdl_seq_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic       [ NUM_CORES-1:0][1:0] lock_i,
+    input win_req_t   [ NUM_CORES-1:0]      win_i,
+    input win_rsp_t   [ NUM_CORES-1:0]      answer_i,
+    input core_mask_t                       exit_i,
+    input core_mask_t                       isolate_i,
+    input logic       [NUM_GROUPS-1:0]      release_i,
+    input seq_stat_t                        stat_i,
+    // Sequencer copies, for the copy check
+    input seq_state_t                       state_a_i,
+    input seq_state_t                       stored_a_i,
+    input seq_state_t                       stored_b_i,
+    input seq_ctrl_t                        stored_ctrl_a_i,
+    input seq_ctrl_t                        stored_ctrl_b_i
+);
+
+  function automatic logic [2:0] count_of(core_mask_t mask);
+    logic [2:0] count;
+    count = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) count = count + 3'(mask[c]);
+    return count;
+  endfunction
+
+  // Rails as the safety manager reads them, copy A on rail 1 and copy B on rail 0
+  core_mask_t locked;
+  core_mask_t free;
+  core_mask_t locked_q;
+  core_mask_t free_q;
+  logic armed_q;
+  core_mask_t rise;
+  core_mask_t fall;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      locked[p] = lock_i[p] == 2'b10;
+      free[p]   = lock_i[p] == 2'b01;
+    end
+  end
+
+  assign rise = armed_q ? (free_q & locked) : '0;
+  assign fall = armed_q ? (locked_q & free) : '0;
+
+  // JOIN reads of called cores seen by the open barrier
+  core_mask_t join_shown;
+  core_mask_t join_seen_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      join_shown[c] = win_i[c].valid && win_i[c].op == WIN_JOIN && stat_i.call[c] &&
+          stat_i.join_state == JOIN_BARRIER;
+    end
+  end
+
+  // Per locked port: the ports that locked with it, and which of those cores read EXIT or
+  // were isolated since. A BUSY answer to the group starts the exit count again.
+  core_mask_t [NUM_CORES-1:0] together_q;
+  core_mask_t [NUM_CORES-1:0] exited_q;
+  core_mask_t [NUM_CORES-1:0] isolated_q;
+  core_mask_t released_q;
+  core_mask_t busy_answer;
+
+  always_comb begin
+    busy_answer = '0;
+    for (int unsigned q = 0; q < NUM_CORES; q++) begin
+      if (answer_i[q].valid && answer_i[q].data == WIN_CODE_BUSY) begin
+        busy_answer = busy_answer | together_q[q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= 1'b0;
+      locked_q <= '0;
+      free_q <= '0;
+      join_seen_q <= '0;
+      together_q <= '0;
+      exited_q <= '0;
+      isolated_q <= '0;
+      released_q <= '0;
+    end else begin
+      armed_q <= 1'b1;
+      locked_q <= locked;
+      free_q <= free;
+      join_seen_q <= (stat_i.join_state == JOIN_IDLE) ? '0 : (join_seen_q | join_shown);
+      for (int unsigned p = 0; p < NUM_CORES; p++) begin
+        if (rise[p]) begin
+          together_q[p] <= rise;
+          exited_q[p]   <= '0;
+          isolated_q[p] <= isolate_i;
+          released_q[p] <= 1'b0;
+        end else begin
+          exited_q[p]   <= busy_answer[p] ? '0 : (exited_q[p] | exit_i);
+          isolated_q[p] <= isolated_q[p] | isolate_i;
+          released_q[p] <= released_q[p] || (|release_i);
+        end
+      end
+    end
+  end
+
+  // Both rails always agree
+  rails_agree :
+  assert property (@(posedge clk_i) !rst_ni || (locked | free) == '1);
+
+  for (genvar p = 0; p < NUM_CORES; p++) begin : g_port
+    // A port locks only at the reset step of a join that took N JOIN reads, its own among them
+    lock_after_join :
+    assert property (@(posedge clk_i) !rst_ni || !rise[p] || (join_seen_q[p] && count_of(
+        join_seen_q
+    ) >= {1'b0, stat_i.join_size} && count_of(
+        rise
+    ) == {1'b0, stat_i.join_size}));
+
+    // A port unlocks only when every core that locked with it has read EXIT or was isolated,
+    // when its own core is isolated, or at a safe release
+    unlock_after_exit :
+    assert property (@(posedge clk_i) !rst_ni || !fall[p] || isolated_q[p][p] || released_q[p] ||
+        (together_q[p] & ~(exited_q[p] | isolated_q[p])) == '0);
+  end
+
+  // Reachability of the checks above
+  lock_reached :
+  cover property (@(posedge clk_i) rst_ni && rise != '0);
+
+  unlock_reached :
+  cover property (@(posedge clk_i) rst_ni && fall != '0);
+
+  // Both copies of the sequencer state hold the same value, copy B inverted
+  copies_match :
+  assert property (@(posedge clk_i) !rst_ni || (stored_b_i == ~stored_a_i &&
+      stored_ctrl_b_i == ~stored_ctrl_a_i && stored_ctrl_a_i == seq_decode(
+      state_a_i
+  )));
+
+endmodule

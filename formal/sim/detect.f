@@ -1,0 +1,15 @@
+rtl/pdl_pkg.sv
+rtl/pdl_two_rail_cell.sv
+rtl/pdl_two_rail_tree.sv
+rtl/pdl_comparator.sv
+rtl/pdl_compare_matrix.sv
+rtl/pdl_deskew.sv
+rtl/pdl_error_pin_true.sv
+rtl/pdl_error_pin_comp.sv
+rtl/pdl_error_first.sv
+rtl/pdl_error_react.sv
+rtl/pdl_error_cst.sv
+rtl/pdl_error.sv
+formal/pdl_detect_harness.sv
+formal/sva/pdl_detect_sva.sv
+formal/sim/tb_detect.sv

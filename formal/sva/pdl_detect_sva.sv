@@ -1,0 +1,154 @@
+// Divergence detection as concurrent assertions, bound to the detection harness
+module pdl_detect_sva
+  import pdl_pkg::*;
+(
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input core_out_t    [NUM_CORES-1:0]      core_out_i,
+    input core_ctrl_t   [NUM_CORES-1:0]      core_ctrl_i,
+    input core_cmp_t    [NUM_CORES-1:0]      desk_cmp_i,
+    input entry_mask_t                       enable_i,
+    input group_table_t                      table_i,
+    input logic                              test_active_i,
+    input logic         [          2:0]      test_entry_i,
+    input logic         [NUM_CORES-1:0][1:0] integrity_i
+);
+
+  localparam int unsigned NUM_CHECKS = 2 * NUM_ENTRIES;
+
+  // Per check: cycles it was triggered and cycles it failed, read by the testbench
+  int unsigned hits[NUM_CHECKS] = '{default: 0};
+  int unsigned failures[NUM_CHECKS] = '{default: 0};
+  int unsigned assumption_failures = 0;
+
+  function automatic logic bundles_differ(core_out_t first, core_out_t second);
+    return first.req.aw_valid != second.req.aw_valid
+        || (first.req.aw_valid && first.req.aw != second.req.aw)
+        || first.req.w_valid != second.req.w_valid
+        || (first.req.w_valid && first.req.w != second.req.w)
+        || first.req.ar_valid != second.req.ar_valid
+        || (first.req.ar_valid && first.req.ar != second.req.ar)
+        || first.req.r_ready != second.req.r_ready || first.req.b_ready != second.req.b_ready
+        || first.halted != second.halted || first.wfi != second.wfi;
+  endfunction
+
+  function automatic core_mask_t lit_ports(group_table_t table_value, int unsigned core);
+    core_mask_t ports;
+    ports = core_mask_t'(1) << core;
+    if (table_value.core[core].member) begin
+      ports = ports | table_value.group[table_value.core[core].group_id].members;
+    end
+    return ports;
+  endfunction
+
+  function automatic logic in_triple(group_table_t table_value, int unsigned core);
+    return table_value.core[core].member &&
+        table_value.group[table_value.core[core].group_id].size == 2'd3;
+  endfunction
+
+  function automatic logic all_in_error(logic [NUM_CORES-1:0][1:0] pins, core_mask_t ports);
+    for (int unsigned port = 0; port < NUM_CORES; port++) begin
+      if (ports[port] && pins[port] != 2'b00) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  // Two cycles of history before the core-level checks start
+  logic [1:0] age_q;
+  core_out_t [NUM_CORES-1:0] out_1_q;
+  core_out_t [NUM_CORES-1:0] out_2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q   <= '0;
+      out_1_q <= '0;
+      out_2_q <= '0;
+    end else begin
+      if (age_q != 2'd2) age_q <= age_q + 2'd1;
+      out_1_q <= core_out_i;
+      out_2_q <= out_1_q;
+    end
+  end
+
+  core_mask_t [NUM_ENTRIES-1:0] lit_now;
+  entry_mask_t paired_now;
+  entry_mask_t matrix_diverge;
+  entry_mask_t core_diverge;
+  core_out_t [NUM_CORES-1:0] aligned;
+
+  always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      case (core_ctrl_i[core].slot)
+        2'd0: aligned[core] = out_2_q[core];
+        2'd1: aligned[core] = out_1_q[core];
+        default: aligned[core] = core_out_i[core];
+      endcase
+    end
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      lit_now[e] = lit_ports(table_i, entry_first(e)) | lit_ports(table_i, entry_second(e));
+      paired_now[e] = !in_triple(table_i, entry_first(e)) && !in_triple(table_i, entry_second(e));
+      matrix_diverge[e] = enable_i[e] && desk_cmp_i[entry_first(e)] != desk_cmp_i[entry_second(e)];
+      core_diverge[e] = age_q == 2'd2 && enable_i[e] &&
+          bundles_differ(aligned[entry_first(e)], aligned[entry_second(e)]);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (matrix_diverge[e] && paired_now[e]) hits[e]++;
+        if (core_diverge[e] && paired_now[e]) hits[NUM_ENTRIES+e]++;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
+    matrix_divergence_shown :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) matrix_diverge[e] |-> ##2 !$past(
+        paired_now[e]
+    ) || all_in_error(
+        integrity_i, $past(lit_now[e])
+    ))
+    else begin
+      failures[e]++;
+      $error("entry %0d: matrix divergence not on the pins two cycles later", e);
+    end
+
+    core_divergence_shown :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) core_diverge[e] |-> ##2 !$past(
+        paired_now[e]
+    ) || all_in_error(
+        integrity_i, $past(lit_now[e])
+    ))
+    else begin
+      failures[NUM_ENTRIES+e]++;
+      $error("entry %0d: core divergence not on the pins four cycles after the leader", e);
+    end
+  end
+
+  // Environment of the proof
+  test_skips_enabled_entries :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !(test_active_i && test_entry_i < 3'(NUM_ENTRIES) && enable_i[test_entry_i]))
+  else begin
+    assumption_failures++;
+    $error("comparator self-test on an enabled entry");
+  end
+
+endmodule
+
+bind pdl_detect_harness pdl_detect_sva u_detect_sva (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .core_out_i   (core_out_i),
+    .core_ctrl_i  (core_ctrl_i),
+    .desk_cmp_i   (desk_cmp),
+    .enable_i     (cmp_enable_i),
+    .table_i      (seq_stat_i.table_q),
+    .test_active_i(test_active),
+    .test_entry_i (test_entry),
+    .integrity_i  (integrity_o)
+);

@@ -1,0 +1,135 @@
+// Lock indicator changes as concurrent assertions, bound to the sequencer harness
+module pdl_lock_sva
+  import pdl_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic       [ NUM_CORES-1:0][1:0] lock_i,
+    input win_req_t   [ NUM_CORES-1:0]      win_i,
+    input win_rsp_t   [ NUM_CORES-1:0]      answer_i,
+    input core_mask_t                       exit_i,
+    input core_mask_t                       isolate_i,
+    input logic       [NUM_GROUPS-1:0]      release_i,
+    input seq_stat_t                        stat_i
+);
+
+  localparam int unsigned NUM_CHECKS = 3;
+
+  int unsigned hits[NUM_CHECKS] = '{default: 0};
+  int unsigned failures[NUM_CHECKS] = '{default: 0};
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  core_mask_t locked;
+  core_mask_t free;
+  core_mask_t rise;
+  core_mask_t fall;
+  core_mask_t join_shown;
+  core_mask_t locked_past;
+  core_mask_t free_past;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      locked[p] = lock_i[p] == 2'b10;
+      free[p] = lock_i[p] == 2'b01;
+      join_shown[p] = win_i[p].valid && win_i[p].op == WIN_JOIN && stat_i.call[p] &&
+          stat_i.join_state == JOIN_BARRIER;
+    end
+    rise = free_past & locked;
+    fall = locked_past & free;
+  end
+
+  // Per locked port: the ports that locked with it, and which of those cores read EXIT or
+  // were isolated since. A BUSY answer to the group starts the exit count again.
+  core_mask_t join_seen;
+  core_mask_t [NUM_CORES-1:0] together;
+  core_mask_t [NUM_CORES-1:0] exited;
+  core_mask_t [NUM_CORES-1:0] isolated;
+  core_mask_t released;
+  core_mask_t busy_answer;
+
+  always_comb begin
+    busy_answer = '0;
+    for (int unsigned q = 0; q < NUM_CORES; q++) begin
+      if (answer_i[q].valid && answer_i[q].data == WIN_CODE_BUSY) busy_answer |= together[q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_past <= '0;
+      free_past <= '0;
+      join_seen <= '0;
+      together <= '0;
+      exited <= '0;
+      isolated <= '0;
+      released <= '0;
+    end else begin
+      locked_past <= locked;
+      free_past   <= free;
+      join_seen   <= (stat_i.join_state == JOIN_IDLE) ? '0 : (join_seen | join_shown);
+      for (int unsigned p = 0; p < NUM_CORES; p++) begin
+        if (rise[p]) begin
+          together[p] <= rise;
+          exited[p]   <= '0;
+          isolated[p] <= isolate_i;
+          released[p] <= 1'b0;
+        end else begin
+          exited[p]   <= busy_answer[p] ? '0 : (exited[p] | exit_i);
+          isolated[p] <= isolated[p] | isolate_i;
+          released[p] <= released[p] || (|release_i);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      hits[0]++;
+      if (rise != '0) hits[1]++;
+      if (fall != '0) hits[2]++;
+    end
+  end
+
+  rails_agree :
+  assert property (disable iff (!rst_ni) (locked | free) == '1)
+  else begin
+    failures[0]++;
+    $error("lock rails disagree: %b", lock_i);
+  end
+
+  for (genvar p = 0; p < NUM_CORES; p++) begin : g_port
+    lock_after_join :
+    assert property (disable iff (!rst_ni) rise[p] |-> join_seen[p] && $countones(
+        join_seen
+    ) >= int'(stat_i.join_size) && $countones(
+        rise
+    ) == int'(stat_i.join_size))
+    else begin
+      failures[1]++;
+      $error("port %0d locked without a join of its own", p);
+    end
+
+    unlock_after_exit :
+    assert property (disable iff (!rst_ni) fall[p] |-> isolated[p][p] || released[p] ||
+        (together[p] & ~(exited[p] | isolated[p])) == '0)
+    else begin
+      failures[2]++;
+      $error("port %0d unlocked before every member left", p);
+    end
+  end
+
+endmodule
+
+bind pdl_lock_harness pdl_lock_sva u_lock_sva (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .lock_i   (lock_o),
+    .win_i    (port_win_i),
+    .answer_i (win_o),
+    .exit_i   (core_exit_i),
+    .isolate_i(err_i.isolate),
+    .release_i(err_i.safe_release),
+    .stat_i   (stat_o)
+);
