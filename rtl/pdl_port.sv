@@ -140,6 +140,7 @@ module pdl_port
 
   // AW channel, direct when locked. It waits for an empty firewall stage, so the two paths
   // never push in the same cycle even if the mode changes under traffic.
+  logic aw_copy_source;
   logic fw_out_valid;
   logic fw_busy;
   logic aw_direct;
@@ -166,8 +167,8 @@ module pdl_port
   logic fw_local_take;
 
   // An AW counts as outstanding from the moment the stage takes it, so its exit needs no room
-  assign fw_in_valid = !bypass && accept && !local_write_busy && write_room_q &&
-      source_req.aw_valid;
+  assign fw_in_valid = !bypass && accept && !aw_copy_source && !local_write_busy &&
+      write_room_q && source_req.aw_valid;
 
   // Forward only when both rails allow, the window is answered here whatever the rails say
   assign fw_to_noc = fw_allow_t && !fw_allow_c && !fw_out_window;
@@ -207,9 +208,15 @@ module pdl_port
   assign aw_fresh_ax = fw_out_valid ? fw_out_ax : source_req.aw;
   assign aw_fresh_par = fw_out_valid ? fw_out_par : source_par.aw;
 
+  // A direct AW that waits in the copy still belongs to the source after the bypass turns
+  // off. It was counted and routed when first shown, so we answer it from the copy and keep it
+  // out of the firewall stage, or it would leave a second time.
+  assign aw_copy_source = aw_copy_valid_q && aw_copy_owned_q;
+
   always_comb begin
-    if (!bypass) aw_ready = accept && !local_write_busy && write_room_q && fw_in_ready;
-    else if (aw_copy_valid_q) aw_ready = noc_port_rsp_i.aw_ready && aw_copy_owned_q && !sinking;
+    if (aw_copy_source) aw_ready = noc_port_rsp_i.aw_ready && !sinking;
+    else if (!bypass) aw_ready = accept && !local_write_busy && write_room_q && fw_in_ready;
+    else if (aw_copy_valid_q) aw_ready = 1'b0;
     else
       aw_ready = accept && !local_write_busy && !fw_busy && write_room_q &&
           (aw_window || noc_port_rsp_i.aw_ready);

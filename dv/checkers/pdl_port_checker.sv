@@ -28,6 +28,9 @@ module pdl_port_checker
     input logic                           ar_copy_valid_q,
     input logic                           aw_copy_valid_q,
     input logic                           w_copy_valid_q,
+    input logic                           ar_copy_owned_q,
+    input logic                           aw_copy_owned_q,
+    input logic                           w_copy_owned_q,
     input logic       [OUTSTANDING_W-1:0] read_count_q,
     input logic       [OUTSTANDING_W-1:0] write_count_q,
     input logic       [OUTSTANDING_W-1:0] reads_open_q,
@@ -380,6 +383,23 @@ module pdl_port_checker
       port_noc_req_o.w_valid && !noc_port_rsp_i.w_ready
   ));
 
+  // A copy the source still holds is answered with the interconnect's handshake, whatever
+  // the bypass does meanwhile, and never enters the firewall stage a second time
+  owned_ar_copy_answered :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      ar_copy_valid_q && ar_copy_owned_q && !sinking |->
+      port_core_rsp_o.ar_ready == noc_port_rsp_i.ar_ready);
+
+  owned_aw_copy_answered :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      aw_copy_valid_q && aw_copy_owned_q && !sinking |-> !fw_in_valid &&
+      port_core_rsp_o.aw_ready == noc_port_rsp_i.aw_ready);
+
+  owned_w_copy_answered :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      w_copy_valid_q && w_copy_owned_q && !sinking |->
+      port_core_rsp_o.w_ready == noc_port_rsp_i.w_ready);
+
   // W routing record
   record_no_overflow :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q) record_push |-> !record_full);
@@ -416,6 +436,9 @@ bind pdl_port pdl_port_checker u_pdl_port_checker (
     .ar_copy_valid_q     (ar_copy_valid_q),
     .aw_copy_valid_q     (aw_copy_valid_q),
     .w_copy_valid_q      (w_copy_valid_q),
+    .ar_copy_owned_q     (ar_copy_owned_q),
+    .aw_copy_owned_q     (aw_copy_owned_q),
+    .w_copy_owned_q      (w_copy_owned_q),
     .read_count_q        (read_count_q),
     .write_count_q       (write_count_q),
     .reads_open_q        (reads_open_q),

@@ -1321,6 +1321,68 @@ module tb;
     force_w_ready = -1;
   endtask
 
+  // A locked AW stalls on the interconnect, then the bypass turns off (mode to free, or a lock
+  // rail fault) before the copy is taken. The source must see AWREADY only with that handshake
+  // and the AW must leave once, with its W beats routed by the entry made at first show.
+  task automatic test_stalled_bypass_off(port_mode_e mode, bit rails);
+    axi_ax_t ax;
+    port_txn txn;
+    int unsigned waited;
+    set_mode(mode, 2'b10);
+    p_source_valid = 100;
+    aw_lag = 0;
+    force_aw_ready = 0;
+    force_w_ready = 1;
+    do begin
+      ax = make_ax(0, 1'b0);
+      ax.len = 8'd2;
+      txn = add_write(ax, 0);
+      if (txn.dest != DEST_NOC) begin
+        void'(source_aw_queue.pop_back());
+        repeat (3) void'(source_w_queue.pop_back());
+      end
+    end while (txn.dest != DEST_NOC);
+
+    // First show in bypass, left waiting
+    waited = 0;
+    while (!noc_aw_wait && waited < 40) begin
+      step();
+      waited++;
+    end
+    if (!noc_aw_wait || txn.handed) begin
+      fail("locked AW not stalled on the interconnect");
+      force_aw_ready = -1;
+      force_w_ready  = -1;
+      return;
+    end
+    step(1 + rng.below(3));
+
+    // Bypass off under the waiting copy
+    if (rails) begin
+      lock = rng.chance(50) ? 2'b01 : (rng.chance(50) ? 2'b11 : 2'b00);
+      model_lock = lock;
+    end else begin
+      ctrl.mode  = PORT_FREE;
+      model_mode = PORT_FREE;
+    end
+    step(4 + rng.below(8));
+    if (txn.handed) fail("source saw AWREADY while its AW still waited on the interconnect");
+    if (!noc_aw_wait) fail("waiting AW left the interconnect");
+
+    // Taken by the interconnect, answered to the source in the same cycle
+    force_aw_ready = 1;
+    waited = 0;
+    while (noc_aw_wait && waited < 10) begin
+      step();
+      waited++;
+    end
+    if (noc_aw_wait) fail("waiting AW never taken");
+    else if (!txn.handed || txn.handed_cycle != cycle - 1)
+      fail("source AW handshake not in the cycle the interconnect took the copy");
+    force_aw_ready = -1;
+    force_w_ready  = -1;
+  endtask
+
   // The source drops a stalled W beat without a flush and then shows the next one. The copy
   // still owes the dropped beat to the interconnect, but its handshake belongs to nobody, so
   // the next beat must wait and leave on its own.
@@ -1653,6 +1715,20 @@ module tb;
     begin_test("stalled AW, exit hold");
     test_stalled_hold();
     end_test();
+
+    begin_test("stalled AW, pair to free");
+    test_stalled_bypass_off(PORT_PAIR, 1'b0);
+    end_test();
+
+    begin_test("stalled AW, pair lock rails");
+    test_stalled_bypass_off(PORT_PAIR, 1'b1);
+    end_test();
+
+    if (VOTED_EN) begin
+      begin_test("stalled AW, voted lock rails");
+      test_stalled_bypass_off(PORT_VOTED, 1'b1);
+      end_test();
+    end
 
     begin_test("dropped W beat, pair");
     test_dropped_w(PORT_PAIR, 2'b10);
