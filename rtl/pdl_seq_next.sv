@@ -396,7 +396,7 @@ module pdl_seq_next
               arrivals = '0;
               entry = '0;
               d.formed[g] = '0;
-              d.released = d.released & ~q.formed[g];
+              d.released = d.released & ~members;
               d.exit_success[g] = 1'b0;
               d.exit_lead[g] = 1'b0;
               d.exit_since[g] = '0;
@@ -443,9 +443,11 @@ module pdl_seq_next
                 d.table_q.core[c].isolated = 1'b1;
               end
             end
+            // A dissolve clears the released bits of its own members only. A core isolated
+            // out of the group may have joined another group since and been released there.
             entry = '0;
             d.formed[g] = '0;
-            d.released = d.released & ~q.formed[g];
+            d.released = d.released & ~members;
             d.step[g] = '0;
             d.rewarm[g] = 1'b0;
           end
@@ -466,7 +468,7 @@ module pdl_seq_next
         ev.answer[owner] = '0;
         ev.boundary = 1'b1;
         for (int unsigned c = 0; c < NUM_CORES; c++) begin
-          if (q.formed[g][c] && !q.released[c] && d.released[c]) begin
+          if (members[c] && !q.released[c] && d.released[c]) begin
             d.released[c] = 1'b0;
             d.table_q.core[c] = q.table_q.core[c];
           end

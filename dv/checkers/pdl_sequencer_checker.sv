@@ -148,6 +148,28 @@ module pdl_sequencer_checker
       seq_cmp_enable_o != '0 |-> table_q.group[0].state != GROUP_NONE ||
       table_q.group[1].state != GROUP_NONE);
 
+  // The barrier accepts exactly N
+  assert_accept_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_stat_o.join_state == JOIN_DRAIN && $past(
+      seq_stat_o.join_state
+  ) == JOIN_BARRIER |-> $countones(
+      seq_stat_o.accepted
+  ) == int'(seq_stat_o.join_size));
+
+  // A member released in an exit tail joins nothing until its old group has dissolved
+  assert_released_not_called :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((state_a.call | state_a.accepted) & state_a.released) == '0);
+
+  // A live group entry keeps a legal size
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group
+    assert_group_size :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        table_q.group[g].state != GROUP_NONE |->
+        table_q.group[g].size == 2'd2 || table_q.group[g].size == 2'd3);
+  end
+
   // Internal state consistency
   assert_drained_only_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

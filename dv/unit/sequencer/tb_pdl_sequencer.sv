@@ -379,7 +379,7 @@ module tb_pdl_sequencer;
     check(released_at[1] != 0 && released_at[3] == released_at[1] + 2,
           "checker released two cycles after the leader");
     check(released_at[3] - last_exit <= 8, "last release within 8 cycles");
-    check(seq_stat.table_q.group[0].state == GROUP_NONE && seq_port_lock == '{4{2'b01}},
+    check(seq_stat.table_q.group[0].state == GROUP_NONE && seq_port_lock == {NUM_CORES{2'b01}},
           "group dissolved, locks free");
     check(boundary_seen, "boundary at the last release");
     check(seq_cmp_enable == '0, "compare off");
@@ -614,7 +614,7 @@ module tb_pdl_sequencer;
     plat_seq_reset_req[2] = 1'b0;
     check(take_answer(0, WIN_JOIN, 0, WIN_CODE_REJECT) && answers[2].size() == 0,
           "other accepted read rejected, reset one dropped");
-    check(seq_port_lock == '{4{2'b01}} && seq_stat.table_q.group[0].state == GROUP_NONE,
+    check(seq_port_lock == {NUM_CORES{2'b01}} && seq_stat.table_q.group[0].state == GROUP_NONE,
           "no lock change");
     busy = '0;
     tick(2);
@@ -679,10 +679,11 @@ module tb_pdl_sequencer;
         seq_stat.table_q.group[0].state == GROUP_NONE &&
           seq_stat.table_q.core[1].isolated && seq_stat.table_q.core[3].isolated,
         "members isolated");
-    check(seq_port_lock == '{4{2'b01}}
+    check(
+        seq_port_lock == {NUM_CORES{2'b01}}
           && seq_port_ctrl[1].mode == PORT_FREE && seq_port_ctrl[1].flush &&
               seq_core_ctrl[1].warm_reset,
-          "isolated cores held, ports free");
+        "isolated cores held, ports free");
     err_seq.iso_release = 4'b0010;
     tick();
     err_seq = '0;
@@ -740,6 +741,116 @@ module tb_pdl_sequencer;
     err_seq.tested = 4'b0111;
     tick();
     err_seq = '0;
+  endtask
+
+  // Group 0 {0,1} loses core 1 and waits in the safe state, while core 1 comes back and
+  // forms pair {1,3} on port 1. Group 0 is released in the cycle after core 1 leaves the pair,
+  // which must not hand port 1 back to the pair that is still finishing its exit.
+  task automatic test_release_after_rejoin();
+    int unsigned waited;
+
+    form_group(4'b0011, 0);
+    err_seq.isolate = 4'b0010;
+    tick();
+    err_seq = '0;
+    err_seq.safe[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(
+        seq_stat.table_q.group[0].state == GROUP_SAFE &&
+          seq_stat.table_q.group[0].members == 4'b0001 && seq_stat.table_q.core[1].isolated,
+        "group 0 safe without core 1");
+
+    err_seq.iso_release = 4'b0010;
+    tick();
+    err_seq = '0;
+    err_seq.tested = 4'b0010;
+    tick();
+    err_seq = '0;
+    form_group(4'b1010, 1);
+    check(
+        seq_stat.table_q.group[1].port == 1 && seq_port_lock[1] == 2'b10 &&
+          seq_port_lock[3] == 2'b10,
+        "pair {1,3} locks ports 1 and 3");
+
+    // Exit, then SAFE_RELEASE once port 1 has gone free
+    exit_group_now(4'b1010);
+    waited = 0;
+    while (seq_port_lock[1] != 2'b01 && waited < 12) begin
+      tick();
+      waited++;
+    end
+    check(
+        seq_port_lock[1] == 2'b01 && seq_stat.table_q.group[1].state != GROUP_NONE &&
+          seq_port_lock[3] == 2'b10,
+        "core 1 released first, core 3 still in the pair");
+    err_seq.safe_release[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(seq_stat.table_q.group[0].state == GROUP_NONE && seq_stat.table_q.core[0].isolated,
+          "SAFE_RELEASE dissolves group 0");
+
+    for (int unsigned k = 0; k < 10; k++) begin
+      check(seq_port_lock[1] == 2'b01 && seq_port_ctrl[1].mode == PORT_FREE, $sformatf(
+            "port 1 stays free after the safe release (%0d, lock %b)", k, seq_port_lock[1]));
+      tick();
+    end
+    check(take_answer(1, WIN_EXIT, 0, WIN_CODE_SUCCESS), "pair EXIT answered SUCCESS");
+    check(
+        seq_stat.table_q.group[1].state == GROUP_NONE && seq_port_lock == {NUM_CORES{2'b01}}
+          && !seq_stat.table_q.core[1].member && !seq_stat.table_q.core[1].isolated,
+        "pair dissolved, every port free");
+    check(seq_err[ERR_CTRL_COPY] == '0, "copies agree");
+  endtask
+
+  // Group 1 {0,1} loses core 1, which forms pair {1,3} in group 0 on port 1. Group 1 is sent
+  // to the safe state in the cycle core 1 leaves the pair, and that release must stand.
+  task automatic test_safe_at_rejoin_release();
+    int unsigned waited;
+
+    form_group(4'b1100, 0);
+    form_group(4'b0011, 1);
+    for (int unsigned p = 0; p < NUM_CORES; p++) exit_group[p] = '0;
+    exit_group[2] = 4'b1100;
+    exit_group_now(4'b1100);
+    wait_group_state(0, GROUP_NONE, 12, "pair {2,3} dissolved");
+    check(take_answer(2, WIN_EXIT, 0, WIN_CODE_SUCCESS), "pair {2,3} EXIT answered SUCCESS");
+
+    err_seq.isolate = 4'b0010;
+    tick();
+    err_seq = '0;
+    err_seq.iso_release = 4'b0010;
+    tick();
+    err_seq = '0;
+    err_seq.tested = 4'b0010;
+    tick();
+    err_seq = '0;
+    check(seq_stat.table_q.group[1].members == 4'b0001 && seq_port_lock[0] == 2'b10,
+          "group 1 carries on with core 0");
+    form_group(4'b1010, 0);
+
+    // Exit, then the safe request in the cycle core 1 takes its answer
+    exit_group_now(4'b1010);
+    waited = 0;
+    while (!core_seq_rfire[1] && waited < 12) begin
+      tick();
+      waited++;
+    end
+    check(core_seq_rfire[1], "core 1 takes the EXIT answer");
+    err_seq.safe[1] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(
+        seq_stat.table_q.group[1].state == GROUP_SAFE && !seq_stat.table_q.core[1].member &&
+          seq_port_lock[1] == 2'b01,
+        "group 1 safe, core 1 left the pair");
+    wait_group_state(0, GROUP_NONE, 8, "pair {1,3} dissolves");
+    check(take_answer(1, WIN_EXIT, 0, WIN_CODE_SUCCESS), "pair {1,3} EXIT answered SUCCESS");
+    check(
+        seq_port_lock[1] == 2'b01 && seq_port_lock[3] == 2'b01 && seq_port_lock[0] == 2'b10 &&
+          seq_port_ctrl[1].mode == PORT_FREE && seq_port_ctrl[0].flush,
+        "ports 1 and 3 free, port 0 held by the safe group");
+    check(seq_err[ERR_CTRL_COPY] == '0, "copies agree");
   endtask
 
   // Copy disagreement
@@ -859,6 +970,12 @@ module tb_pdl_sequencer;
     test_safe();
     test_isolation();
     test_copy_error();
+    frame_reset();
+    tick(12);
+    test_release_after_rejoin();
+    frame_reset();
+    tick(12);
+    test_safe_at_rejoin_release();
     frame_reset();
     tick(12);
     test_triple_exit();
