@@ -60,7 +60,7 @@ requirements' own.
 | leader out of reset after the last join read and the drain | 32 cycles | 18 | `make test` |
 | exit of a pair after the last exit read | 8 cycles | 4 | `make test` |
 | exit of a triple after the last exit read | 8 cycles | 8 | `make test` |
-| unit and top-level tests | all pass | 22 unit runs and 86 top-level runs pass | `make test` |
+| unit and top-level tests | all pass | 25 unit runs and 86 top-level runs pass | `make test` |
 | planted faults | every one caught, proved equivalent or waived | 26 caught, 3 proved equivalent, 1 waived of 30 | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 99.1 percent of lines, 94.6 percent of branches | `make coverage` |
 | divergence detection in a pair entry (proof) | detected in t+4 | proved by induction | `make formal` |
