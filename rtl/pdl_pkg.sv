@@ -277,6 +277,8 @@ package pdl_pkg;
     logic hold_write;
     logic hold_read;
     logic flush;
+    // The owner has left in the exit tail and its port no longer carries the group
+    logic port_free;
   } vote_ctrl_t;
 
   // Sequencer states

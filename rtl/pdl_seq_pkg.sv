@@ -182,6 +182,7 @@ package pdl_seq_pkg;
         ctrl.vote.hold_write = state.exit_success[g] || entry.state == GROUP_RESET;
         ctrl.vote.hold_read = state.exit_success[g] || entry.state == GROUP_RESET;
         ctrl.vote.flush = entry.state == GROUP_QUIESCE || entry.state == GROUP_SAFE;
+        ctrl.vote.port_free = state.released[entry.port];
       end
       compared = entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT ||
           (entry.state == GROUP_RELEASE && state.step[g] == RELEASE_STEP_LAST);

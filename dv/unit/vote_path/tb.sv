@@ -42,6 +42,7 @@ module tb;
   logic seq_hold_read = 1'b0;
   logic seq_hold_write = 1'b0;
   logic seq_flush = 1'b0;
+  logic seq_port_free = 1'b0;
   logic [1:0] seq_read_hold = '0;
   logic [1:0] seq_write_hold = '0;
   logic [MAX_SLOTS-1:0] member_hold = '1;
@@ -118,7 +119,8 @@ module tb;
           live: ~isolated,
           hold_write: seq_hold_write,
           hold_read: seq_hold_read,
-          flush: seq_flush
+          flush: seq_flush,
+          port_free: seq_port_free
       };
 
   function automatic int unsigned slot_of(int unsigned core);
