@@ -60,6 +60,7 @@ module pdl_vote_path
   logic open_path;
   logic [MAX_SLOTS-1:0] live;
   axi_rsp_t port_rsp;
+  axi_rsp_t group_rsp;
   // Busy and the stalled flag of the port are the sequencer's
   /* verilator lint_off UNUSEDSIGNAL */
   port_stat_t port_stat;
@@ -115,6 +116,20 @@ module pdl_vote_path
   assign live = seq_vote_ctrl_i.live;
   assign port_rsp = port_vote_rsp_i[seq_vote_ctrl_i.port];
   assign port_stat = port_vote_stat_i[seq_vote_ctrl_i.port];
+
+  // Once the owner has left in the exit tail, its port answers the free owner. The group's
+  // other members are live for up to two more cycles, so we take no beat and no ready from
+  // that port from the owner's release cycle on.
+  always_comb begin
+    group_rsp = port_rsp;
+    if (seq_vote_ctrl_i.port_free) begin
+      group_rsp.aw_ready = 1'b0;
+      group_rsp.w_ready  = 1'b0;
+      group_rsp.ar_ready = 1'b0;
+      group_rsp.r_valid  = 1'b0;
+      group_rsp.b_valid  = 1'b0;
+    end
+  end
 
   // Member bundles at the deskew output (t+2)
   always_comb begin
@@ -267,9 +282,9 @@ module pdl_vote_path
       .copy_error_o  (request_copy_error[CHANNEL_AR])
   );
 
-  assign pop_ready[CHANNEL_AW] = port_rsp.aw_ready;
-  assign pop_ready[CHANNEL_W] = port_rsp.w_ready;
-  assign pop_ready[CHANNEL_AR] = port_rsp.ar_ready;
+  assign pop_ready[CHANNEL_AW] = group_rsp.aw_ready;
+  assign pop_ready[CHANNEL_W] = group_rsp.w_ready;
+  assign pop_ready[CHANNEL_AR] = group_rsp.ar_ready;
 
   assign vote_port_req_o.aw_valid = head_valid[CHANNEL_AW];
   assign vote_port_req_o.w_valid = head_valid[CHANNEL_W];
@@ -294,8 +309,8 @@ module pdl_vote_path
       .clear_i       (!open_path),
       .sink_i        (active && seq_vote_ctrl_i.flush),
       .live_i        (live),
-      .port_valid_i  (port_rsp.r_valid),
-      .port_payload_i(port_rsp.r),
+      .port_valid_i  (group_rsp.r_valid),
+      .port_payload_i(group_rsp.r),
       .port_ready_o  (r_port_ready),
       .member_ready_i(r_member_ready),
       .view_valid_o  (r_view_valid),
@@ -315,8 +330,8 @@ module pdl_vote_path
       .clear_i       (!open_path),
       .sink_i        (active && seq_vote_ctrl_i.flush),
       .live_i        (live),
-      .port_valid_i  (port_rsp.b_valid),
-      .port_payload_i(port_rsp.b),
+      .port_valid_i  (group_rsp.b_valid),
+      .port_payload_i(group_rsp.b),
       .port_ready_o  (b_port_ready),
       .member_ready_i(b_member_ready),
       .view_valid_o  (b_view_valid),

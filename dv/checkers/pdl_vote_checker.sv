@@ -25,6 +25,7 @@ module pdl_vote_checker
     input logic [2:0][VOTE_PTR_W:0] request_read_i,
     input logic [2:0][VOTE_PTR_W:0] request_read_n_i,
     input logic [2:0][VOTE_PTR_W:0] request_occupancy_n_i,
+    input logic [1:0] response_write_strobe_i,
     input logic [1:0][VOTE_PTR_W:0] response_occupancy_i,
     input logic [1:0][VOTE_PTR_W:0] response_occupancy_n_i,
     input logic [1:0][VOTE_PTR_W:0] response_write_i,
@@ -148,6 +149,15 @@ module pdl_vote_checker
       failures++;
       $error("response buffer %0d: occupancy does not match the pointers", b);
     end
+
+    // Beats come only from a port that carries the group in that cycle: the path is open and
+    // the owner has not left the port in the exit tail
+    a_response_from_group_port :
+    assert property (response_write_strobe_i[b] |-> open_i && !ctrl_i.port_free)
+    else begin
+      failures++;
+      $error("response buffer %0d took a beat from a port that no longer carries the group", b);
+    end
   end
 
   // Port side stability
@@ -267,6 +277,7 @@ bind pdl_vote_path pdl_vote_checker u_vote_checker (
     .request_occupancy_n_i({
       u_aw_buffer.occupancy_n_q, u_w_buffer.occupancy_n_q, u_ar_buffer.occupancy_n_q
     }),
+    .response_write_strobe_i({u_b_buffer.write, u_r_buffer.write}),
     .response_occupancy_i({u_b_buffer.occupancy_q, u_r_buffer.occupancy_q}),
     .response_occupancy_n_i({u_b_buffer.occupancy_n_q, u_r_buffer.occupancy_n_q}),
     .response_write_i({u_b_buffer.write_q, u_r_buffer.write_q}),
@@ -279,7 +290,7 @@ bind pdl_vote_path pdl_vote_checker u_vote_checker (
     .response_read_n_i({u_b_buffer.read_n_q, u_r_buffer.read_n_q}),
     .port_req_i(vote_port_req_o),
     .port_par_i(vote_port_par_o),
-    .port_rsp_i(port_rsp),
+    .port_rsp_i(group_rsp),
     .view_i(vote_repl_view_o),
     .member_r_ready_i(r_member_ready),
     .member_b_ready_i(b_member_ready)

@@ -43,6 +43,9 @@ module tb;
   logic seq_hold_write = 1'b0;
   logic seq_flush = 1'b0;
   logic seq_port_free = 1'b0;
+  logic [MAX_SLOTS-1:0] released = '0;
+  logic port_override = 1'b0;
+  axi_rsp_t override_rsp = '0;
   logic [1:0] seq_read_hold = '0;
   logic [1:0] seq_write_hold = '0;
   logic [MAX_SLOTS-1:0] member_hold = '1;
@@ -116,7 +119,7 @@ module tb;
           active: seq_active,
           port: seq_port,
           member: seq_member,
-          live: ~isolated,
+          live: ~isolated & ~released,
           hold_write: seq_hold_write,
           hold_read: seq_hold_read,
           flush: seq_flush,
@@ -255,7 +258,7 @@ module tb;
   end
 
   always_comb begin
-    port_rsp[seq_port] = model_rsp;
+    port_rsp[seq_port] = port_override ? override_rsp : model_rsp;
     port_rsp[!seq_port] = stranger_rsp_q;
     port_stat[seq_port] = '{
         busy: 1'b0,
@@ -625,7 +628,7 @@ module tb;
       last_delivered[b] = delivered[b];
       for (int unsigned k = 0; k < MAX_SLOTS; k++) last_consumed[b][k] = consumed[b][k];
 
-      if (open && valid && ready) begin
+      if (open && !ctrl.port_free && valid && ready) begin
         truth[b].push_back(payload);
         delivered[b]++;
       end
@@ -858,6 +861,10 @@ module tb;
   task automatic stop_group();
     seq_active = 1'b0;
     seq_flush = 1'b0;
+    seq_port_free = 1'b0;
+    released = '0;
+    port_override = 1'b0;
+    override_rsp = '0;
     member_hold = '1;
     port_clear = 1'b1;
     seq_hold_read = 1'b0;
@@ -1162,6 +1169,102 @@ module tb;
     finish_case("credit_copy", "");
   endtask
 
+  // Exit tail of a triple. The EXIT answer reaches the members through the voted buffers, each
+  // member is released in the cycle after it takes the answer, and from the owner's release the
+  // port belongs to the free owner, whose reads and writes are answered at once. None of those
+  // beats may enter the voted buffers. With a lag the members after the owner stay live longer
+  // than the sequencer keeps them, so a beat taken from the free port would reach their views.
+  logic tail_on = 1'b0;
+  logic [MAX_SLOTS-1:0] tail_taken = '0;
+  int unsigned tail_r_views[MAX_SLOTS];
+  int unsigned tail_b_views[MAX_SLOTS];
+
+  always @(posedge clk) begin
+    if (!tail_on) begin
+      tail_taken <= '0;
+    end else begin
+      for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+        if (ctrl.live[k] && view[k].r_valid && member_out[k].req.r_ready) begin
+          tail_taken[k] <= 1'b1;
+          tail_r_views[k]++;
+        end
+        if (ctrl.live[k] && view[k].b_valid && member_out[k].req.b_ready) tail_b_views[k]++;
+      end
+    end
+  end
+
+  task automatic case_released_port(logic port, int unsigned lag);
+    member_cfg_t cfg;
+    int unsigned since[MAX_SLOTS];
+    int unsigned spent;
+    int unsigned free_beats;
+    cfg = traffic(20, 20, 60, 100);
+    start_group(port, cfg, port_mode(PORT_READY_ALWAYS, 100, 0));
+    drain(3000, 1'b0);
+
+    // Exit granted: the credits close and the EXIT answer arrives on the port
+    seq_hold_read  = 1'b1;
+    seq_hold_write = 1'b1;
+    repeat (6) @(negedge clk);
+    for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+      since[k] = 0;
+      tail_r_views[k] = 0;
+      tail_b_views[k] = 0;
+    end
+    tail_on = 1'b1;
+    override_rsp = '{aw_ready: 1'b1, w_ready: 1'b1, ar_ready: 1'b1, default: '0};
+    override_rsp.r_valid = 1'b1;
+    override_rsp.r = '{id: 6'h2A, data: '0, resp: AXI_RESP_OKAY, last: 1'b1};
+    port_override = 1'b1;
+    @(negedge clk);
+    override_rsp.r_valid = 1'b0;
+
+    // Releases as the sequencer makes them, each member after the owner late by the lag
+    spent = 0;
+    free_beats = 0;
+    while (released != '1 && spent < 40) begin
+      for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+        if (tail_taken[k] && !released[k]) begin
+          if (k == 0 || since[k] >= lag) released[k] = 1'b1;
+          since[k]++;
+        end
+      end
+      if (released[0]) begin
+        seq_port_free = 1'b1;
+        override_rsp.r_valid = 1'b1;
+        override_rsp.r = '{
+            id: 6'h15,
+            data: 128'(free_beats) ^ 128'hF0F0,
+            resp: AXI_RESP_OKAY,
+            last: 1'b1
+        };
+        override_rsp.b_valid = 1'b1;
+        override_rsp.b = '{id: 6'h16, resp: AXI_RESP_OKAY};
+        free_beats++;
+      end
+      @(negedge clk);
+      spent++;
+    end
+    `CHECK(released == '1, "every member took the EXIT answer and was released");
+    `CHECK(free_beats > lag, "the free port answered while members were still live");
+    for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+      `CHECK(tail_r_views[k] == 1, $sformatf(
+             "slot %0d took %0d R beats in the exit tail, only the EXIT answer expected",
+             k,
+             tail_r_views[k]
+             ));
+      `CHECK(tail_b_views[k] == 0, $sformatf(
+             "slot %0d took %0d B beats in the exit tail", k, tail_b_views[k]));
+    end
+    `CHECK(u_path.u_r_buffer.occupancy_q == '0 && u_path.u_b_buffer.occupancy_q == '0,
+           "voted response buffers empty after the last release");
+    `CHECK(!busy, "voted path idle after the last release");
+    tail_on = 1'b0;
+    stop_group();
+    finish_case($sformatf("released_port_lag%0d", lag), $sformatf(
+                "%0d free beats on the port", free_beats));
+  endtask
+
   task automatic case_random(int unsigned rounds);
     for (int unsigned round = 0; round < rounds; round++) begin
       member_cfg_t cfg;
@@ -1209,6 +1312,8 @@ module tb;
     case_flush();
     case_stray_lead();
     case_credit_copy();
+    case_released_port(1'b0, 0);
+    case_released_port(1'b1, 4);
     case_random(rounds);
 
     $display("%0d passed, %0d failed", passed, failed);
