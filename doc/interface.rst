@@ -828,6 +828,13 @@ port's lock pin shows free from the next cycle. The group is compared until its 
 member is released, and the group dissolves (GROUP_NONE) at that release. A pending
 firewall commit is applied at the last release.
 
+In a triple the port owner is released first, while members 1 and 2 still read the voted
+response buffers. From the owner's release cycle the voted path takes no R or B beat and
+no ready from that port, which now answers the free owner alone. For example, if the
+owner issues a read in its release cycle and the interconnect answers at once, only the
+owner sees the R beat, and members 1 and 2 see only the EXIT answer before their own
+release.
+
 The time from the last member's EXIT read handshake to the last release is limited in
 `Targets`_.
 

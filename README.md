@@ -94,8 +94,6 @@ Each line is a test, target or feature that is not met or not built, with its re
 - In a triple's exit tail, member 1's output in the cycle it takes the EXIT answer is
   compared with member 2's only, because the deskew and the replication read the same slot
   control.
-- For two cycles after a triple's port owner is released, the voted response buffers can
-  still take beats from its now free port. No test reaches that case.
 - Parity, buffer index, rail, firewall parity and copy, and control-copy errors are raised
   only in the unit testbenches, with forced faults; the top-level tests cannot cause them
   from the pins. The exit, reset and release timer expiries, same-cycle APB, REQUEST and
