@@ -39,9 +39,26 @@ module pdl_deskew
   end
 
   // Alignment
+  // A core that leaves slot 1 for slot 0 keeps its slot-1 tap for one cycle. In a triple's
+  // exit tail that cycle is the member's release, and the tap then holds its output of the
+  // cycle it took the EXIT answer, its last one under lock. Elsewhere the core's entries are
+  // off in that cycle.
+  slot_t [NUM_CORES-1:0] slot_q;
+  slot_t [NUM_CORES-1:0] tap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) slot_q[c] <= seq_desk_ctrl_i[c].slot;
+    end
+  end
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      case (seq_desk_ctrl_i[c].slot)
+      tap[c] = seq_desk_ctrl_i[c].slot;
+      if (slot_q[c] == 2'd1 && seq_desk_ctrl_i[c].slot == 2'd0) tap[c] = 2'd1;
+      case (tap[c])
         2'd0: desk_cmp_o[c] = delay2_q[c];
         2'd1: desk_cmp_o[c] = delay1_q[c];
         default: desk_cmp_o[c] = bundle[c];

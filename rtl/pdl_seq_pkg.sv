@@ -168,6 +168,7 @@ package pdl_seq_pkg;
       group_entry_t entry;
       logic compared;
       core_mask_t aligned;
+      logic [2:0] lead_slot;
       entry = state.table_q.group[g];
       if (entry.state != GROUP_NONE && entry.size == 2'd3) begin
         ctrl.vote.active = 1'b1;
@@ -187,14 +188,19 @@ package pdl_seq_pkg;
       compared = entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT ||
           (entry.state == GROUP_RELEASE && state.step[g] == RELEASE_STEP_LAST);
 
-      // Exit tail. A released member in slot 1 or 2 moves to slot 0 of its own port, which
-      // shifts its deskew tap at once, so its entries stop in its release cycle. A released
-      // slot-0 member keeps its tap, and its free outputs reach the compare two cycles after
-      // its release.
+      // Exit tail. A released slot-0 member keeps its tap, and its free outputs reach the
+      // compare two cycles after its release. A released slot-1 member moves to slot 0 of its
+      // own port, but the deskew holds its slot-1 tap in its release cycle, when its output of
+      // the cycle it took the EXIT answer reaches the compare. In lockstep that cycle comes
+      // 2 - s cycles after the lead (the lowest member left, in slot s) took the answer. A
+      // released slot-2 member's entries stop at its release.
+      lead_slot = {1'b0, slot_in(state.formed[g], entry.size, 32'(lowest(entry.members)))};
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        slot_t slot;
+        slot = slot_in(state.formed[g], entry.size, c);
         aligned[c] = entry.members[c] &&
-            (!state.released[c] ||
-             (slot_in(state.formed[g], entry.size, c) == 2'd0 && state.exit_since[g] != 2'd3));
+            (!state.released[c] || (slot == 2'd0 && state.exit_since[g] != 2'd3) ||
+             (slot == 2'd1 && {1'b0, state.exit_since[g]} == 3'd2 - lead_slot));
       end
 
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin

@@ -403,9 +403,10 @@ module tb_pdl_sequencer;
     check(seq_stat.table_q.group[0].state == GROUP_NONE, "retry dissolves");
   endtask
 
-  // Exit of the triple {0,1,2}. Each member leaves one cycle after the one before it. A
-  // member that moves from slot 1 or 2 to its own port loses its deskew alignment at once,
-  // while the slot-0 member's own outputs reach the compare two cycles after its release.
+  // Exit of the triple {0,1,2}. Each member leaves one cycle after the one before it. The
+  // slot-1 member keeps its deskew tap for its release cycle and the slot-2 member loses it at
+  // once, while the slot-0 member's own outputs reach the compare two cycles after its
+  // release.
   task automatic test_triple_exit();
     longint unsigned released_at[MAX_SLOTS];
     longint unsigned since;
@@ -428,7 +429,8 @@ module tb_pdl_sequencer;
         if (since > 2) aligned[0] = 1'b0;
         for (int unsigned c = 0; c < MAX_SLOTS; c++) begin
           if (released_at[c] != 0) live[c] = 1'b0;
-          if (c != 0 && released_at[c] != 0) aligned[c] = 1'b0;
+          if (c != 0 && released_at[c] != 0 && !(c == 1 && cycle == released_at[c]))
+            aligned[c] = 1'b0;
         end
         check(seq_cmp_enable == ref_entries(aligned), $sformatf(
               "exit tail compares the aligned members %b, enables %b", aligned, seq_cmp_enable));
