@@ -91,9 +91,14 @@ Each line is a test, target or feature that is not met or not built, with its re
 - The triple's exit is measured at exactly its 8-cycle limit, with no margin.
 - The sequencer's second copy is the same next-state module with complement storage, so
   a design error common to both copies is not caught by the copy check.
-- In a triple's exit tail, member 1's output in the cycle it takes the EXIT answer is
-  compared with member 2's only, because the deskew and the replication read the same slot
-  control.
+- In a degraded triple of slots 0 and 1 (slot 2 outvoted), the members' outputs in the
+  cycles they take the EXIT answer are not compared, because the group dissolves at the
+  slot-1 member's release, the cycle those outputs reach the compare. The full triple and
+  the degraded triple of slots 1 and 2 compare them; a divergence there was seen detected
+  only by a simulation probe, and no top-level test injects one.
+- A divergence that an exit-tail compare finds after the members concerned are released is
+  reported as ERR_MISMATCH, while the specification reports triple disagreements only as
+  ERR_OUTVOTE or ERR_NO_MAJORITY.
 - Parity, buffer index, rail, firewall parity and copy, and control-copy errors are raised
   only in the unit testbenches, with forced faults; the top-level tests cannot cause them
   from the pins. The exit, reset and release timer expiries, same-cycle APB, REQUEST and
