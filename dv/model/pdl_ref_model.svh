@@ -37,6 +37,14 @@ class pdl_ref_model;
   bit fw_pending;
   longint unsigned fw_commit_at;
 
+  // Internal faults forced by the tests: the span of a corrupted active set (open until the next
+  // copy) and of a stuck firewall decision on one port
+  longint unsigned fw_parity_from;
+  longint unsigned fw_parity_until;
+  int fw_copy_port;
+  longint unsigned fw_copy_from;
+  longint unsigned fw_copy_until;
+
   // Per core
   bit member[NUM_CORES];
   int core_group[NUM_CORES];
@@ -177,6 +185,11 @@ class pdl_ref_model;
       fw_previous[n] = '0;
     end
     fw_pending = 0;
+    fw_parity_from = 0;
+    fw_parity_until = 0;
+    fw_copy_port = -1;
+    fw_copy_from = 0;
+    fw_copy_until = 0;
     win_base_view = WIN_BASE_RESET;
     win_base_previous = WIN_BASE_RESET;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -335,14 +348,36 @@ class pdl_ref_model;
   function fw_decision_e firewall(int p, axi_addr_t addr, longint unsigned hs);
     bit hit_now;
     bit hit_before;
+    fw_decision_e normal;
     hit_now = region_hit(active, addr);
     hit_before = region_hit(fw_previous, addr);
-    if (fw_changed > hs && fw_changed <= hs + 2 && hit_now != hit_before) return FW_EITHER;
-    return hit_now ? FW_REFUSE : FW_ALLOW;
+    normal = hit_now ? FW_REFUSE : FW_ALLOW;
+    if (fw_changed > hs && fw_changed <= hs + 2 && hit_now != hit_before) normal = FW_EITHER;
+    if (normal == FW_REFUSE) return normal;
+    if (fault_span(hs + 2, fw_parity_from, fw_parity_until, 0) ||
+        (p == fw_copy_port && fault_span(hs + 2, fw_copy_from, fw_copy_until, 0)))
+      return FW_REFUSE;
+    if (fault_span(hs + 2, fw_parity_from, fw_parity_until, 3) ||
+        (p == fw_copy_port && fault_span(hs + 2, fw_copy_from, fw_copy_until, 3)))
+      return FW_EITHER;
+    return normal;
+  endfunction
+
+  // A decision in cycle t falls in a fault span; with slack, also near either end of it
+  function bit fault_span(longint unsigned t, longint unsigned from, longint unsigned span_end,
+                          int slack);
+    if (from == 0) return 0;
+    if (slack == 0) return t >= from + 3 && t + 3 <= span_end;
+    return t + slack >= from && t <= span_end + slack;
+  endfunction
+
+  function bit fw_parity_error();
+    return fw_parity_from != 0 && fw_parity_until == '1;
   endfunction
 
   function void fw_commit(longint unsigned now);
     if (!fw_pending) return;
+    if (fw_parity_error()) fw_parity_until = now;
     for (int n = 0; n < NUM_REGIONS; n++) begin
       fw_previous[n] = active[n];
       active[n] = shadow[n];
@@ -392,6 +427,39 @@ class pdl_ref_model;
     tb_info($sformatf("model: error %s cores %b expected in [%0d,%0d]", source.name(), cores,
                       earliest, latest));
     settle(latest);
+  endfunction
+
+  // An error raised by a fault the test forced inside the frame, with the reaction the
+  // specification gives for its source
+  function void internal_fault(err_src_e source, core_mask_t cores, longint unsigned earliest,
+                               longint unsigned latest);
+    bit safe[NUM_GROUPS];
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      safe[g] = 0;
+      if (group_state[g] == GROUP_NONE || group_state[g] == GROUP_SAFE) continue;
+      if (source == ERR_CTRL_COPY) safe[g] = 1;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (!cores[c] || !member[c] || core_group[c] != g || released[c]) continue;
+        if (source inside {ERR_MISMATCH, ERR_PAR_DELAY, ERR_PAR_BUFFER, ERR_PAR_PORT, ERR_BUF_INDEX,
+                           ERR_RAIL, ERR_CMP_CODE, ERR_TIMER_RESET, ERR_TIMER_RELEASE,
+                           ERR_TIMER_EXIT, ERR_TIMER_QUIESCE})
+          safe[g] = 1;
+      end
+    end
+    raise(source, cores, earliest, latest);
+    for (int g = 0; g < NUM_GROUPS; g++) if (safe[g]) enter_safe(g, earliest, latest + 3);
+  endfunction
+
+  function void fw_parity_fault(longint unsigned now);
+    fw_parity_from = now;
+    fw_parity_until = '1;
+    raise(ERR_FW_PARITY, '1, now, now + 5);
+  endfunction
+
+  function void fw_copy_fault(int p, longint unsigned from, longint unsigned span_end);
+    fw_copy_port = p;
+    fw_copy_from = from;
+    fw_copy_until = span_end;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -460,7 +528,8 @@ class pdl_ref_model;
         p.value[17:16] = 2'(join_size);
         p.value[24] = join_refused;
         p.value[25] = join_opened;
-        if (join_status_loose) p.mask[25:24] = 0;
+        // Requests that met in one cycle may differ in size, and the pins cannot tell which opened
+        if (join_status_loose) p.mask[25:16] = 0;
         if (join_state == JOIN_DRAIN) p.mask[11:8] = 0;
         if (!dynamic_settled(now)) p.mask = 0;
       end
@@ -539,7 +608,7 @@ class pdl_ref_model;
         if (!dynamic_settled(now)) p.mask = 0;
       end
       12'h0C4: begin
-        p.value = {30'h0, 1'b0, fw_pending};
+        p.value = {30'h0, fw_parity_error(), fw_pending};
         if (!dynamic_settled(now)) p.mask = 0;
       end
       default: begin

@@ -63,8 +63,13 @@ module pdl_axi_mem_bfm
 
   function automatic logic [35:0] beat_line(axi_ax_t ax, int unsigned beat);
     axi_addr_t addr;
+    axi_addr_t span;
     addr = (ax.addr & ~axi_addr_t'((1 << ax.size) - 1)) + axi_addr_t'(beat << ax.size);
-    if (beat == 0) addr = ax.addr;
+    if (ax.burst == AXI_BURST_WRAP) begin
+      span = axi_addr_t'((int'(ax.len) + 1) << ax.size);
+      addr = (ax.addr & ~(span - 1)) | ((ax.addr + axi_addr_t'(beat << ax.size)) & (span - 1));
+    end
+    if (beat == 0 || ax.burst == AXI_BURST_FIXED) addr = ax.addr;
     return addr[AXI_ADDR_W-1:4];
   endfunction
 

@@ -548,6 +548,9 @@ module pdl_frame_tb;
     foreach (error_registers[i]) reg_read(error_registers[i], data);
   endtask
 
+  `include "pdl_pin_events.svh"
+  `include "pdl_fault_paths.svh"
+
   // ---------------------------------------------------------------------------------------------
   // Tests
 
@@ -557,6 +560,7 @@ module pdl_frame_tb;
   `include "top_firewall.svh"
   `include "top_errors.svh"
   `include "top_review.svh"
+  `include "top_review2.svh"
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -579,10 +583,11 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(firewall_tests)
   `PDL_TEST_GROUP(error_tests)
   `PDL_TEST_GROUP(review_tests)
+  `PDL_TEST_GROUP(review2_tests)
 
   task automatic run_test(string name);
     test_go = 1;
-    wait (groups_done == 6);
+    wait (groups_done == 7);
     if (!test_found) tb_error($sformatf("unknown test %s", name));
   endtask
 

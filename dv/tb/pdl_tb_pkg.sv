@@ -95,6 +95,7 @@ package pdl_tb_pkg;
   localparam int unsigned SET_RREADY = 0;
   localparam int unsigned SET_BREADY = 1;
   localparam int unsigned SET_ISSUE = 2;
+  localparam int unsigned SET_BURST = 3;
 
   typedef struct packed {
     op_e kind;
@@ -192,6 +193,7 @@ package pdl_tb_pkg;
     int unsigned rready_percent;
     int unsigned bready_percent;
     int unsigned issue_percent;
+    logic [1:0] burst_kind;
 
     // Output registers, payload kept while valid is low
     axi_req_t req;
@@ -239,6 +241,7 @@ package pdl_tb_pkg;
       rready_percent = 80;
       bready_percent = 80;
       issue_percent = 60;
+      burst_kind = AXI_BURST_INCR;
     endfunction
 
     function automatic bit [63:0] draw();
@@ -309,6 +312,11 @@ package pdl_tb_pkg;
       ax.len = 8'(len);
       ax.size = 3'(size);
       ax.burst = AXI_BURST_INCR;
+      if ((burst_kind == AXI_BURST_FIXED && len > 0 && len < 16) ||
+          (burst_kind == AXI_BURST_WRAP && len inside {1, 3, 7, 15})) begin
+        ax.burst = burst_kind;
+        if (burst_kind == AXI_BURST_WRAP) ax.addr = addr & ~axi_addr_t'((1 << size) - 1);
+      end
       ax.cache = 4'h2;
       ax.prot = 3'(draw() % 8);
       ax.qos = 4'(draw() % 4);
@@ -423,7 +431,9 @@ package pdl_tb_pkg;
           end else if (phase == 2) next_op();
         end
         OP_EXIT: begin
-          // b[0] and b[1]: a read and a write right behind the first EXIT read
+          // b[0] and b[1]: a read and a write right behind the first EXIT read; b[2]: the next
+          // step runs in the cycle the SUCCESS answer is taken, so its request is presented in
+          // the release cycle
           if (phase == 0) begin
             window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
             if (remaining != 64'hE1 && op.b[0]) push_read(make_ax(data_address(), 1, 2, 4), TAG_NONE);
@@ -432,7 +442,10 @@ package pdl_tb_pkg;
             phase = 1;
           end else if (phase == 2) begin
             if (last_answer.data[63:0] == WIN_CODE_BUSY) phase = 3;
-            else next_op();
+            else begin
+              next_op();
+              if (op.b[2] && last_answer.data[63:0] == WIN_CODE_SUCCESS) run_program();
+            end
           end else if (phase == 3 && outstanding() == 0) phase = 0;
         end
         OP_STATUS: begin
@@ -485,6 +498,7 @@ package pdl_tb_pkg;
           case (op.a)
             SET_RREADY: rready_percent = op.b;
             SET_BREADY: bready_percent = op.b;
+            SET_BURST: burst_kind = op.b[1:0];
             default: issue_percent = op.b;
           endcase
           next_op();
@@ -546,6 +560,7 @@ package pdl_tb_pkg;
         rready_percent = 80;
         bready_percent = 80;
         issue_percent = 60;
+        burst_kind = AXI_BURST_INCR;
         answers.delete();
       end
       if (!running) return;

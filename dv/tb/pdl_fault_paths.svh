@@ -1,0 +1,26 @@
+// Internal nets that the fault-injection tests force, named once here so that a rename in the
+// RTL breaks only this file
+
+// Error outputs of the input replication, one bit per core
+`define PDL_NET_DELAY_PARITY u_frame.u_replicate.repl_err_parity_o
+`define PDL_NET_RAIL u_frame.u_replicate.repl_err_rail_o
+
+// Error outputs of the voted AR request buffer
+`define PDL_NET_BUFFER_PARITY u_frame.u_vote_path.u_ar_buffer.parity_error_o
+`define PDL_NET_BUFFER_INDEX u_frame.u_vote_path.u_ar_buffer.index_error_o
+
+// Active firewall set, and the true copy of a port's firewall decision
+`define PDL_NET_FW_ACTIVE u_frame.u_firewall.active_q
+`define PDL_NET_FW_DECISION(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.u_decision_true.decision_o
+
+// A field of the sequencer's second, complemented table copy, and its counterpart in the first
+`define PDL_NET_SEQ_COPY_B u_frame.u_sequencer.u_copy_b.stored_state_q.trigger
+`define PDL_NET_SEQ_COPY_A u_frame.u_sequencer.u_copy_a.stored_state_q.trigger
+
+// The voter's complemented selection copy, and the true selection it must complement
+`define PDL_NET_VOTER_SELECT_N u_frame.u_voter.u_select_n.select_n_o
+`define PDL_NET_VOTER_SELECT u_frame.u_voter.u_select.select_o
+
+// The sequencer state as the observer timers see it, and as the sequencer drives it
+`define PDL_NET_OBSERVER_VIEW u_frame.u_observer.seq_obs_stat_i
+`define PDL_NET_SEQ_STAT u_frame.seq_stat
