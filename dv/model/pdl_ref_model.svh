@@ -354,11 +354,13 @@ class pdl_ref_model;
     normal = hit_now ? FW_REFUSE : FW_ALLOW;
     if (fw_changed > hs && fw_changed <= hs + 2 && hit_now != hit_before) normal = FW_EITHER;
     if (normal == FW_REFUSE) return normal;
+    // An AW can wait in the firewall stage behind a local answer, so near either end of a fault
+    // span both decisions are taken
     if (fault_span(hs + 2, fw_parity_from, fw_parity_until, 0) ||
         (p == fw_copy_port && fault_span(hs + 2, fw_copy_from, fw_copy_until, 0)))
       return FW_REFUSE;
-    if (fault_span(hs + 2, fw_parity_from, fw_parity_until, 3) ||
-        (p == fw_copy_port && fault_span(hs + 2, fw_copy_from, fw_copy_until, 3)))
+    if (fault_span(hs + 2, fw_parity_from, fw_parity_until, 12) ||
+        (p == fw_copy_port && fault_span(hs + 2, fw_copy_from, fw_copy_until, 12)))
       return FW_EITHER;
     return normal;
   endfunction
@@ -367,8 +369,8 @@ class pdl_ref_model;
   function bit fault_span(longint unsigned t, longint unsigned from, longint unsigned span_end,
                           int slack);
     if (from == 0) return 0;
-    if (slack == 0) return t >= from + 3 && t + 3 <= span_end;
-    return t + slack >= from && t <= span_end + slack;
+    if (slack == 0) return t >= from + 12 && (span_end == '1 || t + 12 <= span_end);
+    return t + slack >= from && (span_end == '1 || t <= span_end + slack);
   endfunction
 
   function bit fw_parity_error();
@@ -447,13 +449,20 @@ class pdl_ref_model;
       end
     end
     raise(source, cores, earliest, latest);
+
+    // A member still waiting for its slot to leave warm reset may or may not be let out before
+    // the safe state holds it again; the specification bounds only the final assertion
+    for (int c = 0; c < NUM_CORES; c++)
+      if (member[c] && core_group[c] >= 0 && safe[core_group[c]] && reset_pin[c].pending &&
+          reset_pin[c].target === 1'b0)
+        reset_pin[c].free();
     for (int g = 0; g < NUM_GROUPS; g++) if (safe[g]) enter_safe(g, earliest, latest + 3);
   endfunction
 
-  function void fw_parity_fault(longint unsigned now);
-    fw_parity_from = now;
+  // Announced ahead of the fault, because the scoreboard classifies a write once it is decided
+  function void fw_parity_fault(longint unsigned at);
+    fw_parity_from = at;
     fw_parity_until = '1;
-    raise(ERR_FW_PARITY, '1, now, now + 5);
   endfunction
 
   function void fw_copy_fault(int p, longint unsigned from, longint unsigned span_end);

@@ -21,6 +21,6 @@
 `define PDL_NET_VOTER_SELECT_N u_frame.u_voter.u_select_n.select_n_o
 `define PDL_NET_VOTER_SELECT u_frame.u_voter.u_select.select_o
 
-// The sequencer state as the observer timers see it, and as the sequencer drives it
-`define PDL_NET_OBSERVER_VIEW u_frame.u_observer.seq_obs_stat_i
+// Expiry pulses of the observer timers to the sequencer, and the sequencer state they follow
+`define PDL_NET_OBSERVER_EXPIRE u_frame.obs_seq
 `define PDL_NET_SEQ_STAT u_frame.seq_stat

@@ -74,11 +74,13 @@ task automatic test_fw_pending();
   cycles(200);
 endtask
 
-// A core released from a pair writes a safety region at once: refused on its own port
+// A core released from a pair writes a safety region at once: refused on its own port. The
+// checker's write is presented in its release cycle, which is the cycle the group dissolves.
 task automatic test_fw_dissolve_write();
+  bit hit;
   program_set(PROG_TEST, 0, OP_TRAFFIC, 60, TF_MIXED);
   program_set(PROG_TEST, 1, OP_FENCE);
-  program_set(PROG_TEST, 2, OP_EXIT);
+  program_set(PROG_TEST, 2, OP_EXIT, 0, 4);
   program_set(PROG_TEST, 3, OP_WRITE, SAFETY_BASE + 40'h40, 0, 7);
   program_set(PROG_TEST, 4, OP_WRITE, SAFETY_BASE + 40'h80, 1, 7, WO_W_FIRST);
   program_set(PROG_TEST, 5, OP_FENCE);
@@ -87,8 +89,14 @@ task automatic test_fw_dissolve_write();
   commit_regions();
   join_by_apb(4'b0101, 2, PROG_TEST);
   wait_group(0, GROUP_LOCKED);
+  events_clear();
   wait_group(0, GROUP_NONE, 20000);
   wait_until_idle();
+  hit = 0;
+  foreach (core_aw_shown[2][i])
+    if (core_aw_shown[2][i].addr == SAFETY_BASE + 40'h40 && core_aw_shown[2][i].at == exit_release_cycle(2))
+      hit = 1;
+  if (!hit) tb_error("the safety-region AW was not presented in the cycle the group dissolved");
 endtask
 
 // Same-ID writes, refused then allowed, keep their B order

@@ -146,13 +146,31 @@ task automatic test_pair_lone_join();
   program_set(PROG_TEST, 3, OP_JOIN);
   program_set(PROG_TEST, 4, OP_TRAFFIC, 20, TF_MIXED);
   program_set(PROG_TEST, 5, OP_FENCE);
+  longint unsigned arrived;
+  longint unsigned answered;
+  int unsigned others;
   frame_reset();
   reg_write(REG_TIMER_BARRIER, 32'd3);
+  events_clear();
   restart_cores(PROG_TEST, PROG_TRAFFIC, PROG_TRAFFIC, PROG_TRAFFIC);
   wait_until_idle();
   wait_join_idle();
   expect_answer(0, 0, TAG_REQUEST, AXI_RESP_OKAY, 0, 0);
   expect_answer(0, 1, TAG_JOIN, AXI_RESP_OKAY, WIN_CODE_REJECT);
+
+  // The JOIN read was held until the barrier expired, while the other cores went on
+  arrived = 0;
+  foreach (core_ar_taken[0][i])
+    if (window_offset(core_ar_taken[0][i].addr, WIN_OFS_JOIN)) arrived = core_ar_taken[0][i].at;
+  answered = (cores[0].answers.size() > 1) ? cores[0].answers[1].when : 0;
+  others = 0;
+  for (int c = 1; c < NUM_CORES; c++)
+    foreach (core_ar_taken[c][i])
+      if (core_ar_taken[c][i].at > arrived && core_ar_taken[c][i].at < answered) others++;
+  if (arrived == 0 || answered < arrived + 16)
+    tb_error($sformatf("JOIN read taken in cycle %0d was answered in %0d, not held to the expiry",
+                       arrived, answered));
+  if (others == 0) tb_error("no other core handed over a read while the JOIN read was held");
   reg_expect(REG_ERR_STATUS, 32'(1 << ERR_TIMER_BARRIER));
   reg_expect(REG_ERR_PORT, 32'h0000_0F00);
   reg_write(REG_ERR_PORT, 32'h0000_0F00);
@@ -162,11 +180,19 @@ endtask
 
 // A stray EXIT from one member of a pair is a divergence
 task automatic test_pair_stray_exit();
+  bit handed;
   form_pair(4'b0011, PROG_LOCKED_ENDLESS);
+  reg_write(REG_TIMER_EXIT, 32'd0);
+  port_config[0].ar_mode = READY_ALWAYS;
   cycles(100);
+  events_clear();
   inject(0, INJECT_EXIT, cycle + 3);
   wait_group(0, GROUP_SAFE, 400);
-  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_MISMATCH), 32'(1 << ERR_MISMATCH));
+  handed = 0;
+  foreach (core_ar_taken[0][i]) if (window_offset(core_ar_taken[0][i].addr, WIN_OFS_EXIT)) handed = 1;
+  if (!handed) tb_error("the stray EXIT read was never handed over");
+  cycles(60);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_MISMATCH), 32'(1 << ERR_MISMATCH) | 32'(1 << ERR_TIMER_EXIT));
   if (sm_view.locked[0] !== 1'b1 || sm_view.locked[1] !== 1'b1)
     tb_error("lock changed by the safe state");
   recover(0, 4'b0011, PROG_SELFTEST_OK);
@@ -188,8 +214,11 @@ task automatic test_pair_drain_backpressure();
   port_config[0].slow_latency = 60;
   port_config[1].slow_latency = 90;
   port_config[0].ready_percent = 25;
+  events_clear();
   join_by_apb(4'b0011, 2, PROG_LOCKED);
   wait_group(0, GROUP_LOCKED);
+  if (drain_held_beat[0].size() == 0 && drain_held_beat[1].size() == 0)
+    tb_error("no read data met a low RREADY during the drain");
   wait_group(0, GROUP_NONE, 20000);
   wait_until_idle();
 endtask
@@ -222,31 +251,51 @@ task automatic test_pair_halt_wfi();
   wait_until_idle();
 endtask
 
-// An interrupt edge that leaves the synchronizer in the cycle slot 0 leaves warm reset
+// An interrupt edge that leaves the synchronizer in the cycle slot 0 leaves warm reset. The same
+// edge goes to free core 2, whose meip shows when it leaves the synchronizer; the edge is moved
+// over four cycles and at least one run must land on the release.
 task automatic test_pair_release_interrupt();
-  int unsigned waited;
+  int unsigned hits;
   program_set(PROG_TEST, 0, OP_WFI);
   program_set(PROG_TEST, 1, OP_TRAFFIC, 40, TF_MIXED);
   program_set(PROG_TEST, 2, OP_FENCE);
   program_set(PROG_TEST, 3, OP_EXIT);
   program_set(PROG_TEST, 4, OP_FENCE);
-  boot_for_join(4'b0011);
-  cycles(40);
-  reg_write(REG_ELIGIBLE, 32'h3);
-  set_restore(PROG_TEST);
-  reg_write(REG_JOIN_CMD, 32'h2);
-  waited = 0;
-  while (model.group_reset_seen[0] == 0 && waited < 4000) begin
-    @(negedge clk);
-    waited++;
+  hits = 0;
+  for (int lead = 1; lead <= 4; lead++) begin
+    int unsigned waited;
+    u_irq.drive(0, 0, 0);
+    u_irq.drive(0, 2, 0);
+    boot_for_join(4'b0011);
+    cycles(40);
+    events_clear();
+    reg_write(REG_ELIGIBLE, 32'h3);
+    set_restore(PROG_TEST);
+    reg_write(REG_JOIN_CMD, 32'h2);
+    waited = 0;
+    while (model.group_reset_seen[0] == 0 && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    while (cycle < model.group_reset_seen[0] + RESET_CYCLES - lead) @(negedge clk);
+    fork
+      u_irq.drive(0, 0, 1, 0.2ns);
+      u_irq.drive(0, 2, 1, 0.2ns);
+    join
+    wait_group(0, GROUP_LOCKED);
+    if (reset_fell[0].size() > 0 && meip_rose[2].size() > 0 && meip_rose[2][0] == reset_fell[0][0]) begin
+      hits++;
+      if (meip_rose[0].size() == 0 || meip_rose[0][0] != reset_fell[0][0] ||
+          reset_fell[1].size() == 0 || meip_rose[1].size() == 0 || meip_rose[1][0] != reset_fell[1][0])
+        tb_error("a member did not see the interrupt edge in its first cycle out of warm reset");
+    end
+    cycles(20);
+    u_irq.drive(0, 0, 0, 0.2ns);
+    u_irq.drive(0, 2, 0, 0.2ns);
+    wait_group(0, GROUP_NONE, 20000);
+    wait_until_idle();
   end
-  while (cycle < model.group_reset_seen[0] + RESET_CYCLES - 2) @(negedge clk);
-  u_irq.drive(0, 0, 1, 0.2ns);
-  wait_group(0, GROUP_LOCKED);
-  cycles(20);
-  u_irq.drive(0, 0, 0, 0.2ns);
-  wait_group(0, GROUP_NONE, 20000);
-  wait_until_idle();
+  if (hits == 0) tb_error("the interrupt edge never left the synchronizer in the release cycle");
 endtask
 
 task automatic pair_tests(string name, output bit found);

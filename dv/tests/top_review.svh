@@ -181,10 +181,12 @@ endtask
 task automatic test_dr11_second_divergence();
   form_triple(4'b0111, PROG_LOCKED_ENDLESS);
   cycles(100);
+  events_clear();
   inject(2, INJECT_WFI, cycle + 6);
   gen_core[0].u_core.schedule(INJECT_HALTED, cycle + 5);
   wait_group(0, GROUP_SAFE, 400);
   reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE) | 32'(1 << ERR_NO_MAJORITY));
+  check_second_divergence(0, 2);
   recover(0, 4'b0111, PROG_SELFTEST_OK);
   wait_until_idle();
 endtask

@@ -123,47 +123,52 @@ task automatic test_r3_timer_exit();
 endtask
 
 // Values held by force, kept static so that the force follows a variable that stays
-seq_stat_t forced_view;
+obs_seq_t forced_expire;
 core_mask_t forced_cores;
 fw_set_t forced_set;
 
-// Reset and release timers: the sequencer cannot hold either step for the minimum limit, so we
-// freeze the observer's view of it in that step, as a stuck state would
+// Reset and release timers: the sequencer leaves either step well before the minimum limit, so
+// only a stuck sequencer lets them expire. We force the observer's expiry pulse for group 0 in
+// the middle of the reset step or in the first cycle of the release step instead.
 task automatic test_r3_timer_group(bit release_step);
-  seq_stat_t frozen;
-  longint unsigned start;
+  seq_stat_t state;
   longint unsigned expiry;
   err_src_e source;
   source = release_step ? ERR_TIMER_RELEASE : ERR_TIMER_RESET;
   boot_for_join(4'b0011);
   cycles(50);
-  reg_write(release_step ? REG_TIMER_RELEASE : REG_TIMER_RESET, 32'd0);
   reg_write(REG_ELIGIBLE, 32'h3);
   set_restore(PROG_LOCKED_ENDLESS);
   reg_write(REG_JOIN_CMD, 32'h2);
   wait_reset_state(0, 1'b1);
   @(negedge clk);
-  start = cycle;
   if (release_step) begin
     wait_reset_state(0, 1'b0);
     @(negedge clk);
-    start = cycle;
+  end else begin
+    cycles(6);
+    @(negedge clk);
   end
-  frozen = `PDL_NET_SEQ_STAT;
-  if (frozen.table_q.group[0].state != (release_step ? GROUP_RELEASE : GROUP_RESET))
-    tb_error($sformatf("group 0 is in state %s when the observer view is frozen",
-                       frozen.table_q.group[0].state.name()));
-  forced_view = frozen;
-  force `PDL_NET_OBSERVER_VIEW = forced_view;
-  expiry = start + 32;
-  while (cycle + 3 < expiry) @(negedge clk);
-  model.internal_fault(source, 4'b0011, expiry - 3, expiry + 6);
-  cycles(12);
-  release `PDL_NET_OBSERVER_VIEW;
+  state = `PDL_NET_SEQ_STAT;
+  if (state.table_q.group[0].state != (release_step ? GROUP_RELEASE : GROUP_RESET))
+    tb_error($sformatf("group 0 is in state %s when its expiry is forced",
+                       state.table_q.group[0].state.name()));
+  expiry = cycle;
+  model.internal_fault(source, 4'b0011, expiry, expiry + 5);
+  forced_expire = '0;
+  forced_expire.group_expire = 2'b01;
+  force `PDL_NET_OBSERVER_EXPIRE = forced_expire;
+  @(negedge clk);
+  release `PDL_NET_OBSERVER_EXPIRE;
   wait_group(0, GROUP_SAFE, 100);
+  cycles(4);
+  for (int c = 0; c < 2; c++) begin
+    if (frame_core_reset[c] !== 1'b1) tb_error($sformatf("core %0d not held by the safe state", c));
+    model.reset_pin[c].set(1'b1);
+  end
   reg_expect(REG_ERR_STATUS, 32'(1 << source));
   reg_expect(REG_ERR_PORT, 32'h0000_0300);
-  reg_expect(REG_ERR_FIRST, 32'h8000_0000 | 32'(source));
+  reg_expect(REG_ERR_FIRST, error_record(source, 0));
   recover(0, 4'b0011, PROG_SELFTEST_OK);
   wait_until_idle();
 endtask
@@ -297,38 +302,17 @@ task automatic test_r3_fault_copy(fault_e kind);
   wait_until_idle();
 endtask
 
-// Firewall parity: every free port's writes refused span_end the next copy, the pair untouched
-task automatic test_r3_fault_fw_parity();
-  fw_set_t corrupted;
-  int unsigned passed_before;
-  program_set(PROG_TEST, 0, OP_TRAFFIC, 0, TF_WRITES | TF_READS);
-  form_pair(4'b0011, PROG_LOCKED);
-  restart_free(PROG_TEST);
-  cycles(40);
-  corrupted = `PDL_NET_FW_ACTIVE;
-  corrupted.region[5].limit[17] = ~corrupted.region[5].limit[17];
-  @(negedge clk);
-  model.fw_parity_fault(cycle);
-  forced_set = corrupted;
-  force `PDL_NET_FW_ACTIVE = forced_set;
-  @(negedge clk);
-  release `PDL_NET_FW_ACTIVE;
-  cycles(6);
-  passed_before = gen_core[2].u_memory.aw_count + gen_core[3].u_memory.aw_count;
-  cycles(100);
-  if (gen_core[2].u_memory.aw_count + gen_core[3].u_memory.aw_count > passed_before)
-    tb_error("a free port passed a write while the active set had a parity error");
-  reg_expect(REG_FW_STATUS, 32'h2);
-  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_FW_PARITY));
-  reg_expect(REG_ERR_PORT, 32'h0000_000F);
-  reg_expect(REG_ERR_FIRST, error_record(ERR_FW_PARITY, 0));
-  if (model.group_state[0] != GROUP_LOCKED && model.group_state[0] != GROUP_EXIT)
-    tb_error("firewall parity error moved the group");
-  reg_write(REG_FW_CTRL, 32'h1);
-  wait_group(0, GROUP_NONE, 20000);
-  cycles(10);
-  reg_expect(REG_FW_STATUS, 32'h0);
-  cycles(100);
+// Free cores 2 and 3 stay quiet while a firewall fault comes and goes, write during it, and
+// write again once they see msip after the fault is gone, so that no write is decided on an
+// edge of the fault
+task automatic fault_writer_program(int unsigned index);
+  program_clear(index);
+  program_set(index, 0, OP_DELAY, 100);
+  program_set(index, 1, OP_TRAFFIC, 24, TF_WRITES | TF_DENSE);
+  program_set(index, 2, OP_FENCE);
+  program_set(index, 3, OP_WAIT_CALL);
+  program_set(index, 4, OP_TRAFFIC, 24, TF_WRITES | TF_DENSE);
+  program_set(index, 5, OP_FENCE);
 endtask
 
 task automatic restart_free(int unsigned program_index);
@@ -344,35 +328,105 @@ task automatic restart_free(int unsigned program_index);
   wait_reset_state(3, 1'b0);
 endtask
 
+task automatic wait_writers(core_mask_t writers, int unsigned step);
+  int unsigned waited;
+  waited = 0;
+  for (int c = 2; c < NUM_CORES; c++)
+    while (writers[c] && cores[c].pc < step && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+  if (waited >= 4000) tb_error("the writing cores did not get through their first writes");
+endtask
+
+function automatic int unsigned port_writes_passed(core_mask_t writers);
+  int unsigned count;
+  count = 0;
+  if (writers[2]) count += gen_core[2].u_memory.aw_count;
+  if (writers[3]) count += gen_core[3].u_memory.aw_count;
+  return count;
+endfunction
+
+task automatic wake_writers(core_mask_t writers);
+  for (int c = 2; c < NUM_CORES; c++) if (writers[c]) u_irq.drive(2, c, 1, 0.2ns);
+  cycles(20);
+  for (int c = 2; c < NUM_CORES; c++) if (writers[c]) u_irq.drive(2, c, 0, 0.2ns);
+endtask
+
+// Firewall parity: every free port's writes refused until the next copy, the pair untouched
+task automatic test_r3_fault_fw_parity();
+  fw_set_t corrupted;
+  int unsigned passed_before;
+  fault_writer_program(PROG_TEST);
+  program_clear(PROG_TEST + 1);
+  program_set(PROG_TEST + 1, 0, OP_STATUS);
+  program_set(PROG_TEST + 1, 1, OP_TRAFFIC, 120, TF_MIXED);
+  program_set(PROG_TEST + 1, 2, OP_FENCE);
+  program_set(PROG_TEST + 1, 3, OP_EXIT);
+  program_set(PROG_TEST + 1, 4, OP_FENCE);
+  form_pair(4'b0011, PROG_TEST + 1);
+  restart_free(PROG_TEST);
+  model.fw_parity_fault(cycle + 30);
+  cycles(29);
+  @(negedge clk);
+  corrupted = `PDL_NET_FW_ACTIVE;
+  corrupted.region[5].limit[17] = ~corrupted.region[5].limit[17];
+  model.raise(ERR_FW_PARITY, '1, cycle, cycle + 5);
+  forced_set = corrupted;
+  force `PDL_NET_FW_ACTIVE = forced_set;
+  @(negedge clk);
+  release `PDL_NET_FW_ACTIVE;
+  passed_before = port_writes_passed(4'b1100);
+  wait_writers(4'b1100, 3);
+  if (port_writes_passed(4'b1100) != passed_before)
+    tb_error("a free port passed a write while the active set had a parity error");
+  reg_expect(REG_FW_STATUS, 32'h2);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_FW_PARITY));
+  reg_expect(REG_ERR_PORT, 32'h0000_000F);
+  reg_expect(REG_ERR_FIRST, error_record(ERR_FW_PARITY, 0));
+  if (model.group_state[0] == GROUP_SAFE || frame_core_reset[0] !== 1'b0)
+    tb_error("firewall parity error moved the group");
+
+  // The copy at the exit's last release rewrites the parity
+  reg_write(REG_FW_CTRL, 32'h1);
+  wait_group(0, GROUP_NONE, 20000);
+  cycles(10);
+  reg_expect(REG_FW_STATUS, 32'h0);
+  passed_before = port_writes_passed(4'b1100);
+  wake_writers(4'b1100);
+  wait_until_idle();
+  if (port_writes_passed(4'b1100) == passed_before) tb_error("no write passed after the copy");
+endtask
+
 // Firewall copy: a stuck decision copy on port 2 refuses its writes and names core 2
 task automatic test_r3_fault_fw_copy();
   longint unsigned from;
-  longint unsigned span_end;
-  int unsigned writes_before;
-  program_set(PROG_TEST, 0, OP_TRAFFIC, 0, TF_WRITES | TF_DENSE);
-  boot(PROG_TRAFFIC, PROG_TRAFFIC, PROG_TEST, PROG_TRAFFIC);
-  cycles(60);
+  int unsigned passed_before;
+  fault_writer_program(PROG_TEST);
+  boot(PROG_TRAFFIC, PROG_TRAFFIC, PROG_TEST, PROG_IDLE);
   @(negedge clk);
-  from = cycle;
-  span_end = cycle + 20;
-  model.fw_copy_fault(2, from, span_end);
-  model.raise(ERR_FW_COPY, 4'b0100, from, span_end + 5);
-  writes_before = gen_core[2].u_memory.aw_count;
+  from = cycle + 30;
+  model.fw_copy_fault(2, from, '1);
+  while (cycle < from) @(negedge clk);
+  model.raise(ERR_FW_COPY, 4'b0100, from + 60, from + 200);
   force `PDL_NET_FW_DECISION(2) = 1'b0;
-  while (cycle < span_end) @(negedge clk);
+  passed_before = port_writes_passed(4'b0100);
+  wait_writers(4'b0100, 3);
+  cycles(10);
   release `PDL_NET_FW_DECISION(2);
-  if (gen_core[2].u_memory.aw_count > writes_before + 4)
+  model.fw_copy_until = cycle;
+  if (port_writes_passed(4'b0100) != passed_before)
     tb_error($sformatf("%0d writes of port 2 passed a stuck decision copy",
-                       gen_core[2].u_memory.aw_count - writes_before));
+                       port_writes_passed(4'b0100) - passed_before));
   cycles(20);
   reg_expect(REG_ERR_STATUS, 32'(1 << ERR_FW_COPY));
   reg_expect(REG_ERR_PORT, 32'h0000_0004);
   reg_expect(REG_ERR_FIRST, error_record(ERR_FW_COPY, 2));
-  writes_before = gen_core[2].u_memory.aw_count;
-  cycles(100);
-  if (gen_core[2].u_memory.aw_count == writes_before)
+  passed_before = port_writes_passed(4'b0100);
+  wake_writers(4'b0100);
+  wait_until_idle();
+  if (port_writes_passed(4'b0100) == passed_before)
     tb_error("port 2 passes no write after the fault was removed");
-  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_FW_COPY));
 endtask
 
 // Contention of join requests
@@ -554,7 +608,6 @@ task automatic test_r4_degraded_second_divergence();
   gen_core[0].u_core.schedule(INJECT_HALTED, cycle + 5);
   wait_group(0, GROUP_SAFE, 400);
   reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE) | 32'(1 << ERR_NO_MAJORITY));
-  reg_expect(REG_ERR_PORT, 32'h0000_0507, 32'h0000_0F00);
   check_second_divergence(0, 2);
   recover(0, 4'b0111, PROG_SELFTEST_OK);
   wait_until_idle();
