@@ -41,7 +41,9 @@ task automatic test_r1_release(core_mask_t members, bit write);
       endcase
       program_set(PROG_TEST, step, OP_FENCE);
 
-      form_triple(members, PROG_TEST);
+      // Without a frame reset between runs, so a beat left in a voted buffer meets the next triple
+      if (run == 0 && offset == 0) form_triple(members, PROG_TEST);
+      else rejoin(members, 3, PROG_TEST);
       port_config[owner].min_latency = 0;
       port_config[owner].max_latency = 0;
       port_config[owner].set_all(READY_ALWAYS);
@@ -86,12 +88,27 @@ task automatic test_r1_release(core_mask_t members, bit write);
       if (hit) hits[variant]++;
     end
   end
+  rejoin(members, 3, PROG_LOCKED);
+  wait_group(0, GROUP_NONE, 20000);
+  wait_until_idle();
   for (int variant = 0; variant < 2; variant++)
     if (hits[variant] == 0)
       tb_error($sformatf("variant %0d: no answer or request fell in the two cycles after the release",
                          variant));
   if (!write && held_hits == 0)
     tb_error("no read data met a low RREADY in the two cycles after the release");
+endtask
+
+// A new group of the same cores, formed from running cores without a frame reset
+task automatic rejoin(core_mask_t members, int unsigned size, int unsigned restore_program);
+  for (int c = 0; c < NUM_CORES; c++)
+    if (members[c]) begin
+      plat_reset_vector[c] = program_vector(PROG_JOINER);
+      platform_reset(c, 2);
+    end
+  cycles(60);
+  join_by_apb(members, size, restore_program);
+  wait_group(0, GROUP_LOCKED);
 endtask
 
 // Exit timer: a slow read ahead of the EXIT reads holds the answer past the limit
