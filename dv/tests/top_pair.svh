@@ -283,6 +283,9 @@ task automatic test_pair_release_interrupt();
       u_irq.drive(0, 2, 1, 0.2ns);
     join
     wait_group(0, GROUP_LOCKED);
+    tb_info($sformatf("edge %0d cycles ahead: free meip rose in %0d, slot 0 left reset in %0d", lead,
+                      meip_rose[2].size() > 0 ? meip_rose[2][0] : 0,
+                      reset_fell[0].size() > 0 ? reset_fell[0][0] : 0));
     if (reset_fell[0].size() > 0 && meip_rose[2].size() > 0 && meip_rose[2][0] == reset_fell[0][0]) begin
       hits++;
       if (meip_rose[0].size() == 0 || meip_rose[0][0] != reset_fell[0][0] ||

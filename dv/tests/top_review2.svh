@@ -6,7 +6,9 @@
 // to three cycles later, while the other two members are still in the group. Its RREADY and
 // BREADY are high throughout, or high in 30 percent of the cycles so that the port's answer can
 // meet a low RREADY. A beat the voted view takes from the free port, or one the free core loses,
-// shows as a stray or missing response at the cores.
+// shows as a stray or missing response at the cores, now or in the next triple. A free port's
+// write passes the firewall stage first, so its B cannot come back inside the window; the
+// write runs check the request timing and that nothing is lost.
 task automatic test_r1_release(core_mask_t members, bit write);
   int unsigned owner;
   int unsigned hits[2];
