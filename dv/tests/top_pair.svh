@@ -140,15 +140,15 @@ endtask
 
 // A lone JOIN read blocks only its core until the barrier timer expires
 task automatic test_pair_lone_join();
+  longint unsigned arrived;
+  longint unsigned answered;
+  int unsigned others;
   program_set(PROG_TEST, 0, OP_TRAFFIC, 20, TF_MIXED);
   program_set(PROG_TEST, 1, OP_FENCE);
   program_set(PROG_TEST, 2, OP_REQUEST, 2);
   program_set(PROG_TEST, 3, OP_JOIN);
   program_set(PROG_TEST, 4, OP_TRAFFIC, 20, TF_MIXED);
   program_set(PROG_TEST, 5, OP_FENCE);
-  longint unsigned arrived;
-  longint unsigned answered;
-  int unsigned others;
   frame_reset();
   reg_write(REG_TIMER_BARRIER, 32'd3);
   events_clear();

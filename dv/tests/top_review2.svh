@@ -67,14 +67,18 @@ task automatic test_r1_release(core_mask_t members, bit write);
                                core_ar_taken[owner][i].at, released));
         if (variant == 0) begin
           foreach (port_r_taken[owner][i])
-            if (port_r_taken[owner][i].id == id && port_r_taken[owner][i].at <= released + 2) hit = 1;
+            if (port_r_taken[owner][i].id == id && port_r_taken[owner][i].at >= released &&
+                port_r_taken[owner][i].at <= released + 2)
+              hit = 1;
           foreach (port_r_held[owner][i])
             if (port_r_held[owner][i].id == id && port_r_held[owner][i].at >= released &&
                 port_r_held[owner][i].at <= released + 2)
               held_hits++;
         end else begin
           foreach (core_r_taken[owner][i])
-            if (core_r_taken[owner][i].id == id && core_r_taken[owner][i].at <= released + 2) hit = 1;
+            if (core_r_taken[owner][i].id == id && core_r_taken[owner][i].at >= released &&
+                core_r_taken[owner][i].at <= released + 2)
+              hit = 1;
         end
       end else begin
         foreach (core_aw_shown[owner][i])
