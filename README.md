@@ -95,11 +95,18 @@ Each line is a test, target or feature that is not met or not built, with its re
   compared with member 2's only, because the deskew and the replication read the same slot
   control.
 - For two cycles after a triple's port owner is released, the voted response buffers can
-  still take beats from its now free port. No test reaches that case.
-- Parity, buffer index, rail, firewall parity and copy, and control-copy errors are raised
-  only in the unit testbenches, with forced faults; the top-level tests cannot cause them
-  from the pins. The exit, reset and release timer expiries, same-cycle APB, REQUEST and
-  trigger collisions, and FIXED and WRAP bursts have no top-level test.
+  still take beats from its now free port. The `top_r1_release_*` tests put read data on
+  that port inside the window, also against a low RREADY, and see no beat lost or taken by
+  a member; whether a voted buffer still takes it internally is not visible at the pins.
+- Parity, buffer index, rail, firewall parity and copy, and control-copy errors cannot be
+  caused from the pins. The top-level tests raise them by forcing one internal net for a few
+  cycles (the nets are named in `dv/tb/pdl_fault_paths.svh`). For delay-line parity, rail and
+  the voted buffer's parity and index the forced net is the detector's output, so these tests
+  do not exercise the detectors themselves.
+- The reset and release steps end well inside the minimum timer limit of 32 cycles, so their
+  timers cannot expire from the pins; their tests force the observer's expiry pulse.
+- `top_r3_timer_exit` fails: a pair whose EXIT reads wait behind a slow read stays LOCKED after
+  both EXIT handshakes, and its exit timer never expires.
 - Coverage is measured by Verilator, which counts procedural code only; continuous
   assignments are not counted, and the test plan has no covergroup cover points yet.
 - Verilator -Wall reports style warnings on the testbench; `make lint` checks the RTL only.
