@@ -9,6 +9,9 @@
 `define PDL_NET_BUFFER_PARITY u_frame.u_vote_path.u_ar_buffer.parity_error_o
 `define PDL_NET_BUFFER_INDEX u_frame.u_vote_path.u_ar_buffer.index_error_o
 
+// Parity pushed with each voted AR into its buffer
+`define PDL_NET_BUFFER_PUSH_PARITY u_frame.u_vote_path.u_ar_buffer.push_parity_i
+
 // Active firewall set, and the true copy of a port's firewall decision
 `define PDL_NET_FW_ACTIVE u_frame.u_firewall.active_q
 `define PDL_NET_FW_DECISION(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.u_decision_true.decision_o

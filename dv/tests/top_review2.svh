@@ -293,6 +293,34 @@ task automatic test_r3_fault_buffer(fault_e kind);
   wait_until_idle();
 endtask
 
+// Voted AR entries pushed with all-zero parity: the buffer finds them when they reach its head.
+// The port's own parity check can see the same entry in that cycle, so ERR_PAR_PORT may be set
+// beside ERR_PAR_BUFFER, which has the lower number and is recorded first.
+task automatic test_r3_fault_buffer_push_parity();
+  longint unsigned now;
+  logic [31:0] data;
+  form_triple(4'b0111, PROG_LOCKED_ENDLESS);
+  cycles(60);
+  @(negedge clk);
+  now = cycle;
+  model.errors_loose = 1;
+  model.internal_fault(ERR_PAR_BUFFER, 4'b0111, now, now + 40);
+  force `PDL_NET_BUFFER_PUSH_PARITY = '0;
+  cycles(6);
+  @(negedge clk);
+  release `PDL_NET_BUFFER_PUSH_PARITY;
+  wait_group(0, GROUP_SAFE, 200);
+  reg_read(REG_ERR_STATUS, data);
+  if (!data[ERR_PAR_BUFFER] || (data & ~(32'(1 << ERR_PAR_BUFFER) | 32'(1 << ERR_PAR_PORT))) != 0)
+    tb_error($sformatf("ERR_STATUS %h after bad parity was pushed into the AR buffer", data));
+  reg_expect(REG_ERR_PORT, 32'h0000_0007);
+  reg_expect(REG_ERR_FIRST, error_record(ERR_PAR_BUFFER, 0));
+  model.sticky[ERR_PAR_PORT] = data[ERR_PAR_PORT];
+  model.errors_loose = 0;
+  recover(0, 4'b0111, PROG_SELFTEST_OK);
+  wait_until_idle();
+endtask
+
 // Control copy disagreement in the sequencer (two pairs) or the voter (a triple): every port
 // shows the error and every group enters the safe state
 task automatic test_r3_fault_copy(fault_e kind);
@@ -665,6 +693,7 @@ task automatic review2_tests(string name, output bit found);
     "top_r3_fault_rail": test_r3_fault_input(FAULT_RAIL);
     "top_r3_fault_buffer_parity": test_r3_fault_buffer(FAULT_BUFFER_PARITY);
     "top_r3_fault_buffer_index": test_r3_fault_buffer(FAULT_BUFFER_INDEX);
+    "top_r3_fault_buffer_push_parity": test_r3_fault_buffer_push_parity();
     "top_r3_fault_fw_parity": test_r3_fault_fw_parity();
     "top_r3_fault_fw_copy": test_r3_fault_fw_copy();
     "top_r3_fault_seq_copy": test_r3_fault_copy(FAULT_SEQ_COPY);

@@ -101,8 +101,9 @@ Each line is a test, target or feature that is not met or not built, with its re
 - Parity, buffer index, rail, firewall parity and copy, and control-copy errors cannot be
   caused from the pins. The top-level tests raise them by forcing one internal net for a few
   cycles (the nets are named in `dv/tb/pdl_fault_paths.svh`). For delay-line parity, rail and
-  the voted buffer's parity and index the forced net is the detector's output, so these tests
-  do not exercise the detectors themselves.
+  the voted buffer's index the forced net is the detector's output, so these tests do not
+  exercise the detectors themselves. The voted buffer's parity is also raised by pushing AR
+  entries with wrong parity, which the buffer's own check finds.
 - The reset and release steps end well inside the minimum timer limit of 32 cycles, so their
   timers cannot expire from the pins; their tests force the observer's expiry pulse.
 - `top_r3_timer_exit` fails: a pair whose EXIT reads wait behind a slow read stays LOCKED after
