@@ -686,7 +686,9 @@ refused when any of these holds:
 A refused REQUEST write gets SLVERR. A refused APB or trigger request sets
 JOIN_STATUS.refused. When several requests meet in one cycle, the APB write is taken
 first, then REQUEST writes in port index order, then the trigger. Only the first can open
-a join and the others are refused.
+a join and the others are refused. When a join opens in the same cycle as an APB or
+trigger request is refused, JOIN_STATUS shows the refusal (refused set, opened clear)
+while JOIN_STATUS.state shows the running join.
 
 A core is eligible when it is free, not isolated, not untested, not held in warm reset by
 its platform request, not one of the two cores of a running comparator self-test, and its
@@ -961,6 +963,10 @@ its limit register says. A new limit applies at once, also to a state already ru
      - group warm reset quiesce
      - ERR_TIMER_QUIESCE, safe state.
 
+The reset step lasts ``RESET_CYCLES`` (16) and the release step three cycles, both below
+the smallest limit of 32. Their timers therefore expire only when the sequencer is stuck
+in the step by a fault, and they are there to catch exactly that.
+
 The safe state is not timed. It lasts until SAFE_RELEASE. The heartbeat counts cycles
 since the last completed join (the group reaching LOCKED), the last completed exit, or
 the last write to HEARTBEAT. When the count reaches the HEARTBEAT value, ERR_HEARTBEAT is
@@ -974,8 +980,9 @@ Error sources
 
 Each error source has a number (``err_src_e``) that is also its bit in ERR_STATUS. An
 error names one or more cores. It lights the integrity or availability pair of each named
-core's port, and for a named core that is a member of a group, the pairs of all member
-ports. In the table, members means the members of the group concerned.
+core's port, and for a named core that is a member of a group, the pairs of the ports of
+every core the group was formed with, isolated members included, until the group
+dissolves. In the table, members means the members of the group concerned.
 
 .. list-table:: Error sources
    :header-rows: 1
