@@ -68,7 +68,8 @@ same clock and reset. Inputs are sampled at the rising edge of ``clk_i``.
 
 The platform interrupts and the join trigger are asynchronous. Each line passes a
 two-flop synchronizer once, so a level change reaches a free core two or three cycles
-after it occurs. All other inputs are synchronous. Reset vectors and hart IDs are
+after it occurs. All other inputs are synchronous. The warm reset requests pass one
+register at the frame boundary before any logic sees them. Reset vectors and hart IDs are
 quasi-static and must be stable while any core that uses them is held in warm reset.
 
 Ports
@@ -170,7 +171,8 @@ pin is ``logic [1:0]`` with rail [1] the true rail and rail [0] the complement r
      - in
      - ``logic [3:0]``
      - 4
-     - Warm reset request per core. Synchronous, level.
+     - Warm reset request per core. Synchronous, level. Registered at the frame boundary,
+       so the frame acts on it one cycle after it is sampled (see `Resets`_).
    * - ``plat_frame_reset_vector_i``
      - in
      - ``axi_addr_t [3:0]``
@@ -1319,27 +1321,31 @@ reset is passed to the core like any other, and the outstanding counts stay at z
 Warm reset of a free core
 -------------------------
 
-``frame_core_reset_o[c]`` of a free core rises in the cycle after
-``plat_frame_reset_req_i[c]`` is first sampled high and falls in the cycle after it is
-sampled low. While the core is in reset its port is flushed. A pending window access is
-dropped unanswered (a JOIN read in the barrier is withdrawn), a request already presented
-to the interconnect is kept presented until accepted, open write bursts are completed with
-zero-strobe beats, and responses are sunk. After the reset falls, the port takes new
-requests only once nothing is outstanding.
+The request is registered at the frame boundary, so ``frame_core_reset_o[c]`` of a free
+core rises in the second cycle after ``plat_frame_reset_req_i[c]`` is first sampled high
+and falls in the second cycle after it is first sampled low. For example, a request sampled
+high at the edges of cycles 10 to 14 holds the core in reset in cycles 12 to 16. While the
+core is in reset its port is flushed. A pending window access is dropped unanswered (a
+JOIN read in the barrier is withdrawn), a request already presented to the interconnect is
+kept presented until accepted, open write bursts are completed with zero-strobe beats, and
+responses are sunk. After the reset falls, the port takes new requests only once nothing
+is outstanding.
 
 Warm reset of a group
 ---------------------
 
 The warm reset request of a group's port owner, while the group is LOCKED or in EXIT,
-starts a group warm reset. All members are held in warm reset and the port is flushed as
-for a free core (pending EXIT reads are dropped, the arrival bits clear). The group stays
-in this quiesce state until the request is low and the port has nothing outstanding. It
-then holds the members in reset for ``RESET_CYCLES`` and releases them staggered as after
-a join, with the owner's platform reset vector and hart ID. The group stays locked
-throughout. The quiesce state is timed by TIMER_QUIESCE, so the platform must not hold
-the request longer than that limit. A request that is high while the group is in its reset
-or release step is acted on once the group is LOCKED. After a SUCCESS exit answer no group
-warm reset starts, and the owner's request is acted on once the owner is released.
+starts a group warm reset. As for a free core, the frame sees the request one cycle after
+it is sampled, because it is registered at the frame boundary. All members are held in
+warm reset and the port is flushed as for a free core (pending EXIT reads are dropped, the
+arrival bits clear). The group stays in this quiesce state until the request is low and
+the port has nothing outstanding. It then holds the members in reset for ``RESET_CYCLES``
+and releases them staggered as after a join, with the owner's platform reset vector and
+hart ID. The group stays locked throughout. The quiesce state is timed by TIMER_QUIESCE,
+so the platform must not hold the request longer than that limit. A request that is high
+while the group is in its reset or release step is acted on once the group is LOCKED.
+After a SUCCESS exit answer no group warm reset starts, and the owner's request is acted
+on once the owner is released.
 
 The warm reset requests of the other members are ignored while they are members. A
 request still high when a core is released from a group (exit, or ISO_RELEASE after the
@@ -1638,8 +1644,8 @@ changes neither refused nor opened, because its SLVERR already tells the request
    * - [8c+5]
      - untested
    * - [8c+6]
-     - platform warm reset request of this core is high (as sampled, whether or not it is
-       acted on)
+     - platform warm reset request of this core is high (as registered at the frame
+       boundary, whether or not it is acted on)
 
 .. list-table:: GROUP0 (0x028) and GROUP1 (0x02C)
    :header-rows: 1
@@ -1792,8 +1798,9 @@ Contention
      - Both are local write answers and leave in AW order, behind earlier writes.
    * - A window read and a firewall refusal on one port
      - Independent channels. Order between the R and the B is free.
-   * - Platform warm reset request of a free core and its held read (JOIN in the
-       barrier, or any read behind a pending local answer) in one cycle
+   * - Platform warm reset request of a free core, as registered at the frame boundary,
+       and its held read (JOIN in the barrier, or any read behind a pending local answer)
+       in one cycle
      - The reset wins. The pending window access is dropped unanswered, and a JOIN
        arrival is not counted in that cycle.
    * - Warm reset request of an accepted core during the drain
