@@ -83,6 +83,19 @@ module pdl_frame
       .sync_o (sync_seq_trigger)
   );
 
+  // Warm reset request stage
+  // The request fans out through the sequencer's window answers into every port, so we
+  // register it here before any logic sees it, which adds a cycle to every warm reset.
+  core_mask_t plat_seq_reset_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plat_seq_reset_req_q <= '0;
+    end else begin
+      plat_seq_reset_req_q <= plat_frame_reset_req_i;
+    end
+  end
+
   // Unit interconnect
   cfg_t regs_cfg;
   cmd_t regs_cmd;
@@ -312,7 +325,7 @@ module pdl_frame
       .vote_seq_busy_i     (vote_seq_busy),
       .core_seq_exit_i     (core_seq_exit),
       .core_seq_rfire_i    (core_seq_rfire),
-      .plat_seq_reset_req_i(plat_frame_reset_req_i),
+      .plat_seq_reset_req_i(plat_seq_reset_req_q),
       .sync_seq_trigger_i  (sync_seq_trigger),
       .regs_seq_cfg_i      (regs_cfg),
       .regs_seq_cmd_i      (regs_cmd),

@@ -184,6 +184,9 @@ class pdl_scoreboard;
   axi_rsp_t core_rsp_prev[NUM_CORES];
   logic trigger_prev;
   logic plat_reset_prev[NUM_CORES];
+  // The frame registers the warm reset requests at its boundary, so the model acts on the
+  // value sampled one cycle earlier (0 in the first cycle after rst_ni)
+  logic plat_reset_q[NUM_CORES];
   int plat_msip_quiet[NUM_CORES];
   logic rst_prev;
   bit started;
@@ -226,6 +229,7 @@ class pdl_scoreboard;
     model.sb = this;
     injected_core = -1;
     clear_all();
+    for (int c = 0; c < NUM_CORES; c++) plat_reset_q[c] = 0;
   endfunction
 
   function void clear_all();
@@ -449,8 +453,8 @@ class pdl_scoreboard;
     if (!started || rst_prev !== 1'b1) begin
       started = 1;
       for (int c = 0; c < NUM_CORES; c++) begin
-        model.platform_request[c] = obs.plat_reset[c];
-        plat_reset_prev[c] = obs.plat_reset[c];
+        model.platform_request[c] = plat_reset_q[c];
+        plat_reset_prev[c] = plat_reset_q[c];
       end
       model.frame_released(now);
     end
@@ -471,6 +475,7 @@ class pdl_scoreboard;
     model.tick(now);
     pins(now);
     remember(now);
+    for (int c = 0; c < NUM_CORES; c++) plat_reset_q[c] = obs.plat_reset[c];
   endfunction
 
   function void reset_cycle(longint unsigned now);
@@ -490,12 +495,13 @@ class pdl_scoreboard;
     rst_prev = 0;
     started = 0;
     remember(now);
+    for (int c = 0; c < NUM_CORES; c++) plat_reset_q[c] = 0;
   endfunction
 
   function void platform_events(longint unsigned now);
     for (int c = 0; c < NUM_CORES; c++) begin
-      model.platform_request[c] = obs.plat_reset[c];
-      if (obs.plat_reset[c] !== plat_reset_prev[c]) model.platform_reset(c, obs.plat_reset[c], now);
+      model.platform_request[c] = plat_reset_q[c];
+      if (plat_reset_q[c] !== plat_reset_prev[c]) model.platform_reset(c, plat_reset_q[c], now);
       plat_msip_quiet[c] = obs.plat_msip[c] ? 0 : plat_msip_quiet[c] + 1;
     end
     if (obs.trigger === 1'b1 && trigger_prev !== 1'b1 && model.trigger_enable)
@@ -1576,7 +1582,7 @@ class pdl_scoreboard;
       port_rsp_prev[c] = obs.port_rsp[c];
       core_req_prev[c] = obs.core_req[c];
       core_rsp_prev[c] = obs.core_rsp[c];
-      plat_reset_prev[c] = obs.plat_reset[c];
+      plat_reset_prev[c] = plat_reset_q[c];
     end
     trigger_prev = obs.trigger;
     rst_prev = obs.rst_ni;
