@@ -54,6 +54,14 @@ package pdl_seq_pkg;
     logic regroup;
   } seq_event_t;
 
+  // Decisions of one cycle that follow the cores' EXIT handshakes and R handshakes
+  typedef struct packed {
+    core_mask_t [NUM_GROUPS-1:0] leaving;
+    logic [NUM_GROUPS-1:0] dissolving;
+    logic [NUM_GROUPS-1:0] granted;
+    logic [NUM_GROUPS-1:0] started;
+  } seq_late_t;
+
   function automatic logic [2:0] count_of(core_mask_t mask);
     logic [2:0] count;
     count = '0;
@@ -217,6 +225,115 @@ package pdl_seq_pkg;
         ctrl.status[p].size = state.table_q.group[core.group_id].size;
         ctrl.status[p].group_id = core.group_id;
         ctrl.status[p].slot = core.slot;
+      end
+    end
+
+    return ctrl;
+  endfunction
+
+  // Controls of the next state from the decode of its early part and the late decisions
+  //
+  // The early state is the next state as if no core had an EXIT or R handshake in this
+  // cycle. Those handshakes can only grant an exit, release members in an exit tail and
+  // dissolve a group, so we patch the few controls these change instead of decoding the
+  // whole table after them. The result equals seq_decode of the full next state in every
+  // state with disjoint groups.
+  function automatic seq_ctrl_t seq_patch(seq_ctrl_t early_ctrl, seq_state_t early,
+                                          seq_late_t late);
+    seq_ctrl_t ctrl;
+    logic frame_busy;
+    core_mask_t carried;
+    logic [NUM_CORES-1:0] carried_group;
+    core_mask_t leaving;
+    core_mask_t freed;
+
+    ctrl = early_ctrl;
+    frame_busy = early.frame_step != FRAME_STEP_DONE;
+
+    carried = '0;
+    carried_group = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (early.table_q.group[g].state != GROUP_NONE &&
+          !early.released[early.table_q.group[g].port]) begin
+        carried[early.table_q.group[g].port] = 1'b1;
+        carried_group[early.table_q.group[g].port] = 1'(g);
+      end
+    end
+
+    leaving = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) leaving = leaving | late.leaving[g];
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      freed[p] = leaving[p] || (carried[p] && late.dissolving[carried_group[p]]);
+    end
+
+    // Cores released now run free, an isolated owner gets its own port back
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (leaving[c]) begin
+        ctrl.core[c] = '0;
+        ctrl.core[c].source = core_idx_t'(c);
+        ctrl.core[c].vector = VEC_OWN;
+        ctrl.core[c].warm_reset = frame_busy || early.held[c];
+      end else if (freed[c] && early.table_q.core[c].isolated) begin
+        ctrl.core[c].source = core_idx_t'(c);
+      end
+    end
+
+    // Freed ports, and the hold after a SUCCESS answer
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      if (freed[p]) begin
+        ctrl.port[p].mode = PORT_FREE;
+        ctrl.port[p].clear = 1'b0;
+        ctrl.port[p].flush = early.held[p] || early.table_q.core[p].isolated || frame_busy;
+        ctrl.port[p].hold = ctrl.drain[p] && early.drained;
+        ctrl.locked[p] = 1'b0;
+        ctrl.status[p].locked = 1'b0;
+        ctrl.status[p].size = '0;
+        ctrl.status[p].group_id = 1'b0;
+        ctrl.status[p].slot = '0;
+      end else if (carried[p] && late.granted[carried_group[p]]) begin
+        ctrl.port[p].hold = 1'b1;
+      end
+    end
+
+    // Voted path
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_entry_t entry;
+      entry = early.table_q.group[g];
+      if (entry.state != GROUP_NONE && entry.size == 2'd3) begin
+        if (late.dissolving[g]) begin
+          ctrl.vote = '0;
+        end else begin
+          if (late.granted[g]) begin
+            ctrl.vote.hold_write = 1'b1;
+            ctrl.vote.hold_read  = 1'b1;
+          end
+          for (int unsigned c = 0; c < NUM_CORES; c++) begin
+            if (early.formed[g][c] && late.leaving[g][c])
+              ctrl.vote.live[slot_in(early.formed[g], entry.size, c)] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Compare entries, formed anew with this cycle's releases. An exit tail that starts now
+    // has its distance at 1.
+    ctrl.cmp_enable = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_entry_t entry;
+      logic compared;
+      core_mask_t aligned;
+      entry = early.table_q.group[g];
+      compared = !late.dissolving[g] &&
+          (entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT ||
+           (entry.state == GROUP_RELEASE && early.step[g] == RELEASE_STEP_LAST));
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        aligned[c] = entry.members[c] && (!(early.released[c] || leaving[c]) ||
+                                          (slot_in(early.formed[g], entry.size, c) == 2'd0 &&
+                                           (late.started[g] || early.exit_since[g] != 2'd3)));
+      end
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (compared && aligned[entry_first(e)] && aligned[entry_second(e)])
+          ctrl.cmp_enable[e] = 1'b1;
       end
     end
 
