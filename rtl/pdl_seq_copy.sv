@@ -37,6 +37,7 @@ module pdl_seq_copy
   seq_ctrl_t  stored_ctrl_q;
   seq_state_t state;
   seq_state_t state_d;
+  seq_late_t  late_d;
 
   assign state = stored_state_q ^ STATE_FLIP;
 
@@ -54,17 +55,53 @@ module pdl_seq_copy
       .err_seq_i           (err_seq_i),
       .obs_seq_i           (obs_seq_i),
       .state_o             (state_d),
-      .event_o             (event_o)
+      .event_o             (event_o),
+      .late_o              (late_d)
   );
 
-  // Controls are decoded from the next state, so they change together with the table
+  // The same step without this cycle's EXIT and R handshakes of the cores, once for each
+  // value of the voted path's busy flag. All three arrive late from the pins, so the decode
+  // starts from early signals only and the busy flag picks one of two patched decodes.
+  seq_state_t [1:0] early_d;
+  seq_ctrl_t  [1:0] early_ctrl;
+
+  for (genvar busy = 0; busy < 2; busy++) begin : gen_early
+    pdl_seq_next u_next_early (
+        .state_i             (state),
+        .port_seq_win_i      (port_seq_win_i),
+        .port_seq_stat_i     (port_seq_stat_i),
+        .vote_seq_busy_i     (1'(busy)),
+        .core_seq_exit_i     ('0),
+        .core_seq_rfire_i    ('0),
+        .plat_seq_reset_req_i(plat_seq_reset_req_i),
+        .sync_seq_trigger_i  (sync_seq_trigger_i),
+        .regs_seq_cfg_i      (regs_seq_cfg_i),
+        .regs_seq_cmd_i      (regs_seq_cmd_i),
+        .err_seq_i           (err_seq_i),
+        .obs_seq_i           (obs_seq_i),
+        // verilator lint_off PINCONNECTEMPTY
+        .state_o             (early_d[busy]),
+        .event_o             (),
+        .late_o              ()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    assign early_ctrl[busy] = seq_patch(seq_decode(early_d[busy]), early_d[busy], late_d);
+  end
+
+  seq_ctrl_t ctrl_d;
+
+  assign ctrl_d = vote_seq_busy_i ? early_ctrl[1] : early_ctrl[0];
+
+  // Controls are decoded from the next state, so they change together with the table. The
+  // patch adds what this cycle's handshakes change.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_state_q <= STATE_RESET ^ STATE_FLIP;
       stored_ctrl_q  <= CTRL_RESET ^ CTRL_FLIP;
     end else begin
       stored_state_q <= state_d ^ STATE_FLIP;
-      stored_ctrl_q  <= seq_decode(state_d) ^ CTRL_FLIP;
+      stored_ctrl_q  <= ctrl_d ^ CTRL_FLIP;
     end
   end
 

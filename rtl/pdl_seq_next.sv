@@ -23,7 +23,8 @@ module pdl_seq_next
     /* verilator lint_on UNUSEDSIGNAL */
     input  obs_seq_t                   obs_seq_i,
     output seq_state_t                 state_o,
-    output seq_event_t                 event_o
+    output seq_event_t                 event_o,
+    output seq_late_t                  late_o
 );
 
   seq_state_t q;
@@ -140,6 +141,13 @@ module pdl_seq_next
   logic abandon;
   logic form;
   logic form_group;
+
+  // Exit decisions, the tail's applied after the group machines
+  core_mask_t [NUM_GROUPS-1:0] leaving;
+  logic [NUM_GROUPS-1:0] dissolving;
+  core_mask_t [NUM_GROUPS-1:0] dissolved_members;
+  logic [NUM_GROUPS-1:0] granted;
+  logic [NUM_GROUPS-1:0] started;
 
   always_comb begin
     d = q;
@@ -313,6 +321,11 @@ module pdl_seq_next
     end
 
     // Group machines
+    leaving = '0;
+    dissolving = '0;
+    dissolved_members = '0;
+    granted = '0;
+    started = '0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_entry_t entry;
       core_mask_t members;
@@ -332,7 +345,7 @@ module pdl_seq_next
       safe = err_seq_i.safe[g] && entry.state != GROUP_NONE && entry.state != GROUP_SAFE;
 
       // Member exit reads, counted in the member's own view
-      arrivals = d.exit_arrived & members;
+      arrivals = q.exit_arrived & members;
       if (!q.exit_success[g] && (entry.state == GROUP_RELEASE || entry.state == GROUP_LOCKED ||
                                  entry.state == GROUP_EXIT)) begin
         arrivals = arrivals | (core_seq_exit_i & members);
@@ -384,24 +397,19 @@ module pdl_seq_next
               distance = {1'b0, slot_in(q.formed[g], entry.size, c)} - lead_slot;
               if (members[c] && !q.released[c] && core_seq_rfire_i[c] && lead_now &&
                   {1'b0, since_now} >= distance) begin
-                d.released[c] = 1'b1;
-                d.table_q.core[c] = '0;
+                leaving[g][c] = 1'b1;
               end
             end
             d.exit_lead[g] = lead_now;
             if (lead_now && since_now != 2'd3) d.exit_since[g] = since_now + 2'd1;
-            // A safe request in the cycle of the last release keeps the group, the safe
-            // branch below takes back this cycle's releases
-            if ((members & ~d.released) == '0 && !safe) begin
-              arrivals = '0;
-              entry = '0;
-              d.formed[g] = '0;
-              d.released = d.released & ~members;
-              d.exit_success[g] = 1'b0;
-              d.exit_lead[g] = 1'b0;
-              d.exit_since[g] = '0;
-              ev.boundary = 1'b1;
-              ev.regroup = 1'b1;
+            // A safe request in the cycle of the last release keeps the group and takes
+            // back this cycle's releases
+            started[g] = !q.exit_lead[g] && lead_now && !safe;
+            if (safe) begin
+              leaving[g] = '0;
+            end else if ((members & ~(q.released | leaving[g])) == '0) begin
+              dissolving[g] = 1'b1;
+              dissolved_members[g] = members;
             end
           end else if (member[owner] && members[owner] && plat_seq_reset_req_i[owner]) begin
             // Group warm reset, pending exit reads are dropped with the flush
@@ -411,6 +419,7 @@ module pdl_seq_next
             ev.answer[owner].valid = 1'b1;
             if (!busy) begin
               ev.answer[owner].data = WIN_CODE_SUCCESS;
+              granted[g] = 1'b1;
               entry.state = GROUP_EXIT;
               d.exit_success[g] = 1'b1;
               d.exit_lead[g] = 1'b0;
@@ -467,12 +476,6 @@ module pdl_seq_next
         d.step[g] = '0;
         ev.answer[owner] = '0;
         ev.boundary = 1'b1;
-        for (int unsigned c = 0; c < NUM_CORES; c++) begin
-          if (members[c] && !q.released[c] && d.released[c]) begin
-            d.released[c] = 1'b0;
-            d.table_q.core[c] = q.table_q.core[c];
-          end
-        end
       end
 
       // Observer expiries of the group's timed states
@@ -491,6 +494,29 @@ module pdl_seq_next
 
       d.exit_arrived = (d.exit_arrived & ~q.table_q.group[g].members) | arrivals;
       d.table_q.group[g] = entry;
+    end
+
+    // Exit tail, applied last because the releases follow the members' R handshakes of
+    // this cycle. The groups' members are disjoint, so the order against the group
+    // machines above does not matter.
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (leaving[g][c]) begin
+          d.released[c] = 1'b1;
+          d.table_q.core[c] = '0;
+        end
+      end
+      if (dissolving[g]) begin
+        d.table_q.group[g] = '0;
+        d.formed[g] = '0;
+        d.released = d.released & ~dissolved_members[g];
+        d.exit_arrived = d.exit_arrived & ~q.table_q.group[g].members;
+        d.exit_success[g] = 1'b0;
+        d.exit_lead[g] = 1'b0;
+        d.exit_since[g] = '0;
+        ev.boundary = 1'b1;
+        ev.regroup = 1'b1;
+      end
     end
 
     // New group from a completed drain, in the lower free group number
@@ -527,5 +553,6 @@ module pdl_seq_next
 
   assign state_o = d;
   assign event_o = ev;
+  assign late_o  = '{leaving: leaving, dissolving: dissolving, granted: granted, started: started};
 
 endmodule

@@ -110,7 +110,15 @@ module pdl_sequencer
 
   // Copy compare: every state and control flop of A against its complement in B, and the
   // decisions of this cycle against the inverted decisions of B
+  // The window answers and the boundary and regroup pulses follow the cores' handshakes of
+  // this cycle, so they join a small tree at the root instead of the bottom of the large one.
+  localparam int unsigned ERR_W = $bits(err_flags_t);
+  localparam int unsigned LATE_W = EVENT_W - ERR_W;
+  localparam int unsigned EARLY_W = PAIRS_W - LATE_W;
+
   logic [PAIRS_W-1:0][1:0] copy_pairs;
+  logic [1:0] copy_early_pair;
+  logic [LATE_W:0][1:0] copy_root_pairs;
   logic [1:0] copy_pair;
   logic copy_error;
 
@@ -122,14 +130,32 @@ module pdl_sequencer
     assign copy_pairs[STATE_W+i] = {stored_ctrl_a[i], stored_ctrl_b[i]};
   end
 
-  for (genvar i = 0; i < EVENT_W; i++) begin : gen_event_pair
-    assign copy_pairs[STATE_W+CTRL_W+i] = {event_a[i], ~event_b[i]};
+  // The error flags sit between the pulses below and the answers above
+  for (genvar i = 0; i < ERR_W; i++) begin : gen_event_pair
+    assign copy_pairs[STATE_W+CTRL_W+i] = {event_a[2+i], ~event_b[2+i]};
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : gen_pulse_pair
+    assign copy_pairs[EARLY_W+i] = {event_a[i], ~event_b[i]};
+  end
+
+  for (genvar i = 0; i < LATE_W - 2; i++) begin : gen_answer_pair
+    assign copy_pairs[EARLY_W+2+i] = {event_a[2+ERR_W+i], ~event_b[2+ERR_W+i]};
   end
 
   pdl_two_rail_tree #(
-      .NUM_PAIRS(PAIRS_W)
+      .NUM_PAIRS(EARLY_W)
   ) u_copy_tree (
-      .pairs_i(copy_pairs),
+      .pairs_i(copy_pairs[EARLY_W-1:0]),
+      .pair_o (copy_early_pair)
+  );
+
+  assign copy_root_pairs = {copy_pairs[PAIRS_W-1:EARLY_W], copy_early_pair};
+
+  pdl_two_rail_tree #(
+      .NUM_PAIRS(LATE_W + 1)
+  ) u_copy_root (
+      .pairs_i(copy_root_pairs),
       .pair_o (copy_pair)
   );
 
