@@ -22,6 +22,7 @@ module pdl_sequencer_checker
     input seq_stat_t                        seq_stat_o,
     input err_flags_t                       seq_err_o,
     input seq_state_t                       state_a,
+    input seq_ctrl_t                        ctrl_a,
     input logic                             copy_error
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -170,6 +171,13 @@ module pdl_sequencer_checker
         table_q.group[g].size == 2'd2 || table_q.group[g].size == 2'd3);
   end
 
+  // The registered controls are the decode of the registered table, also where they were
+  // patched after the late handshakes
+  assert_ctrl_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_error || ctrl_a == seq_decode(
+      state_a
+  ));
+
   // Internal state consistency
   assert_drained_only_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -193,5 +201,6 @@ bind pdl_sequencer pdl_sequencer_checker u_pdl_sequencer_checker (
     .seq_stat_o       (seq_stat_o),
     .seq_err_o        (seq_err_o),
     .state_a          (state_a),
+    .ctrl_a           (ctrl_a),
     .copy_error       (copy_error)
 );
