@@ -119,8 +119,19 @@ module pdl_port
   logic ar_window;
   logic aw_window;
 
-  assign ar_window = window_hit(source_req.ar.addr, regs_port_win_base_i);
-  assign aw_window = window_hit(source_req.aw.addr, regs_port_win_base_i);
+  // Each source is decoded on its own and the mode picks the result, so the decode does not
+  // wait behind the buffer tree of the wide source select
+  logic core_ar_window;
+  logic core_aw_window;
+  logic vote_ar_window;
+  logic vote_aw_window;
+
+  assign core_ar_window = window_hit(core_port_req_i.ar.addr, regs_port_win_base_i);
+  assign core_aw_window = window_hit(core_port_req_i.aw.addr, regs_port_win_base_i);
+  assign vote_ar_window = window_hit(vote_port_req_i.ar.addr, regs_port_win_base_i);
+  assign vote_aw_window = window_hit(vote_port_req_i.aw.addr, regs_port_win_base_i);
+  assign ar_window = voted ? vote_ar_window : core_ar_window;
+  assign aw_window = voted ? vote_aw_window : core_aw_window;
 
   // AR channel
   logic ar_open;
