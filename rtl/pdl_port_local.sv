@@ -107,7 +107,6 @@ module pdl_port_local
   logic read_shown;
   logic write_shown;
   win_rsp_t answer;
-  logic answer_valid;
   logic read_last;
 
   assign read_shown = present_q == PRESENT_READ && read_waits(
@@ -117,89 +116,115 @@ module pdl_port_local
       write_q.valid, write_q.data_done, write_q.answered, write_q.op
   );
   assign answer = (write_shown && write_q.op == WIN_SELFTEST) ? err_port_win_i : seq_port_win_i;
-  assign answer_valid = (read_shown || write_shown) && answer.valid;
   assign read_last = read_q.beat == read_q.len;
 
-  // Read slot
-  always_comb begin
-    read_d = read_q;
+  // The answer valid comes late from the control units, so we form the next state for both
+  // of its values and pick one last
+  read_slot_t [1:0] read_n;
+  write_slot_t [1:0] write_n;
+  present_e [1:0] present_n;
 
-    if (read_take_i) begin
-      read_d = '0;
-      read_d.valid = 1'b1;
-      read_d.op = decode(read_ax_i.addr[11:3], read_ax_i.len, read_ax_i.size, 1'b0);
-      read_d.id = read_ax_i.id;
-      read_d.len = read_ax_i.len;
-    end else if (read_q.valid && !read_q.answered) begin
-      if (read_q.op == WIN_STATUS) begin
-        read_d.answered = 1'b1;
-        read_d.data = seq_port_status_i;
-      end else if (read_q.op == WIN_ILLEGAL) begin
-        read_d.answered = 1'b1;
-        read_d.error = 1'b1;
-      end else if (read_shown && answer_valid) begin
-        read_d.answered = 1'b1;
-        read_d.error = answer.error;
-        read_d.data = answer.data;
+  for (genvar taken = 0; taken < 2; taken++) begin : gen_taken
+    logic taken_valid;
+
+    assign taken_valid = (read_shown || write_shown) && 1'(taken);
+
+    // Read slot
+    always_comb begin
+      read_n[taken] = read_q;
+
+      if (read_take_i) begin
+        read_n[taken] = '0;
+        read_n[taken].valid = 1'b1;
+        read_n[taken].op = decode(read_ax_i.addr[11:3], read_ax_i.len, read_ax_i.size, 1'b0);
+        read_n[taken].id = read_ax_i.id;
+        read_n[taken].len = read_ax_i.len;
+      end else if (read_q.valid && !read_q.answered) begin
+        if (read_q.op == WIN_STATUS) begin
+          read_n[taken].answered = 1'b1;
+          read_n[taken].data = seq_port_status_i;
+        end else if (read_q.op == WIN_ILLEGAL) begin
+          read_n[taken].answered = 1'b1;
+          read_n[taken].error = 1'b1;
+        end else if (read_shown && taken_valid) begin
+          read_n[taken].answered = 1'b1;
+          read_n[taken].error = answer.error;
+          read_n[taken].data = answer.data;
+        end
       end
-    end
 
-    if (read_q.select && read_beat_i) begin
-      read_d.beat = read_q.beat + 8'd1;
-      if (read_last) read_d.valid = 1'b0;
-    end
-
-    if (flush_i || clear_i) read_d.valid = 1'b0;
-    read_d.select = read_d.valid && read_d.answered && reads_idle_i;
-  end
-
-  // Write slot
-  always_comb begin
-    write_d = write_q;
-
-    if (write_take_i) begin
-      write_d = '0;
-      write_d.valid = 1'b1;
-      write_d.op = write_refused_i ? WIN_ILLEGAL :
-          decode(write_ax_i.addr[11:3], write_ax_i.len, write_ax_i.size, 1'b1);
-      write_d.id = write_ax_i.id;
-      write_d.lane = write_ax_i.addr[3];
-    end
-
-    if (write_data_valid_i) begin
-      write_d.data = write_d.lane ? write_data_i[127:64] : write_data_i[63:0];
-      if (write_data_last_i) write_d.data_done = 1'b1;
-    end
-
-    if (write_q.valid && write_q.data_done && !write_q.answered) begin
-      if (write_q.op == WIN_ILLEGAL) begin
-        write_d.answered = 1'b1;
-        write_d.error = 1'b1;
-      end else if (write_shown && answer_valid) begin
-        write_d.answered = 1'b1;
-        write_d.error = answer.error;
+      if (read_q.select && read_beat_i) begin
+        read_n[taken].beat = read_q.beat + 8'd1;
+        if (read_last) read_n[taken].valid = 1'b0;
       end
+
+      if (flush_i || clear_i) read_n[taken].valid = 1'b0;
+      read_n[taken].select = read_n[taken].valid && read_n[taken].answered && reads_idle_i;
     end
 
-    if (write_q.select && write_beat_i) write_d.valid = 1'b0;
+    // Write slot
+    always_comb begin
+      write_n[taken] = write_q;
 
-    if (flush_i) write_d.valid = 1'b0;
-    write_d.select = write_d.valid && write_d.answered && writes_idle_i;
+      if (write_take_i) begin
+        write_n[taken] = '0;
+        write_n[taken].valid = 1'b1;
+        write_n[taken].op = write_refused_i ? WIN_ILLEGAL :
+            decode(write_ax_i.addr[11:3], write_ax_i.len, write_ax_i.size, 1'b1);
+        write_n[taken].id = write_ax_i.id;
+        write_n[taken].lane = write_ax_i.addr[3];
+      end
+
+      if (write_data_valid_i) begin
+        write_n[taken].data = write_n[taken].lane ? write_data_i[127:64] : write_data_i[63:0];
+        if (write_data_last_i) write_n[taken].data_done = 1'b1;
+      end
+
+      if (write_q.valid && write_q.data_done && !write_q.answered) begin
+        if (write_q.op == WIN_ILLEGAL) begin
+          write_n[taken].answered = 1'b1;
+          write_n[taken].error = 1'b1;
+        end else if (write_shown && taken_valid) begin
+          write_n[taken].answered = 1'b1;
+          write_n[taken].error = answer.error;
+        end
+      end
+
+      if (write_q.select && write_beat_i) write_n[taken].valid = 1'b0;
+
+      if (flush_i) write_n[taken].valid = 1'b0;
+      write_n[taken].select = write_n[taken].valid && write_n[taken].answered && writes_idle_i;
+    end
+
+    // Presentation to the control units, the older access keeps it until answered
+    always_comb begin
+      present_n[taken] = PRESENT_NONE;
+      if (present_q == PRESENT_READ && read_waits(
+              read_n[taken].valid, read_n[taken].answered, read_n[taken].op
+          ))
+        present_n[taken] = PRESENT_READ;
+      else if (present_q == PRESENT_WRITE && write_waits(
+              write_n[taken].valid,
+              write_n[taken].data_done,
+              write_n[taken].answered,
+              write_n[taken].op
+          ))
+        present_n[taken] = PRESENT_WRITE;
+      else if (read_waits(read_n[taken].valid, read_n[taken].answered, read_n[taken].op))
+        present_n[taken] = PRESENT_READ;
+      else if (write_waits(
+              write_n[taken].valid,
+              write_n[taken].data_done,
+              write_n[taken].answered,
+              write_n[taken].op
+          ))
+        present_n[taken] = PRESENT_WRITE;
+    end
   end
 
-  // Presentation to the control units, the older access keeps it until answered
-  always_comb begin
-    present_d = PRESENT_NONE;
-    if (present_q == PRESENT_READ && read_waits(read_d.valid, read_d.answered, read_d.op))
-      present_d = PRESENT_READ;
-    else if (present_q == PRESENT_WRITE && write_waits(
-            write_d.valid, write_d.data_done, write_d.answered, write_d.op
-        ))
-      present_d = PRESENT_WRITE;
-    else if (read_waits(read_d.valid, read_d.answered, read_d.op)) present_d = PRESENT_READ;
-    else if (write_waits(write_d.valid, write_d.data_done, write_d.answered, write_d.op))
-      present_d = PRESENT_WRITE;
-  end
+  assign read_d = answer.valid ? read_n[1] : read_n[0];
+  assign write_d = answer.valid ? write_n[1] : write_n[0];
+  assign present_d = answer.valid ? present_n[1] : present_n[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
