@@ -277,8 +277,10 @@ module pdl_regs
   assign write_done = access && write && !error;
   assign read_done = access && !write && !error;
 
+  // The read data is zero at every unmapped address, so PRDATA does not wait for the decode
+  // of mapped
   assign regs_apb_rsp_o = '{
-          prdata: (access && !write && mapped) ? read_data : '0,
+          prdata: (access && !write) ? read_data : '0,
           pready: 1'b1,
           pslverr: access && error
       };
@@ -306,16 +308,20 @@ module pdl_regs
       selftest_expect_q <= '0;
       cst_entry_q <= '0;
       shadow_q <= '0;
-    end else if (write_done) begin
+    end else if (access && write) begin
+      // Each register below is writable, so its own address decode stands in for the error
+      // decode of the whole map. Region writes wait while the shadow set is pending.
       if (region_hit) begin
-        unique case (region_field)
-          2'd0:
-          shadow_q[region].base <= granule_t'(merge(32'(shadow_q[region].base), wdata, strobe));
-          2'd1:
-          shadow_q[region].limit <= granule_t'(merge(32'(shadow_q[region].limit), wdata, strobe));
-          2'd2: if (strobe[0]) shadow_q[region].enable <= wdata[0];
-          default: ;
-        endcase
+        if (!fw_regs_stat_i.pending) begin
+          unique case (region_field)
+            2'd0:
+            shadow_q[region].base <= granule_t'(merge(32'(shadow_q[region].base), wdata, strobe));
+            2'd1:
+            shadow_q[region].limit <= granule_t'(merge(32'(shadow_q[region].limit), wdata, strobe));
+            2'd2: if (strobe[0]) shadow_q[region].enable <= wdata[0];
+            default: ;
+          endcase
+        end
       end else if (word >= ADDR_TIMER_FIRST && word <= ADDR_TIMER_LAST) begin
         timer_q[word-ADDR_TIMER_FIRST] <=
             clamp_timer(TIMER_W'(merge(32'(timer_all[3'(word-ADDR_TIMER_FIRST)]), wdata, strobe)));
