@@ -375,7 +375,7 @@ module pdl_seq_next
 
         GROUP_RELEASE: begin
           if (q.step[g] == RELEASE_STEP_LAST) begin
-            entry.state = (arrivals != '0) ? GROUP_EXIT : GROUP_LOCKED;
+            entry.state = (arrivals == '0) ? GROUP_LOCKED : GROUP_EXIT;
             d.step[g]   = '0;
             if (!q.rewarm[g]) ev.regroup = 1'b1;
             d.rewarm[g] = 1'b0;
