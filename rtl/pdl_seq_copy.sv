@@ -86,7 +86,7 @@ module pdl_seq_copy
         // verilator lint_on PINCONNECTEMPTY
     );
 
-    assign early_ctrl[busy] = seq_patch(seq_decode(early_d[busy]), early_d[busy], late_d);
+    assign early_ctrl[busy] = seq_patch(seq_decode(early_d[busy]), early_d[busy], late_d, 1'(busy));
   end
 
   seq_ctrl_t ctrl_d;

@@ -148,6 +148,11 @@ module pdl_seq_next
   core_mask_t [NUM_GROUPS-1:0] dissolved_members;
   logic [NUM_GROUPS-1:0] granted;
   logic [NUM_GROUPS-1:0] started;
+  logic [NUM_GROUPS-1:0] in_tail;
+  logic [NUM_GROUPS-1:0] tail_lead;
+  logic [NUM_GROUPS-1:0][1:0] tail_since;
+  logic [NUM_GROUPS-1:0] exit_answer;
+  logic [NUM_GROUPS-1:0] exit_busy;
 
   always_comb begin
     d = q;
@@ -326,6 +331,11 @@ module pdl_seq_next
     dissolved_members = '0;
     granted = '0;
     started = '0;
+    in_tail = '0;
+    tail_lead = '0;
+    tail_since = '0;
+    exit_answer = '0;
+    exit_busy = '0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_entry_t entry;
       core_mask_t members;
@@ -400,10 +410,11 @@ module pdl_seq_next
                 leaving[g][c] = 1'b1;
               end
             end
-            d.exit_lead[g] = lead_now;
-            if (lead_now && since_now != 2'd3) d.exit_since[g] = since_now + 2'd1;
             // A safe request in the cycle of the last release keeps the group and takes
             // back this cycle's releases
+            in_tail[g] = !safe;
+            tail_lead[g] = lead_now;
+            tail_since[g] = since_now;
             started[g] = !q.exit_lead[g] && lead_now && !safe;
             if (safe) begin
               leaving[g] = '0;
@@ -416,16 +427,16 @@ module pdl_seq_next
             entry.state = GROUP_QUIESCE;
             arrivals = '0;
           end else if (arrivals == members && shown_exit[owner] && !safe) begin
-            ev.answer[owner].valid = 1'b1;
+            exit_answer[g] = 1'b1;
+            exit_busy[g] = busy;
+            // The patch of the controls applies the voted path's busy flag itself
+            granted[g] = !port_seq_stat_i[owner].busy;
             if (!busy) begin
-              ev.answer[owner].data = WIN_CODE_SUCCESS;
-              granted[g] = 1'b1;
               entry.state = GROUP_EXIT;
               d.exit_success[g] = 1'b1;
               d.exit_lead[g] = 1'b0;
               d.exit_since[g] = '0;
             end else begin
-              ev.answer[owner].data = WIN_CODE_BUSY;
               entry.state = GROUP_LOCKED;
               arrivals = '0;
             end
@@ -496,10 +507,20 @@ module pdl_seq_next
       d.table_q.group[g] = entry;
     end
 
-    // Exit tail, applied last because the releases follow the members' R handshakes of
-    // this cycle. The groups' members are disjoint, so the order against the group
-    // machines above does not matter.
+    // Exit answers and the exit tail, applied last because they follow the members' EXIT
+    // and R handshakes of this cycle. The groups' members and ports are disjoint, so the
+    // order against the group machines above does not matter.
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      core_idx_t owner;
+      owner = q.table_q.group[g].port;
+      if (exit_answer[g]) begin
+        ev.answer[owner].valid = 1'b1;
+        ev.answer[owner].data  = exit_busy[g] ? WIN_CODE_BUSY : WIN_CODE_SUCCESS;
+      end
+      if (in_tail[g]) begin
+        d.exit_lead[g] = tail_lead[g];
+        if (tail_lead[g] && tail_since[g] != 2'd3) d.exit_since[g] = tail_since[g] + 2'd1;
+      end
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         if (leaving[g][c]) begin
           d.released[c] = 1'b1;
