@@ -113,6 +113,8 @@ module pdl_frame
   port_stat_t [NUM_CORES-1:0] port_ctrl_stat;
   core_mask_t port_err_parity;
   core_mask_t port_err_fw_copy;
+  core_mask_t port_repl_win_ready;
+  core_mask_t repl_seq_win_ready;
 
   port_ctrl_t [NUM_CORES-1:0] seq_port_ctrl;
   core_ctrl_t [NUM_CORES-1:0] seq_core_ctrl;
@@ -177,8 +179,9 @@ module pdl_frame
     assign plat_repl_sig[core].msip = sync_msip[core] | seq_stat.call[core];
     assign plat_repl_sig[core].halt_req = plat_frame_halt_req_i[core];
 
+    // An EXIT read is counted by the AR ready without the port's own address decode
     assign core_seq_exit[core] = core_frame_req_i[core].ar_valid
-        & frame_core_rsp_o[core].ar_ready
+        & repl_seq_win_ready[core]
         & window_hit(
         core_frame_req_i[core].ar.addr, regs_cfg.win_base
     ) & (core_frame_req_i[core].ar.addr[11:3] == WIN_OFS_EXIT[11:3]);
@@ -233,7 +236,8 @@ module pdl_frame
         .err_port_win_i      (err_port_win[port]),
         .port_ctrl_stat_o    (port_ctrl_stat[port]),
         .port_err_parity_o   (port_err_parity[port]),
-        .port_err_fw_copy_o  (port_err_fw_copy[port])
+        .port_err_fw_copy_o  (port_err_fw_copy[port]),
+        .port_win_ready_o    (port_repl_win_ready[port])
     );
   end
 
@@ -263,7 +267,9 @@ module pdl_frame
       .repl_core_vector_o (frame_core_reset_vector_o),
       .repl_core_hart_id_o(frame_core_hart_id_o),
       .repl_err_parity_o  (repl_err_parity),
-      .repl_err_rail_o    (repl_err_rail)
+      .repl_err_rail_o    (repl_err_rail),
+      .port_win_ready_i   (port_repl_win_ready),
+      .repl_win_ready_o   (repl_seq_win_ready)
   );
 
   // Compare matrix

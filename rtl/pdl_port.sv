@@ -31,7 +31,8 @@ module pdl_port
     input  win_rsp_t          err_port_win_i,
     output port_stat_t        port_ctrl_stat_o,
     output logic              port_err_parity_o,
-    output logic              port_err_fw_copy_o
+    output logic              port_err_fw_copy_o,
+    output logic              port_win_ready_o
 );
 
   if (VOTED_EN && PORT_INDEX > 1) begin : gen_bad_index
@@ -148,6 +149,9 @@ module pdl_port
     if (ar_copy_valid_q) ar_ready = noc_port_rsp_i.ar_ready && ar_copy_owned_q && !sinking;
     else ar_ready = ar_open && read_room_q && (ar_window || noc_port_rsp_i.ar_ready);
   end
+
+  // The AR ready of a window read, without the address decode, for the exit arrivals
+  assign port_win_ready_o = !ar_copy_valid_q && ar_open && read_room_q;
 
   // AW channel, direct when locked. It waits for an empty firewall stage, so the two paths
   // never push in the same cycle even if the mode changes under traffic.

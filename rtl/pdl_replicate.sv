@@ -12,6 +12,7 @@ module pdl_replicate
     input  axi_rsp_t   [NUM_CORES-1:0]       port_repl_rsp_i,
     input  core_sig_t  [NUM_CORES-1:0]       plat_repl_sig_i,
     input  logic       [          2:0]       vote_repl_ready_i,
+    input  core_mask_t                       port_win_ready_i,
     input  axi_rsp_t   [MAX_SLOTS-1:0]       vote_repl_view_i,
     input  core_ctrl_t [NUM_CORES-1:0]       seq_repl_ctrl_i,
     input  axi_addr_t  [NUM_CORES-1:0]       plat_repl_vector_i,
@@ -22,7 +23,8 @@ module pdl_replicate
     output axi_addr_t  [NUM_CORES-1:0]       repl_core_vector_o,
     output logic       [NUM_CORES-1:0][63:0] repl_core_hart_id_o,
     output core_mask_t                       repl_err_parity_o,
-    output core_mask_t                       repl_err_rail_o
+    output core_mask_t                       repl_err_rail_o,
+    output core_mask_t                       repl_win_ready_o
 );
 
   // A group's port belongs to its lowest core, so port 3 never leads a group and has
@@ -164,6 +166,23 @@ module pdl_replicate
     end
 
     assign repl_core_sig_o[c] = delivered.sig;
+
+    // AR ready as the core sees it for a window read. It takes the port's ready without the
+    // address decode, which the exit arrivals repeat on the core's own address, so the
+    // sequencer does not wait for the decode of the port's source.
+    always_comb begin
+      repl_win_ready_o[c] = 1'b1;
+      case (slot)
+        2'd0: repl_win_ready_o[c] = voted ? vote_repl_ready_i[0] : port_win_ready_i[source];
+        2'd1:
+        if (source < core_idx_t'(DELAY_PORTS))
+          repl_win_ready_o[c] = ~tap1_q[source].complement_rail.ar_ready;
+        2'd2:
+        if (source < core_idx_t'(DELAY_PORTS))
+          repl_win_ready_o[c] = ~tap2_q[source].complement_rail.ar_ready;
+        default: ;
+      endcase
+    end
 
     // Checks on delayed taps
     // The undelayed tap is generated and checked on the same wires, so only the delay
