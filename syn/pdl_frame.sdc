@@ -7,6 +7,12 @@ set io_min 0
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Design rules for buffering, not timing exceptions. Without them synthesis left single small
+# cells driving 20 to 40 loads (mode selects, error fan-outs), which cost up to 250 ps each in
+# the static report. A limit of 16 still left 12 to 14 loads on sequencer nets; 8 meets setup.
+set_max_fanout 8 [current_design]
+set_max_transition 120 [current_design]
+
 # Synchronous data ports: 30 percent of the period outside the frame at each side
 set sync_inputs [list core_frame_req_i* core_frame_halted_i* core_frame_wfi_i* \
     port_frame_rsp_i* plat_frame_halt_req_i* plat_frame_reset_req_i* apb_frame_req_i*]
@@ -38,4 +44,5 @@ set_input_delay -clock clk -max 0 [get_ports rst_ni]
 set_input_delay -clock clk -min 0 [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
+# Every port but clk_i carries both a -max and a -min delay above
 set_load 2.0 [all_outputs]
