@@ -48,8 +48,15 @@ mutants-equiv:
 model:
 	model/run.sh $(BUILD)/model
 
+# Setup must be met in the synthesis report. Hold comes from OpenSTA on the netlist and is
+# reported only, because it is repaired after the clock tree.
 synth:
 	$(SYNTH_CMD) $(BUILD)/synth
+	rm -f $(BUILD)/synth/hold_summary.txt
+	HOLD_NETLIST=$(BUILD)/synth/pdl_frame_synth.v HOLD_SUMMARY=$(BUILD)/synth/hold_summary.txt \
+	  sta -no_init -no_splash -exit syn/hold.tcl > $(BUILD)/synth/hold.log 2>&1
+	python3 syn/check_timing.py $(BUILD)/synth/timing_summary.txt \
+	  --report $(BUILD)/synth/timing_max.rpt --hold $(BUILD)/synth/hold_summary.txt
 
 clean:
 	rm -rf $(BUILD)
