@@ -3,6 +3,7 @@
 set -euo pipefail
 build=${1:-build/synth}
 mkdir -p "$build"
+rm -f "$build"/*.rpt "$build"/timing_summary.txt "$build"/pdl_frame_synth.v
 lib_dir=${FLOW_HOME:?FLOW_HOME must point to the flow scripts}/platforms/asap7/lib/NLDM
 libs=(
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
