@@ -68,7 +68,7 @@ requirements' own.
 | port accounting and stalled beats across mode changes (proof) | nothing lost or duplicated | proved by induction; beat-level W routing bounded to 16 cycles; full environment undecided | `make formal` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean | `make lint` |
-| synthesis at 600 MHz, ASAP7 slow corner | no failing path | met with 31 ps to spare by the synthesis layout estimate, 102,871 cells (18,262 registers); the unrepaired static report shows -183 ps (see known issues) | `make synth` |
+| synthesis at 600 MHz, ASAP7 slow corner | no failing path | static report before repair: worst setup slack 11.7 ps, total negative slack 0; 124,987 cells (18,272 registers), area 16,769; hold from OpenSTA with ideal clocks, before repair: worst -68.9 ps (see known issues) | `make synth` |
 
 ## Known issues
 
@@ -79,11 +79,19 @@ Each line is a test, target or feature that is not met or not built, with its re
   voter, sequencer and firewall is not measured (design-review case DR-10).
 - `make pnr` is not built: no layout, no routed-netlist equivalence check and no
   gate-level test from an unknown start state. Only `make synth` has run.
-- Synthesis meets 600 MHz only by the synthesis layout estimate (31 ps to spare). Its
-  static report before repair shows -183 ps on paths from `plat_frame_reset_req_i` through
-  the sequencer's window answers into the port units' local-answer state. The input should
-  be registered before it fans out; that changes the warm-reset timing in the
-  specification and has not been done.
+- Setup at 600 MHz is met in the static report of `make synth` with only 11.7 ps to spare.
+  The margin rests on the fan-out limit of 8 in the constraints (with a limit of 10 or 16,
+  or none, builds of nearly the same RTL showed between -2 and -170 ps) and on the order in
+  which synthesis meets the gates, so a small change of any RTL file can bring negative slack back, and
+  `make synth` then fails. The closest paths run from the sequencer's state registers
+  through its next-state logic and table decode, about 30 gates deep, and from the cores'
+  R handshakes through the exit tail into the sequencer's controls.
+- The fan-out limit adds about 22,000 cells, mostly buffers, to the about 102,800 that
+  `make synth` gives for the same RTL without it.
+- Hold is not timed by synthesis. OpenSTA on the synthesized netlist, with ideal clocks and
+  no hold repair, shows a worst hold slack of -68.9 ps (inputs with a zero minimum delay
+  straight into registers, against the 50 ps clock uncertainty) and -87,514 ps in total.
+  Hold is left to the layout's repair, which is not built.
 - Formal proofs are not yet in CI. The port proof in its full environment (3a) ends
   undecided, because its induction starts from unreachable states. The beat-level port
   proof is bounded to 16 cycles and the bounded lock proof to 30, both short of the 88
@@ -116,7 +124,7 @@ Each line is a test, target or feature that is not met or not built, with its re
 | `doc/` | specification and design-review record |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the join and leave protocol (Rumur) |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, the setup check of `make synth` and its hold report |
 | `sw/include/` | register header |
 | `tools/` | the team's simulation, synthesis and equivalence tool wrappers (see `tools/README.rst`) |
 
@@ -127,6 +135,7 @@ The test command is `make test` (unit and top-level tests, a summary line
 the elaborated design for latches, loops and undriven or multiply driven nets, and
 `make mutants` runs the planted faults of `dv/mutants/mutants.tsv`, and `make coverage`
 measures line and branch coverage with Verilator. CI runs these five through `.ci/run`.
-Outside CI: `make synth`, `make model`, `make formal` and `make mutants-equiv`. The simulator, synthesis and equivalence tools
-are called only through `tools/`, whose README gives their versions and which step each
-one runs.
+Outside CI: `make synth`, `make model`, `make formal` and `make mutants-equiv`. `make synth`
+fails when the synthesis report shows negative setup slack or lacks its timing summary.
+The simulator, synthesis and equivalence tools are called only through `tools/`, whose
+README gives their versions and which step each one runs.
