@@ -31,7 +31,8 @@ module pdl_port
     input  win_rsp_t          err_port_win_i,
     output port_stat_t        port_ctrl_stat_o,
     output logic              port_err_parity_o,
-    output logic              port_err_fw_copy_o
+    output logic              port_err_fw_copy_o,
+    output logic              port_win_ready_o
 );
 
   if (VOTED_EN && PORT_INDEX > 1) begin : gen_bad_index
@@ -119,8 +120,19 @@ module pdl_port
   logic ar_window;
   logic aw_window;
 
-  assign ar_window = window_hit(source_req.ar.addr, regs_port_win_base_i);
-  assign aw_window = window_hit(source_req.aw.addr, regs_port_win_base_i);
+  // Each source is decoded on its own and the mode picks the result, so the decode does not
+  // wait behind the buffer tree of the wide source select
+  logic core_ar_window;
+  logic core_aw_window;
+  logic vote_ar_window;
+  logic vote_aw_window;
+
+  assign core_ar_window = window_hit(core_port_req_i.ar.addr, regs_port_win_base_i);
+  assign core_aw_window = window_hit(core_port_req_i.aw.addr, regs_port_win_base_i);
+  assign vote_ar_window = window_hit(vote_port_req_i.ar.addr, regs_port_win_base_i);
+  assign vote_aw_window = window_hit(vote_port_req_i.aw.addr, regs_port_win_base_i);
+  assign ar_window = voted ? vote_ar_window : core_ar_window;
+  assign aw_window = voted ? vote_aw_window : core_aw_window;
 
   // AR channel
   logic ar_open;
@@ -137,6 +149,9 @@ module pdl_port
     if (ar_copy_valid_q) ar_ready = noc_port_rsp_i.ar_ready && ar_copy_owned_q && !sinking;
     else ar_ready = ar_open && read_room_q && (ar_window || noc_port_rsp_i.ar_ready);
   end
+
+  // The AR ready of a window read, without the address decode, for the exit arrivals
+  assign port_win_ready_o = !ar_copy_valid_q && ar_open && read_room_q;
 
   // AW channel, direct when locked. It waits for an empty firewall stage, so the two paths
   // never push in the same cycle even if the mode changes under traffic.
