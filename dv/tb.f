@@ -9,3 +9,4 @@ dv/tb/pdl_irq_bfm.sv
 dv/tb/pdl_sm_monitor.sv
 dv/tb/pdl_apb_bfm.sv
 dv/tb/pdl_frame_tb.sv
+-f dv/checkers/checkers.f

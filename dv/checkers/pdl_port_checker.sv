@@ -74,6 +74,7 @@ module pdl_port_checker
   logic steady;
   logic source_steady;
   logic out_of_reset_q;
+  logic sinks_ready_q;
 
   assign ar_new = port_noc_req_o.ar_valid && !ar_wait_q;
   assign aw_new = port_noc_req_o.aw_valid && !aw_wait_q;
@@ -92,6 +93,13 @@ module pdl_port_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) out_of_reset_q <= 1'b0;
     else out_of_reset_q <= 1'b1;
+  end
+
+  // The port's own state leaves reset at the first edge, so a flush from the sequencer's
+  // reset controls sinks from the second cycle on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sinks_ready_q <= 1'b0;
+    else sinks_ready_q <= out_of_reset_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,7 +356,7 @@ module pdl_port_checker
       !port_core_rsp_o.b_valid);
 
   flush_sinks :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk_i) disable iff (!sinks_ready_q)
       sinking |-> !port_core_rsp_o.r_valid && !port_core_rsp_o.b_valid &&
       port_noc_req_o.r_ready && port_noc_req_o.b_ready && !ar_fresh && !(bypass && aw_fresh) &&
       !fw_fresh);
