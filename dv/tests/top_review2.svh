@@ -208,9 +208,14 @@ typedef enum int {
   FAULT_VOTER_COPY
 } fault_e;
 
+localparam int unsigned FAULT_SETTLE_CYCLES = 8;
+
 // Hold a forced error output for two cycles
+// The bound checkers state that these nets never carry an error, so they are turned off
+// while the fault is forced and until its effects have left the pipelines.
 task automatic force_flag(fault_e kind, core_mask_t cores);
   @(negedge clk);
+  $assertoff(0, pdl_frame_tb.u_frame);
   forced_cores = cores;
   case (kind)
     FAULT_DELAY_PARITY: force `PDL_NET_DELAY_PARITY = forced_cores;
@@ -230,6 +235,12 @@ task automatic force_flag(fault_e kind, core_mask_t cores);
     FAULT_SEQ_COPY: release `PDL_NET_SEQ_COPY_B;
     default: release `PDL_NET_VOTER_SELECT_N;
   endcase
+  fork
+    begin
+      cycles(FAULT_SETTLE_CYCLES);
+      $asserton(0, pdl_frame_tb.u_frame);
+    end
+  join_none
 endtask
 
 function automatic logic [31:0] error_record(err_src_e source, int unsigned core);
