@@ -124,6 +124,7 @@ class pdl_ref_model;
   longint unsigned first_low;
   longint unsigned first_high;
   bit errors_loose;
+  core_mask_t pins_loose;
   core_mask_t first_pins;
   bit first_avail;
   bit first_stamp_known;
@@ -238,6 +239,7 @@ class pdl_ref_model;
     first_sources.delete();
     first_cores = 0;
     errors_loose = 0;
+    pins_loose = 0;
     cst_busy = 0;
     cst_pass = 0;
     cst_fail = 0;
@@ -401,7 +403,14 @@ class pdl_ref_model;
     sticky[source] = 1;
     lit = cores;
     for (int c = 0; c < NUM_CORES; c++)
-      if (cores[c] && member[c] && core_group[c] >= 0) lit |= group_members[core_group[c]];
+      if (cores[c] && member[c] && core_group[c] >= 0 && !released[c])
+        lit |= group_members[core_group[c]];
+
+    // A core the exit has released is no longer a member, but the outputs were driven while it
+    // was one, and the specification leaves open whether the other member ports light too
+    for (int c = 0; c < NUM_CORES; c++)
+      if (cores[c] && member[c] && core_group[c] >= 0 && released[c])
+        loose_pins(group_members[core_group[c]] & ~lit, avail);
     if (!first_valid) begin
       first_valid = 1;
       first_sources.delete();
@@ -429,6 +438,15 @@ class pdl_ref_model;
     tb_info($sformatf("model: error %s cores %b expected in [%0d,%0d]", source.name(), cores,
                       earliest, latest));
     settle(latest);
+  endfunction
+
+  function void loose_pins(core_mask_t ports, bit avail);
+    for (int p = 0; p < NUM_CORES; p++) begin
+      if (!ports[p]) continue;
+      pins_loose[p] = 1;
+      if (avail) availability_pin[p].free();
+      else integrity_pin[p].free();
+    end
   endfunction
 
   // An error raised by a fault the test forced inside the frame, with the reaction the
@@ -570,6 +588,7 @@ class pdl_ref_model;
       end
       12'h064: begin
         p.value = {20'h0, availability, 4'h0, integrity};
+        p.mask = ~{20'h0, pins_loose, 4'h0, pins_loose};
         if (!dynamic_settled(now) || errors_loose) p.mask = 0;
       end
       12'h068: begin
@@ -1093,12 +1112,14 @@ class pdl_ref_model;
     exit_released[g][c] = 1;
     exit_release_at[g] = now + 1;
     sb.exit_release(g, c, now + 1);
-    lock_pin[c].change(0, now + 2, now + 2);
+    if (group_state[g] == GROUP_SAFE) lock_pin[c].free();
+    else lock_pin[c].change(0, now + 2, now + 2);
     if ((exit_released[g] & group_live[g]) == group_live[g]) dissolve(g, now + 1);
     settle(now + 4);
   endfunction
 
   function void dissolve(int g, longint unsigned now);
+    sb.exit_tail(g);
     if (!group_live[g][group_port[g]]) lock_pin[group_port[g]].change(0, now + 1, now + 1);
     for (int c = 0; c < NUM_CORES; c++) begin
       if (group_members[g][c]) begin
@@ -1117,16 +1138,26 @@ class pdl_ref_model;
   // Error reaction
 
   function void enter_safe(int g, longint unsigned now, longint unsigned deadline = 0);
+    bit answered;
     if (deadline == 0) deadline = now + 8;
     if (group_state[g] == GROUP_SAFE) return;
     group_state[g] = GROUP_SAFE;
     sb.cancel_exit(g);
-    exit_arrived[g] = 0;
-    exit_deciding[g] = 0;
+    answered = exit_success[g] || exit_deciding[g];
+    if (!answered) begin
+      exit_arrived[g] = 0;
+      exit_deciding[g] = 0;
+    end
     timer_running[g] = 0;
+
+    // Once the EXIT answer is due, a member may take it and be released before the reaction
+    // lands, which the specification does not order, so its reset and lock pins are left open
     for (int c = 0; c < NUM_CORES; c++) begin
       if (group_members[g][c] && !isolated[c] && !released[c]) begin
-        reset_pin[c].change(1, now, deadline);
+        if (answered) begin
+          reset_pin[c].free();
+          lock_pin[c].free();
+        end else reset_pin[c].change(1, now, deadline);
       end
     end
     fw_commit(now);
@@ -1184,6 +1215,17 @@ class pdl_ref_model;
       return;
     end
     raise(ERR_OUTVOTE, core_mask_t'(1 << c), seen > 2 ? seen - 2 : 0, latest);
+
+    // After a SUCCESS answer the member is released by the exit, at once or before the isolation
+    // would land, which the specification does not order, so it stays in the group until then
+    if (exit_success[g] || exit_deciding[g]) begin
+      if (!released[c]) begin
+        reset_pin[c].free();
+        lock_pin[c].free();
+      end
+      settle(latest + 4);
+      return;
+    end
     group_live[g][c] = 0;
     group_degraded[g] = 1;
     isolated[c] = 1;

@@ -199,6 +199,11 @@ class pdl_scoreboard;
   longint unsigned exit_last_read[NUM_GROUPS];
   bit exit_measure[NUM_GROUPS];
 
+  // Members of a dissolved group whose last locked outputs are still to be compared
+  core_mask_t tail_live[NUM_GROUPS];
+  int tail_size[NUM_GROUPS];
+  int tail_slot[NUM_CORES];
+
   // Divergence injected by the test
   int injected_core;
   longint unsigned injected_at;
@@ -257,7 +262,9 @@ class pdl_scoreboard;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       diverged[g] = 0;
       exit_measure[g] = 0;
+      tail_live[g] = '0;
     end
+    exit_group = -1;
     divergence_pending = 0;
   endfunction
 
@@ -1397,6 +1404,59 @@ class pdl_scoreboard;
       end
       compare(g, live, now);
     end
+    for (int g = 0; g < NUM_GROUPS; g++) if (tail_live[g] != 0) tail_compare(g, now);
+  endfunction
+
+  // The last member's release dissolves the group before the outputs it and the others drove
+  // while locked have all reached the comparison, so those are kept here
+  function void exit_tail(int g);
+    tail_live[g] = diverged[g] ? '0 : model.group_live[g];
+    tail_size[g] = model.group_size[g];
+    for (int c = 0; c < NUM_CORES; c++) if (tail_live[g][c]) tail_slot[c] = model.core_slot[c];
+  endfunction
+
+  // Divergence found after the dissolve: the members are free cores, so it is reported only. The
+  // ports of the other members may light too, as for a member released before the group dissolved.
+  function void tail_raise(int g, err_src_e source, core_mask_t named, longint unsigned now,
+                           int latest);
+    model.raise(source, named, now - 2, now + latest);
+    model.loose_pins(tail_live[g] & ~named, ERR_AVAILABILITY_MASK[source]);
+    tail_live[g] = '0;
+  endfunction
+
+  function void tail_compare(int g, longint unsigned now);
+    core_out_t value[NUM_CORES];
+    int live[$];
+    for (int c = 0; c < NUM_CORES; c++) if (tail_live[g][c]) live.push_back(c);
+    foreach (live[i]) begin
+      int m;
+      int d;
+      m = live[i];
+      d = MAX_SLOTS - 1 - tail_slot[m];
+      if (!running(m, now - d) || (now - d) > locked_until[m]) begin
+        tail_live[g] = '0;
+        return;
+      end
+      value[m] = (d == 0) ? gated(m) : out_hist[m][hist_index(now-d)];
+    end
+    if (live.size() == 2) begin
+      if (value[live[0]] == value[live[1]]) return;
+      tb_info($sformatf("exit tail of group %0d: cores %0d and %0d differ", g, live[0], live[1]));
+      if (tail_size[g] == 3) tail_raise(g, ERR_NO_MAJORITY, tail_live[g], now, 3);
+      else tail_raise(g, ERR_MISMATCH, tail_live[g], now, 2);
+    end else if (live.size() == 3) begin
+      bit ab;
+      bit ac;
+      bit bc;
+      ab = value[live[0]] == value[live[1]];
+      ac = value[live[0]] == value[live[2]];
+      bc = value[live[1]] == value[live[2]];
+      if (ab && ac) return;
+      tb_info($sformatf("exit tail of group %0d: members disagree", g));
+      if (!ab && !ac && !bc) tail_raise(g, ERR_NO_MAJORITY, tail_live[g], now, 3);
+      else tail_raise(g, ERR_OUTVOTE, core_mask_t'(1 << (ab ? live[2] : ac ? live[1] : live[0])),
+                      now, 3);
+    end else tail_live[g] = '0;
   endfunction
 
   function bit running(int c, longint unsigned when);
@@ -1443,11 +1503,15 @@ class pdl_scoreboard;
         return;
       end
       differs = ab ? live[2] : ac ? live[1] : live[0];
-      if (differs == port_core(model.group_port[g])) resync[model.group_port[g]] = 1;
+      if (differs == port_core(model.group_port[g]) && !model.exit_success[g] &&
+          !model.exit_deciding[g])
+        resync[model.group_port[g]] = 1;
       divergence(g, differs, now, latest);
       model.triple_outvote(g, differs, now, now + 3);
-      running_since[differs] = 0;
-      outvoted_after[differs] = now - latest;
+      if (model.isolated[differs]) begin
+        running_since[differs] = 0;
+        outvoted_after[differs] = now - latest;
+      end
     end
   endfunction
 
@@ -1549,6 +1613,8 @@ class pdl_scoreboard;
 
   // A member consumed a successful EXIT answer and is released in the next cycle
   function void exit_release(int g, int c, longint unsigned now);
+    locked_until[c] = now - 1;
+    if (model.group_state[g] == GROUP_SAFE) return;
     if (exit_group != g) begin
       exit_group = g;
       exit_size = model.group_size[g];

@@ -561,6 +561,7 @@ module pdl_frame_tb;
   `include "top_errors.svh"
   `include "top_review.svh"
   `include "top_review2.svh"
+  `include "top_exit_tail.svh"
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -584,10 +585,11 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(error_tests)
   `PDL_TEST_GROUP(review_tests)
   `PDL_TEST_GROUP(review2_tests)
+  `PDL_TEST_GROUP(exit_tail_tests)
 
   task automatic run_test(string name);
     test_go = 1;
-    wait (groups_done == 7);
+    wait (groups_done == 8);
     if (!test_found) tb_error($sformatf("unknown test %s", name));
   endtask
 
