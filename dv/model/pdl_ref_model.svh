@@ -54,6 +54,7 @@ class pdl_ref_model;
   bit platform_held[NUM_CORES];
   bit released[NUM_CORES];
   bit in_group_reset[NUM_CORES];
+  bit reaction_pending[NUM_CORES];
   core_mask_t selftest_pass;
   core_mask_t selftest_fail;
 
@@ -202,6 +203,7 @@ class pdl_ref_model;
       platform_held[c] = 0;
       released[c] = 0;
       in_group_reset[c] = 0;
+      reaction_pending[c] = 0;
       platform_reset_q[c] = 0;
       reset_pin[c].set(1);
       call_pin[c].set(0);
@@ -957,6 +959,7 @@ class pdl_ref_model;
       core_slot[c] = slot;
       released[c] = 0;
       in_group_reset[c] = 0;
+      reaction_pending[c] = 0;
       reset_pin[c].change(1, now, now + RESET_CYCLES);
       lock_pin[c].change(1, now + 1, now + RESET_CYCLES + 1);
       sb.hold_from[c] = now;
@@ -1112,8 +1115,11 @@ class pdl_ref_model;
     exit_released[g][c] = 1;
     exit_release_at[g] = now + 1;
     sb.exit_release(g, c, now + 1);
-    if (group_state[g] == GROUP_SAFE) lock_pin[c].free();
-    else lock_pin[c].change(0, now + 2, now + 2);
+    if (reaction_pending[c]) begin
+      reset_pin[c].free();
+      lock_pin[c].free();
+      reaction_pending[c] = 0;
+    end else lock_pin[c].change(0, now + 2, now + 2);
     if ((exit_released[g] & group_live[g]) == group_live[g]) dissolve(g, now + 1);
     settle(now + 4);
   endfunction
@@ -1151,13 +1157,11 @@ class pdl_ref_model;
     timer_running[g] = 0;
 
     // Once the EXIT answer is due, a member may take it and be released before the reaction
-    // lands, which the specification does not order, so its reset and lock pins are left open
+    // lands, which the specification does not order, so either is accepted then
     for (int c = 0; c < NUM_CORES; c++) begin
       if (group_members[g][c] && !isolated[c] && !released[c]) begin
-        if (answered) begin
-          reset_pin[c].free();
-          lock_pin[c].free();
-        end else reset_pin[c].change(1, now, deadline);
+        reset_pin[c].change(1, now, deadline);
+        reaction_pending[c] = answered;
       end
     end
     fw_commit(now);
@@ -1216,12 +1220,12 @@ class pdl_ref_model;
     end
     raise(ERR_OUTVOTE, core_mask_t'(1 << c), seen > 2 ? seen - 2 : 0, latest);
 
-    // After a SUCCESS answer the member is released by the exit, at once or before the isolation
-    // would land, which the specification does not order, so it stays in the group until then
+    // Once the EXIT answer is due, the member may take it and be released before the isolation
+    // lands, which the specification does not order, so it stays in the group until either
     if (exit_success[g] || exit_deciding[g]) begin
       if (!released[c]) begin
-        reset_pin[c].free();
-        lock_pin[c].free();
+        reset_pin[c].change(1, seen, latest + 3);
+        reaction_pending[c] = 1;
       end
       settle(latest + 4);
       return;

@@ -91,6 +91,7 @@ task automatic tail_run(core_mask_t members, int outvoted_slot, int slot, int of
   logic [31:0] ports;
   logic [31:0] first_error;
   tail_expect_t e;
+  core_mask_t held;
   string label;
 
   errors_before = error_count;
@@ -247,22 +248,22 @@ task automatic tail_run(core_mask_t members, int outvoted_slot, int slot, int of
   end
 
   // Reaction: a member released well before the pins show the error runs on as a free core
+  held = 0;
   for (int c = 0; c < NUM_CORES; c++) begin
     longint unsigned release_at;
     if (!live[c] || handshake[c] == 0) continue;
     release_at = handshake[c] + 1;
-    if (e.detect && release_at + 1 >= e.pins_at) continue;
-    foreach (tail_reset_rose[c][i])
-      if (tail_reset_rose[c][i] > release_at)
-        tb_error($sformatf("%s: core %0d released in %0d was put in warm reset in %0d", label, c,
-                           release_at, tail_reset_rose[c][i]));
+    foreach (tail_reset_rose[c][i]) if (tail_reset_rose[c][i] > release_at) held[c] = 1;
+    if (held[c] && !(e.detect && release_at + 1 >= e.pins_at))
+      tb_error($sformatf("%s: core %0d released in %0d was put back in warm reset", label, c,
+                         release_at));
   end
   if (!e.detect && model.group_state[0] != GROUP_NONE)
     tb_error($sformatf("%s: group did not dissolve", label));
 
-  tb_info($sformatf("%s: core %0d answer %0d flip %0d, ERR_STATUS %h ERR_PORT %h ERR_FIRST %h, group %s",
-                    label, core_of[slot], handshake[core_of[slot]], flip_at, status, ports,
-                    first_error, model.group_state[0].name()));
+  tb_info($sformatf({"%s: core %0d answer %0d flip %0d, pins due %0d, ERR_STATUS %h ERR_PORT %h ",
+                     "ERR_FIRST %h, reset after release %b"}, label, core_of[slot],
+                    handshake[core_of[slot]], flip_at, e.pins_at, status, ports, first_error, held));
   good = error_count == errors_before;
 endtask
 

@@ -91,14 +91,22 @@ Each line is a test, target or feature that is not met or not built, with its re
 - The triple's exit is measured at exactly its 8-cycle limit, with no margin.
 - The sequencer's second copy is the same next-state module with complement storage, so
   a design error common to both copies is not caught by the copy check.
-- In a degraded triple of slots 0 and 1 (slot 2 outvoted), the members' outputs in the
-  cycles they take the EXIT answer are not compared, because the group dissolves at the
-  slot-1 member's release, the cycle those outputs reach the compare. The full triple and
-  the degraded triple of slots 1 and 2 compare them; a divergence there was seen detected
-  only by a simulation probe, and no top-level test injects one.
-- A divergence that an exit-tail compare finds after the members concerned are released is
-  reported as ERR_MISMATCH, while the specification reports triple disagreements only as
-  ERR_OUTVOTE or ERR_NO_MAJORITY.
+- Triples miss divergences in their exit tail. The `top_tail_*` tests flip one member's WFI
+  output or halt status for one cycle, from two cycles before the cycle it takes the EXIT
+  SUCCESS answer to two cycles after. In a full triple an output two cycles before the answer
+  is not reported (for slot 2 also one cycle before). In a triple degraded to slots 1 and 2,
+  outputs one and two cycles before the answer are not reported. In a triple degraded to
+  slots 0 and 1, outputs in the answer cycle and two cycles before are not reported, because
+  the group dissolves at the slot-1 member's release, the cycle those outputs reach the
+  compare. Pairs report every case.
+- A divergence that an exit-tail compare finds is reported as ERR_MISMATCH on all member
+  ports, while the specification reports triple disagreements only as ERR_OUTVOTE or
+  ERR_NO_MAJORITY.
+- The specification does not say whether a member that takes the EXIT SUCCESS answer
+  between the detection of a divergence and the latest cycle of its reaction is released or
+  held by the safe state or isolation, nor which ports light when the named core has already
+  been released. The design releases such members and reports the error only, and the
+  reference model accepts either outcome.
 - Parity, buffer index, rail, firewall parity and copy, and control-copy errors cannot be
   caused from the pins. The top-level tests raise them by forcing one internal net for a few
   cycles (the nets are named in `dv/tb/pdl_fault_paths.svh`). For delay-line parity, rail and
