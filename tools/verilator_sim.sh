@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Verilator in place of the simulator wrapper, with line and branch coverage
+# Verilator in place of the simulator wrapper, with line, branch and covergroup coverage
 set -euo pipefail
 
 build_root=${VERILATOR_SIM_BUILD:?set VERILATOR_SIM_BUILD to a build folder}
@@ -73,7 +73,7 @@ sources() {
 # Random initial state is built in always and chosen at run time, so one
 # binary serves both kinds of run. Without the run-time option every
 # variable starts at zero.
-build_flags=(--binary --assert --timing --coverage-line
+build_flags=(--binary --assert --timing --coverage-line --coverage-user
   --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ZERODLY)
 
