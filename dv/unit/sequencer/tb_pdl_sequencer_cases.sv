@@ -5,205 +5,7 @@ module tb_pdl_sequencer_cases;
   localparam int unsigned WATCHDOG = 20000;
   localparam logic [NUM_CORES-1:0][1:0] ALL_FREE = {NUM_CORES{2'b01}};
 
-  logic clk_i;
-  logic rst_ni;
-
-  win_req_t [NUM_CORES-1:0] port_seq_win;
-  win_rsp_t [NUM_CORES-1:0] seq_port_win;
-  port_stat_t [NUM_CORES-1:0] port_seq_stat;
-  logic vote_seq_busy;
-  core_mask_t core_seq_exit;
-  core_mask_t core_seq_rfire;
-  core_mask_t plat_seq_reset_req;
-  logic sync_seq_trigger;
-  cfg_t regs_seq_cfg;
-  cmd_t regs_seq_cmd;
-  obs_seq_t obs_seq;
-  err_seq_t err_seq;
-  // Outputs these cases do not look at stay unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  port_ctrl_t [NUM_CORES-1:0] seq_port_ctrl;
-  core_ctrl_t [NUM_CORES-1:0] seq_core_ctrl;
-  vote_ctrl_t seq_vote_ctrl;
-  entry_mask_t seq_cmp_enable;
-  logic [NUM_CORES-1:0][1:0] seq_port_lock;
-  win_status_t [NUM_CORES-1:0] seq_port_status;
-  seq_stat_t seq_stat;
-  err_flags_t seq_err;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  pdl_sequencer dut (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .port_seq_win_i      (port_seq_win),
-      .seq_port_win_o      (seq_port_win),
-      .port_seq_stat_i     (port_seq_stat),
-      .vote_seq_busy_i     (vote_seq_busy),
-      .core_seq_exit_i     (core_seq_exit),
-      .core_seq_rfire_i    (core_seq_rfire),
-      .plat_seq_reset_req_i(plat_seq_reset_req),
-      .sync_seq_trigger_i  (sync_seq_trigger),
-      .regs_seq_cfg_i      (regs_seq_cfg),
-      .regs_seq_cmd_i      (regs_seq_cmd),
-      .obs_seq_i           (obs_seq),
-      .err_seq_i           (err_seq),
-      .seq_port_ctrl_o     (seq_port_ctrl),
-      .seq_core_ctrl_o     (seq_core_ctrl),
-      .seq_vote_ctrl_o     (seq_vote_ctrl),
-      .seq_cmp_enable_o    (seq_cmp_enable),
-      .seq_port_lock_o     (seq_port_lock),
-      .seq_port_status_o   (seq_port_status),
-      .seq_stat_o          (seq_stat),
-      .seq_err_o           (seq_err)
-  );
-
-  initial clk_i = 1'b0;
-  always #5 clk_i = ~clk_i;
-
-  longint unsigned cycle;
-  int unsigned passed;
-  int unsigned failed;
-
-  always @(posedge clk_i) cycle <= cycle + 1;
-
-  initial begin
-    #(10 * WATCHDOG);
-    $display("FAIL watchdog after %0d cycles", WATCHDOG);
-    failed++;
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
-  end
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %0d: %s", cycle, what);
-    end
-  endfunction
-
-  // Reference of the group layout, written from the rules and not from the design
-  function automatic int unsigned owner_of(core_mask_t members);
-    for (int unsigned c = 0; c < NUM_CORES; c++) if (members[c]) return c;
-    return 0;
-  endfunction
-
-  function automatic int unsigned slot_of(core_mask_t members, int unsigned core);
-    int unsigned below;
-    below = 0;
-    for (int unsigned c = 0; c < core; c++) if (members[c]) below++;
-    if ($countones(members) == 2) return (below == 0) ? 0 : 2;
-    return below;
-  endfunction
-
-  function automatic entry_mask_t entries_of(core_mask_t members);
-    entry_mask_t mask;
-    int unsigned index;
-    mask  = '0;
-    index = 0;
-    for (int unsigned a = 0; a < NUM_CORES; a++) begin
-      for (int unsigned b = a + 1; b < NUM_CORES; b++) begin
-        if (members[a] && members[b]) mask[index] = 1'b1;
-        index++;
-      end
-    end
-    return mask;
-  endfunction
-
-  // Port models: an access waits until answered, or dropped by flush or clear
-  typedef struct {
-    win_op_e op;
-    logic error;
-    logic [63:0] data;
-  } answer_t;
-
-  logic [NUM_CORES-1:0] pend_valid;
-  win_op_e pend_op[NUM_CORES];
-  logic [63:0] pend_data[NUM_CORES];
-  answer_t answers[NUM_CORES][$];
-  int unsigned dropped[NUM_CORES];
-  int unsigned stray_answers;
-  logic [NUM_CORES-1:0] busy;
-
-  // Members see the EXIT answer of their group port one cycle after it is given, plus
-  // their slot; a member in rfire_block never takes it
-  core_mask_t exit_group[NUM_CORES];
-  core_mask_t rfire_block;
-  int rfire_wait[NUM_CORES];
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_CORES; p++) begin
-      port_seq_win[p].valid = pend_valid[p];
-      port_seq_win[p].op = pend_op[p];
-      port_seq_win[p].data = pend_data[p];
-      port_seq_stat[p] = '0;
-      port_seq_stat[p].busy = busy[p];
-      port_seq_stat[p].read_hold = pend_valid[p];
-      core_seq_rfire[p] = rfire_wait[p] == 0 && !rfire_block[p];
-    end
-  end
-
-  always @(posedge clk_i) begin
-    for (int unsigned c = 0; c < NUM_CORES; c++)
-    if (rfire_wait[c] >= 0) rfire_wait[c] <= rfire_wait[c] - 1;
-    for (int unsigned p = 0; p < NUM_CORES; p++) begin
-      if (seq_port_win[p].valid) begin
-        if (!pend_valid[p]) begin
-          stray_answers <= stray_answers + 1;
-        end else begin
-          answers[p].push_back('{pend_op[p], seq_port_win[p].error, seq_port_win[p].data});
-          pend_valid[p] <= 1'b0;
-          if (pend_op[p] == WIN_EXIT && seq_port_win[p].data == WIN_CODE_SUCCESS) begin
-            for (int unsigned c = 0; c < NUM_CORES; c++) begin
-              if (exit_group[p][c]) rfire_wait[c] <= 1 + int'(slot_of(exit_group[p], c));
-            end
-          end
-        end
-      end else if (pend_valid[p] && (seq_port_ctrl[p].flush || seq_port_ctrl[p].clear)) begin
-        pend_valid[p] <= 1'b0;
-        dropped[p] <= dropped[p] + 1;
-      end
-    end
-  end
-
-  // Stimulus, driven after the falling edge
-  task automatic tick(int unsigned count = 1);
-    repeat (count) @(negedge clk_i);
-  endtask
-
-  // Port numbers come in as int unsigned for the loops, only the low bits index
-  /* verilator lint_off UNUSEDSIGNAL */
-  task automatic issue(int unsigned port, win_op_e op, logic [63:0] data = '0);
-    while (pend_valid[port]) tick();
-    pend_valid[port] = 1'b1;
-    pend_op[port] = op;
-    pend_data[port] = data;
-  endtask
-
-  task automatic apb_join(logic [1:0] size);
-    regs_seq_cmd.join_start = 1'b1;
-    regs_seq_cmd.join_size  = size;
-    tick();
-    regs_seq_cmd = '0;
-  endtask
-
-  function automatic bit take_answer(int unsigned port, win_op_e op, logic [63:0] data);
-    answer_t item;
-    if (answers[port].size() == 0) return 0;
-    item = answers[port].pop_front();
-    return item.op == op && !item.error && item.data == data;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  task automatic wait_state(int unsigned group, group_state_e state, int unsigned limit);
-    int unsigned waited;
-    waited = 0;
-    while (seq_stat.table_q.group[group].state != state && waited < limit) begin
-      tick();
-      waited++;
-    end
-  endtask
+  `include "pdl_sequencer_harness.svh"
 
   task automatic frame_reset();
     rst_ni = 1'b0;
@@ -242,15 +44,15 @@ module tb_pdl_sequencer_cases;
         seq_stat.table_q.group[group].state == GROUP_LOCKED && seq_stat.table_q.group[group]
           .members == mask,
         $sformatf("group %0d formed from %b", group, mask));
-    exit_group[owner_of(mask)] = mask;
+    exit_group[ref_owner(mask)] = mask;
   endtask
 
   // Every member reads EXIT in its own view, slot by slot
   task automatic exit_reads(core_mask_t mask);
-    issue(owner_of(mask), WIN_EXIT);
+    issue(ref_owner(mask), WIN_EXIT);
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
       for (int unsigned c = 0; c < NUM_CORES; c++)
-      if (mask[c] && slot_of(mask, c) == slot) core_seq_exit[c] = 1'b1;
+      if (mask[c] && ref_slot(mask, c) == slot) core_seq_exit[c] = 1'b1;
       tick();
       core_seq_exit = '0;
     end
@@ -263,15 +65,15 @@ module tb_pdl_sequencer_cases;
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       core_mask_t mine;
       mine = first[c] ? first : second;
-      check(seq_core_ctrl[c].source == core_idx_t'(owner_of(mine
-            )) && seq_core_ctrl[c].slot == slot_t'(slot_of(mine, c
+      check(seq_core_ctrl[c].source == core_idx_t'(ref_owner(mine
+            )) && seq_core_ctrl[c].slot == slot_t'(ref_slot(mine, c
             )) && !seq_core_ctrl[c].voted && !seq_core_ctrl[c].warm_reset, $sformatf(
             "core %0d controls in %b", c, mine));
-      check(seq_port_ctrl[c].mode == ((c == owner_of(mine)) ? PORT_PAIR : PORT_QUIET), $sformatf(
+      check(seq_port_ctrl[c].mode == ((c == ref_owner(mine)) ? PORT_PAIR : PORT_QUIET), $sformatf(
             "port %0d mode", c));
       check(seq_port_lock[c] == 2'b10, $sformatf("port %0d locked", c));
     end
-    check(seq_cmp_enable == (entries_of(first) | entries_of(second)), $sformatf(
+    check(seq_cmp_enable == (ref_entries(first) | ref_entries(second)), $sformatf(
           "compare entries %b", seq_cmp_enable));
     check(both == '1 && !seq_vote_ctrl.active, "no voted path for two pairs");
   endtask
@@ -283,7 +85,7 @@ module tb_pdl_sequencer_cases;
     check_layout(first, second);
     exit_reads(first);
     tick(8);
-    check(take_answer(owner_of(first), WIN_EXIT, WIN_CODE_SUCCESS), "first pair exits");
+    check(take_answer(ref_owner(first), WIN_EXIT, 0, WIN_CODE_SUCCESS), "first pair exits");
     check(
         seq_stat.table_q.group[0].state == GROUP_NONE &&
               seq_stat.table_q.group[1].state == GROUP_LOCKED,
@@ -292,10 +94,10 @@ module tb_pdl_sequencer_cases;
       check(seq_port_lock[c] == (first[c] ? 2'b01 : 2'b10), $sformatf("lock %0d after one exit", c
             ));
     end
-    check(seq_cmp_enable == entries_of(second), "second pair still compared");
+    check(seq_cmp_enable == ref_entries(second), "second pair still compared");
     exit_reads(second);
     tick(8);
-    check(take_answer(owner_of(second), WIN_EXIT, WIN_CODE_SUCCESS), "second pair exits");
+    check(take_answer(ref_owner(second), WIN_EXIT, 0, WIN_CODE_SUCCESS), "second pair exits");
     check(
         seq_port_lock == ALL_FREE
           && seq_cmp_enable == '0 && seq_stat.table_q.group[1].state == GROUP_NONE,
@@ -313,14 +115,14 @@ module tb_pdl_sequencer_cases;
     check(
         seq_stat.table_q.group[0].state == GROUP_EXIT && seq_stat.table_q.core[1].member &&
               take_answer(
-        0, WIN_EXIT, WIN_CODE_SUCCESS), "core 0 released, core 1 still in the tail");
+        0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "core 0 released, core 1 still in the tail");
     apb_join(2);
     tick();
     check(seq_stat.join_state == JOIN_BARRIER && seq_stat.call == 4'b1100, $sformatf(
           "call %b leaves out the released core", seq_stat.call));
     issue(0, WIN_JOIN);
     tick(2);
-    check(take_answer(0, WIN_JOIN, WIN_CODE_REJECT), "released core's JOIN rejected");
+    check(take_answer(0, WIN_JOIN, 0, WIN_CODE_REJECT), "released core's JOIN rejected");
     obs_seq.join_expire = 1'b1;
     tick();
     obs_seq = '0;
@@ -406,7 +208,7 @@ module tb_pdl_sequencer_cases;
     tick();
     core_seq_exit = '0;
     tick(8);
-    check(take_answer(1, WIN_EXIT, WIN_CODE_SUCCESS
+    check(take_answer(1, WIN_EXIT, 0, WIN_CODE_SUCCESS
           ) && seq_stat.table_q.group[0].state == GROUP_NONE, "exit completes");
   endtask
 
@@ -416,7 +218,7 @@ module tb_pdl_sequencer_cases;
     busy[1] = 1'b1;
     exit_reads(4'b0110);
     tick(2);
-    check(take_answer(1, WIN_EXIT, WIN_CODE_BUSY), "BUSY while the port is busy");
+    check(take_answer(1, WIN_EXIT, 0, WIN_CODE_BUSY), "BUSY while the port is busy");
     busy[1] = 1'b0;
     issue(1, WIN_EXIT);
     core_seq_exit[1] = 1'b1;
