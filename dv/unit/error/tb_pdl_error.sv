@@ -30,30 +30,7 @@ module tb_pdl_error;
   } pair_kind_e;
 
   // Clock, reset, cycle count
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  int unsigned cycle = 0;
-  int unsigned passes = 0;
-  int unsigned failures = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
-  end
-
-  task automatic check(input bit condition, input string message);
-    if (condition) begin
-      passes++;
-    end else begin
-      failures++;
-      $error("cycle %0d: %s", cycle, message);
-    end
-  endtask
+  `include "pdl_unit_harness.svh"
 
   // DUT inputs
   logic [NUM_ENTRIES-1:0][1:0] pair_comb;
@@ -1118,9 +1095,7 @@ module tb_pdl_error;
     end
 
     repeat (5) @(negedge clk);
-    $display("tb_pdl_error: %0d passed, %0d failed", passes, failures);
-    if (failures != 0) $error("tb_pdl_error failed");
-    $finish;
+    finish_unit("tb_pdl_error");
   end
 
 endmodule

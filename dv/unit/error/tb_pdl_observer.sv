@@ -6,30 +6,7 @@ module tb_pdl_observer;
   localparam int unsigned WATCHDOG_CYCLES = RUN_CYCLES + 1000;
   localparam int unsigned NUM_MACHINES = 1 + NUM_GROUPS;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  int unsigned cycle = 0;
-  int unsigned passes = 0;
-  int unsigned failures = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
-  end
-
-  task automatic check(input bit condition, input string message);
-    if (condition) begin
-      passes++;
-    end else begin
-      failures++;
-      $error("cycle %0d: %s", cycle, message);
-    end
-  endtask
+  `include "pdl_unit_harness.svh"
 
   cfg_t cfg;
   seq_stat_t stat;
@@ -251,9 +228,7 @@ module tb_pdl_observer;
     check(heartbeats > 10, $sformatf("heartbeat expired only %0d times", heartbeats));
     $display("tb_pdl_observer: expiries %0d %0d %0d, heartbeats %0d", expiries[0], expiries[1],
              expiries[2], heartbeats);
-    $display("tb_pdl_observer: %0d passed, %0d failed", passes, failures);
-    if (failures != 0) $error("tb_pdl_observer failed");
-    $finish;
+    finish_unit("tb_pdl_observer");
   end
 
 endmodule

@@ -7,7 +7,8 @@ TESTS := tb_pdl_regs tb_pdl_firewall
 
 include $(ROOT)/tools/tools.mk
 
-FILES := $(ROOT)/rtl/pdl_pkg.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/pdl_control.f)) \
+FILES := +incdir+$(ROOT)/dv/unit/common \
+	$(ROOT)/rtl/pdl_pkg.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/pdl_control.f)) \
 	$(ROOT)/dv/checkers/pdl_error_checker.sv $(ROOT)/dv/checkers/pdl_regs_checker.sv
 
 .PHONY: all sim verilator $(addprefix sim-,$(TESTS)) $(addprefix verilator-,$(TESTS))

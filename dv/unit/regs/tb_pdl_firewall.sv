@@ -4,30 +4,7 @@ module tb_pdl_firewall;
 
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  int unsigned cycle = 0;
-  int unsigned passes = 0;
-  int unsigned failures = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
-  end
-
-  task automatic check(input bit condition, input string message);
-    if (condition) begin
-      passes++;
-    end else begin
-      failures++;
-      $error("cycle %0d: %s", cycle, message);
-    end
-  endtask
+  `include "pdl_unit_harness.svh"
 
   apb_req_t req;
   apb_rsp_t rsp;
@@ -105,24 +82,17 @@ module tb_pdl_firewall;
     end
   end
 
+  `include "pdl_apb_tasks.svh"
+
   // APB requester; pending_at_access is the model's PENDING in the access phase
   bit pending_at_access;
 
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
                             output logic [31:0] read_data, output bit slverr);
     @(negedge clk);
-    req.psel = 1'b1;
-    req.penable = 1'b0;
-    req.pwrite = write;
-    req.paddr = addr;
-    req.pwdata = data;
-    req.pstrb = write ? 4'hF : 4'h0;
-    @(negedge clk);
-    req.penable = 1'b1;
+    apb_setup(write, addr, data, write ? 4'hF : 4'h0);
     pending_at_access = model_pending;
-    @(posedge clk);
-    read_data = rsp.prdata;
-    slverr = rsp.pslverr;
+    apb_complete(read_data, slverr);
     if (write && !pending_at_access && addr >= 12'h100) begin
       int region;
       region = (addr - 12'h100) / 16;
@@ -133,9 +103,7 @@ module tb_pdl_firewall;
         default: ;
       endcase
     end
-    @(negedge clk);
-    req.psel = 1'b0;
-    req.penable = 1'b0;
+    apb_release();
   endtask
 
   task automatic shadow_write(input int region, input int field, input logic [31:0] data);
@@ -315,9 +283,7 @@ module tb_pdl_firewall;
     repeat (5) @(negedge clk);
     check(copies > 100, $sformatf("only %0d copies", copies));
     $display("tb_pdl_firewall: %0d copies", copies);
-    $display("tb_pdl_firewall: %0d passed, %0d failed", passes, failures);
-    if (failures != 0) $error("tb_pdl_firewall failed");
-    $finish;
+    finish_unit("tb_pdl_firewall");
   end
 
 endmodule

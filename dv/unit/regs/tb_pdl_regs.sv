@@ -14,30 +14,7 @@ module tb_pdl_regs;
     ACCESS_RW_W1S
   } access_e;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  int unsigned cycle = 0;
-  int unsigned passes = 0;
-  int unsigned failures = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
-  end
-
-  task automatic check(input bit condition, input string message);
-    if (condition) begin
-      passes++;
-    end else begin
-      failures++;
-      $error("cycle %0d: %s", cycle, message);
-    end
-  endtask
+  `include "pdl_unit_harness.svh"
 
   apb_req_t req;
   apb_rsp_t rsp;
@@ -297,6 +274,8 @@ module tb_pdl_regs;
     end
   end
 
+  `include "pdl_apb_tasks.svh"
+
   // APB requester
   bit back_to_back;
   logic [STAMP_W-1:0] access_cycle_value;
@@ -305,22 +284,11 @@ module tb_pdl_regs;
                             input logic [3:0] strobe, output logic [31:0] read_data,
                             output bit slverr);
     if (!back_to_back) @(negedge clk);
-    req.psel = 1'b1;
-    req.penable = 1'b0;
-    req.pwrite = write;
-    req.paddr = addr;
-    req.pwdata = data;
-    req.pstrb = strobe;
     req.pprot = 3'($urandom);
-    @(negedge clk);
-    req.penable = 1'b1;
-    @(posedge clk);
+    apb_setup(write, addr, data, strobe);
+    apb_complete(read_data, slverr);
     access_cycle_value = err_stat.cycle;
-    read_data = rsp.prdata;
-    slverr = rsp.pslverr;
-    @(negedge clk);
-    req.psel = 1'b0;
-    req.penable = 1'b0;
+    apb_release();
     req.pwrite = 1'($urandom);
     req.paddr = 12'($urandom);
     req.pwdata = $urandom;
@@ -536,9 +504,7 @@ module tb_pdl_regs;
     repeat (5) @(negedge clk);
     check(commands_seen > 100, $sformatf("only %0d commands seen", commands_seen));
     $display("tb_pdl_regs: %0d commands", commands_seen);
-    $display("tb_pdl_regs: %0d passed, %0d failed", passes, failures);
-    if (failures != 0) $error("tb_pdl_regs failed");
-    $finish;
+    finish_unit("tb_pdl_regs");
   end
 
 endmodule
