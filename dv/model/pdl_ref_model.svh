@@ -85,6 +85,7 @@ class pdl_ref_model;
   core_mask_t join_accepted;
   bit join_refused;
   bit join_opened;
+  join_source_e join_source;
   bit join_status_loose;
   int join_pointer;
   int join_group;
@@ -746,6 +747,7 @@ class pdl_ref_model;
         end
         if (ambiguous) join_status_loose = 1;
       end else begin
+        join_source = request_source[i];
         open_join(request_size[i], request_at[i], ambiguous,
                   request_source[i] == SRC_APB ? 2 : 4);
         if (request_source[i] == SRC_REQUEST)
