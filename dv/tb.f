@@ -8,4 +8,5 @@ dv/tb/pdl_axi_mem_bfm.sv
 dv/tb/pdl_irq_bfm.sv
 dv/tb/pdl_sm_monitor.sv
 dv/tb/pdl_apb_bfm.sv
+dv/tb/pdl_cover.sv
 dv/tb/pdl_frame_tb.sv

@@ -130,6 +130,27 @@ module pdl_frame_tb;
       .phase_i       (frame_sm_phase)
   );
 
+  pdl_cover u_cover (
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .core_req_i      (core_frame_req),
+      .core_rsp_i      (frame_core_rsp),
+      .core_reset_i    (frame_core_reset),
+      .core_meip_i     (frame_core_meip),
+      .core_mtip_i     (frame_core_mtip),
+      .core_msip_i     (frame_core_msip),
+      .port_req_i      (frame_port_req),
+      .port_rsp_i      (port_frame_rsp),
+      .plat_reset_req_i(plat_reset_req),
+      .integrity_i     (frame_sm_integrity),
+      .availability_i  (frame_sm_availability),
+      .lock_i          (frame_sm_lock),
+      .phase_i         (frame_sm_phase),
+      .apb_req_i       (apb_req),
+      .apb_rsp_i       (apb_rsp),
+      .model           (model)
+  );
+
   pdl_apb_bfm u_apb (
       .clk_i (clk),
       .rst_ni(rst_ni),
