@@ -8,17 +8,21 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 
 .PHONY: mutants-equiv coverage formal
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-tb test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-tb
 
 lint-verilator:
 	verilator --lint-only -Wall -Wno-MULTITOP --top-module pdl_frame rtl/lint.vlt -f $(RTL_F)
 
 lint-slang:
 	slang --top pdl_frame -f $(RTL_F)
+
+lint-tb:
+	verilator --lint-only -Wall --timing -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
+	  -f $(RTL_F) -f dv/tb.f
 
 test: test-unit test-top
 
