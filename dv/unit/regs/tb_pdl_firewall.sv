@@ -5,31 +5,13 @@ module tb_pdl_firewall;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
   `include "pdl_unit_harness.svh"
+  `include "pdl_regs_harness.svh"
 
-  apb_req_t req;
-  apb_rsp_t rsp;
-  cfg_t cfg;
-  cmd_t cmd;
-  seq_stat_t seq_stat;
-  err_stat_t err_stat;
-  fw_stat_t fw_stat;
   logic boundary;
   logic group_exists;
   fw_set_t active;
   logic refuse_all;
   err_flags_t fw_err;
-
-  pdl_regs u_regs (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .apb_regs_req_i (req),
-      .regs_apb_rsp_o (rsp),
-      .regs_cfg_o     (cfg),
-      .regs_cmd_o     (cmd),
-      .seq_regs_stat_i(seq_stat),
-      .err_regs_stat_i(err_stat),
-      .fw_regs_stat_i (fw_stat)
-  );
 
   pdl_firewall u_firewall (
       .clk_i                (clk),
@@ -81,8 +63,6 @@ module tb_pdl_firewall;
       model_pending = !copy && (model_pending || cmd.fw_commit);
     end
   end
-
-  `include "pdl_apb_tasks.svh"
 
   // APB requester; pending_at_access is the model's PENDING in the access phase
   bit pending_at_access;

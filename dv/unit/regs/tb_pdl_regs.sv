@@ -15,26 +15,7 @@ module tb_pdl_regs;
   } access_e;
 
   `include "pdl_unit_harness.svh"
-
-  apb_req_t req;
-  apb_rsp_t rsp;
-  cfg_t cfg;
-  cmd_t cmd;
-  seq_stat_t seq_stat;
-  err_stat_t err_stat;
-  fw_stat_t fw_stat;
-
-  pdl_regs dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .apb_regs_req_i (req),
-      .regs_apb_rsp_o (rsp),
-      .regs_cfg_o     (cfg),
-      .regs_cmd_o     (cmd),
-      .seq_regs_stat_i(seq_stat),
-      .err_regs_stat_i(err_stat),
-      .fw_regs_stat_i (fw_stat)
-  );
+  `include "pdl_regs_harness.svh"
 
   // Register map
   function automatic access_e access_of(logic [11:0] addr);
@@ -273,8 +254,6 @@ module tb_pdl_regs;
       if (!(req.psel && req.penable)) check(!rsp.pslverr, "PSLVERR outside an access phase");
     end
   end
-
-  `include "pdl_apb_tasks.svh"
 
   // APB requester
   bit back_to_back;
