@@ -392,11 +392,11 @@ module pdl_cover
   bit cst_pass_q;
   bit cst_refused_q;
   bit fw_pending_q;
+  bit group_exists_q;
   core_mask_t core_reset_q;
   core_mask_t irq_q[3];
   core_mask_t integrity_q;
   core_mask_t availability_q;
-  logic rst_q;
   core_mask_t plat_reset_q;
   int unsigned answers_seen[NUM_CORES];
   longint unsigned outvote_at;
@@ -414,6 +414,13 @@ module pdl_cover
       remember();
       started = 1;
     end
+  end
+
+  // The cores drop their transfers at the first edge in reset, so a frame reset under
+  // traffic is seen where rst_ni falls
+  always @(negedge rst_ni) begin
+    if (model != null && cores[NUM_CORES-1] != null && started && busy_cores() != 0)
+      reset_cover.sample(RESET_FRAME_BUSY);
   end
 
   task automatic sample_cycle();
@@ -533,8 +540,10 @@ module pdl_cover
     if ((model.selftest_fail & ~selftest_fail_q) != 0) selftest_cover.sample(SELFTEST_CORE_FAIL);
 
     // Firewall commits
+    // The last release of an exit dissolves the group before it copies the set
     if (fw_pending_q && !model.fw_pending)
-      commit_cover.sample(model.group_exists() ? COMMIT_BOUNDARY : COMMIT_NO_GROUP);
+      commit_cover.sample((model.group_exists() || group_exists_q) ? COMMIT_BOUNDARY :
+                                                                    COMMIT_NO_GROUP);
     if (apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite && apb_rsp_i.pslverr &&
         apb_req_i.paddr >= 12'h100 && apb_req_i.paddr < 12'h200)
       commit_cover.sample(COMMIT_REGION_LOCKED);
@@ -616,8 +625,7 @@ module pdl_cover
       if (cores[c].answers.size() < answers_seen[c]) answers_seen[c] = cores[c].answers.size();
     end
 
-    // Resets under traffic and interrupt edges at a release
-    if (rst_q && !rst_ni && busy_cores() != 0) reset_cover.sample(RESET_FRAME_BUSY);
+    // Platform resets under traffic and interrupt edges at a release
     for (int c = 0; c < NUM_CORES; c++) begin
       if (plat_reset_req_i[c] && !plat_reset_q[c] && !model.member[c] && !core_reset_i[c] &&
           cores[c].outstanding() != 0)
@@ -669,11 +677,11 @@ module pdl_cover
     cst_pass_q = model.cst_pass;
     cst_refused_q = model.cst_refused;
     fw_pending_q = model.fw_pending;
+    group_exists_q = model.group_exists();
     core_reset_q = core_reset_i;
     irq_q[0] = core_meip_i;
     irq_q[1] = core_mtip_i;
     irq_q[2] = core_msip_i;
-    rst_q = rst_ni;
     plat_reset_q = plat_reset_req_i;
   endfunction
 
