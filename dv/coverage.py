@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL over the top-level tests, measured with Verilator."""
+"""Line and branch coverage of the RTL and the test plan's cover points over the top-level tests,
+measured with Verilator."""
 
 import argparse
 import os
@@ -13,6 +14,11 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+HOLES = ROOT / "dv" / "coverage_holes.txt"
+TEST_PLAN = ROOT / "doc" / "testplan.rst"
+COVER_FILE = "dv/tb/pdl_cover.sv"
+PLAN_POINT = re.compile(r"``(cg_[a-z0-9_]+\.[a-z0-9_]+)``")
+HOLE = re.compile(r"^(cg_[a-z0-9_]+\.[a-z0-9_]+\.\S+)\s+(\S.*)$")
 LIMIT = 90.0
 VERDICT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+) seed=(\d+)(.*)$")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
@@ -31,11 +37,14 @@ class Point:
         self.kind = fields["t"]
         self.comment = fields.get("o", "")
         self.span = fields.get("S", fields["l"])
+        self.name = fields.get("h", "")
         self.count = count
         self.excluded = None
 
     @property
     def key(self):
+        if self.kind == "covergroup":
+            return (self.file, self.name)
         return (self.file, self.line, self.column, self.kind, self.comment)
 
 
@@ -59,6 +68,30 @@ def read_exclusions():
         exclusions.append({"file": file, "line": int(line_number), "kind": kind,
                            "reason": reason, "where": f"{EXCLUSIONS.name}:{number}", "used": 0})
     return exclusions
+
+
+def read_plan():
+    if not TEST_PLAN.exists():
+        raise Failure(f"{TEST_PLAN.relative_to(ROOT)} is missing")
+    points = set(PLAN_POINT.findall(TEST_PLAN.read_text()))
+    if not points:
+        raise Failure(f"{TEST_PLAN.relative_to(ROOT)} names no cover point")
+    return points
+
+
+def read_holes():
+    holes = {}
+    if not HOLES.exists():
+        raise Failure(f"{HOLES.relative_to(ROOT)} is missing")
+    for number, line in enumerate(HOLES.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = HOLE.match(line)
+        if not match:
+            raise Failure(f"{HOLES.name}:{number}: expected 'GROUP.POINT.BIN REASON'")
+        holes[match.group(1)] = {"reason": match.group(2), "where": f"{HOLES.name}:{number}"}
+    return holes
 
 
 def build(args, environment):
@@ -143,7 +176,7 @@ def percent(hit, total):
 
 
 def report(points, exclusions, build_folder):
-    rtl = [p for p in points if p.file.startswith("rtl/")]
+    rtl = [p for p in points if p.file.startswith("rtl/") and p.kind != "user"]
     if not rtl:
         raise Failure("the coverage data holds no point in rtl/")
     unknown = sorted({p.kind for p in rtl} - {"line", "branch"})
@@ -211,6 +244,82 @@ def report(points, exclusions, build_folder):
     return lines, branches, broken
 
 
+def report_plan(points, plan, holes, build_folder, per_test):
+    bins = [p for p in points if p.kind == "covergroup" and p.file == COVER_FILE]
+    if not bins:
+        raise Failure(f"the coverage data holds no covergroup bin of {COVER_FILE}")
+    by_point = defaultdict(list)
+    for point in bins:
+        group, _, rest = point.name.partition(".")
+        name, _, bin_name = rest.partition(".")
+        if not group or not name or not bin_name:
+            raise Failure(f"covergroup bin without a group, point and bin name: {point.name}")
+        by_point[f"{group}.{name}"].append(point)
+
+    broken = False
+    for name in sorted(plan - by_point.keys()):
+        print(f"ERROR: cover point {name} of the test plan has no data")
+        broken = True
+    for name in sorted(by_point.keys() - plan):
+        print(f"ERROR: cover point {name} is not in the test plan")
+        broken = True
+    names = {p.name for p in bins}
+    for hole in sorted(holes.keys() - names):
+        print(f"ERROR: {holes[hole]['where']} names no cover point bin ({hole})")
+        broken = True
+
+    # Per cover point table, then every bin that was not hit
+    print()
+    print(f"{'cover point':34} {'bins hit':>16}")
+    hit_total = bin_total = 0
+    for name in sorted(by_point):
+        group = by_point[name]
+        hit = sum(1 for p in group if p.count)
+        hit_total += hit
+        bin_total += len(group)
+        print(f"{name:34} {hit:4}/{len(group):<4} {percent(hit, len(group)):5.1f}%")
+    print(f"{'total':34} {hit_total:4}/{bin_total:<4} {percent(hit_total, bin_total):5.1f}%")
+
+    unlisted = []
+    for point in sorted(bins, key=lambda p: p.name):
+        if point.count:
+            if point.name in holes:
+                print(f"NOTE: {point.name} is hit but listed in {holes[point.name]['where']}; "
+                      f"the line can go")
+            continue
+        if point.name in holes:
+            print(f"UNHIT {point.name} (known: {holes[point.name]['reason']})")
+        else:
+            print(f"UNHIT {point.name} (not listed in {HOLES.name})")
+            unlisted.append(point.name)
+
+    # Which passing runs hit each bin, for keeping the test plan's test column current
+    listing = Path(build_folder) / "cover_points.txt"
+    with open(listing, "w") as output:
+        for point in sorted(bins, key=lambda p: p.name):
+            tests = sorted(per_test.get(point.name, ()))
+            output.write(f"{point.name} {point.count} {' '.join(tests)}\n")
+    print(f"cover points and the runs that hit them listed in {listing}")
+    return hit_total, bin_total, unlisted, broken
+
+
+def hits_per_test(files):
+    # Each run's own file names the bins it hit
+    hits = defaultdict(set)
+    for dat in files:
+        test = dat.stem.rsplit("_s", 1)[0]
+        for line in dat.read_text(errors="replace").splitlines():
+            if "covergroup" not in line:
+                continue
+            match = POINT.match(line)
+            if not match or match.group(2) == "0":
+                continue
+            fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01") if item)
+            if fields.get("t") == "covergroup" and fields.get("f") == COVER_FILE:
+                hits[fields.get("h", "")].add(test)
+    return hits
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", default=str(ROOT / "tools" / "verilator_sim.sh"),
@@ -229,6 +338,8 @@ def main():
         need_tool("verilator")
         need_tool("verilator_coverage")
         exclusions = read_exclusions()
+        plan = read_plan()
+        holes = read_holes()
         shutil.rmtree(data, ignore_errors=True)
         data.mkdir(parents=True)
 
@@ -252,16 +363,23 @@ def main():
 
         merged = Path(args.build) / "merged.dat"
         merge(files, merged)
-        lines, branches, broken = report(read_points(merged), exclusions, args.build)
+        points = read_points(merged)
+        lines, branches, broken = report(points, exclusions, args.build)
+        hit, total, unlisted, plan_broken = report_plan(points, plan, holes, args.build,
+                                                         hits_per_test(files))
     except Failure as error:
         print(f"ERROR: {error}")
         print(f"COVERAGE lines=0.0% branches=0.0% limit={LIMIT:.0f}% FAIL")
+        print("COVER POINTS hit=0 of 0 FAIL")
         return 1
 
     passed = lines >= LIMIT and branches >= LIMIT and not broken
     print(f"COVERAGE lines={lines:.1f}% branches={branches:.1f}% limit={LIMIT:.0f}% "
           f"{'PASS' if passed else 'FAIL'}")
-    return 0 if passed else 1
+    plan_passed = not unlisted and not plan_broken
+    print(f"COVER POINTS hit={hit} of {total}, {total - hit - len(unlisted)} known holes, "
+          f"{len(unlisted)} unlisted {'PASS' if plan_passed else 'FAIL'}")
+    return 0 if passed and plan_passed else 1
 
 
 if __name__ == "__main__":

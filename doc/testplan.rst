@@ -1,0 +1,338 @@
+=========
+Test plan
+=========
+
+The top-level testbench (``pdl_frame_tb``) drives ``pdl_frame`` with four behavioral
+cores, four interconnect models, an interrupt and trigger source, an APB requester and a
+safety-manager monitor. The reference model follows the group state, the join and exit,
+the firewall and the error reaction from what it sees at the pins, and the scoreboard
+checks every transfer, answer, register read and pin against it. The unit testbenches in
+``dv/unit/`` check the harder units alone, and the bound checkers in ``dv/checkers/`` hold
+the handshake and invariant assertions.
+
+This plan lists what the tests must reach. Each cover point is a covergroup coverpoint or
+cross in ``dv/tb/pdl_cover.sv``, which is instantiated in the top-level testbench. The
+module samples the frame's ports and the reference model's state, never the RTL, once per
+cycle at the falling clock edge, after the scoreboard has fed the model the pins of the
+rising edge. Every bin of every cover point below is a goal. The Tests column names a few
+tests that together hit every bin of the point that was hit in the last ``make coverage``
+run, which also writes every run that hit each bin to ``build/coverage/cover_points.txt``.
+
+``make coverage`` runs the top-level tests under Verilator and fails when RTL line or
+branch coverage falls under 90 percent, when a bin of a cover point here is not hit and not
+listed in ``dv/coverage_holes.txt``, or when a cover point here and the cover module do not
+match. The holes list gives a reason for each bin that no current test reaches, and the
+known holes are repeated in `Holes`_.
+
+Joining
+=======
+
+A join opens from one of three sources and forms a pair or a triple from any eligible
+cores. The join source is taken from the model, which records the request that opened the
+join. Membership is sampled when a group forms (the model's group leaves GROUP_NONE).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_join.source``
+     - APB write to JOIN_CMD, REQUEST window write, trigger edge
+     - top_dr19_voted_round_trip, top_err_registers, top_pair_join_trigger
+   * - ``cg_join.size``
+     - pair, triple
+     - top_dr12_timers_minimum
+   * - ``cg_join.source_size``
+     - every source with every size
+     - top_dr12_timers_minimum, top_dr19_voted_round_trip, top_pair_join_request,
+       top_pair_join_trigger
+   * - ``cg_group.members``
+     - the six pairs and the four triples of four cores
+     - top_dr01_triple_exit_tail, top_pair_pairings, top_triple_port1
+   * - ``cg_group.group``
+     - group 0, group 1 (a second pair beside the first)
+     - top_pair_pairings
+
+Barrier and drain
+=================
+
+The barrier either accepts the first N JOIN reads or closes on its timer. A read beyond N
+(more arrivals than the size in the deciding cycle) counts as oversubscribed. The drain
+ends with the group formed, with its timer, or when an accepted core is reset by its
+platform. Drain traffic is sampled at the core side of the accepted cores while the model
+is in the drain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_barrier.outcome``
+     - accepted, oversubscribed, barrier timed out, drain timed out, abandoned by a
+       platform reset
+     - top_err_registers, top_sr4_abandon, top_timer_drain
+   * - ``cg_drain.drain``
+     - nothing outstanding at the decision, old traffic outstanding, an R beat and a B
+       beat handed to an accepted core during the drain
+     - top_dr13_first_fetch, top_dr14_store_after_join, top_pair_drain_backpressure
+
+Window
+======
+
+Window accesses are classified at the core-side AR or AW handshake of a core whose
+requests reach a port (a free core or slot 0), and the answers as each core records them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_window.access``
+     - JOIN, EXIT and STATUS reads, REQUEST and SELFTEST writes, a burst, a size above
+       8 bytes, an unknown offset, a read of a write offset, a write of a read offset
+     - top_window
+   * - ``cg_answer.answer``
+     - JOIN rejected, EXIT SUCCESS, BUSY and REJECT, REQUEST OKAY and SLVERR, STATUS,
+       SELFTEST, SLVERR for an illegal access
+     - top_dr01_triple_exit_tail, top_dr19_voted_round_trip, top_window
+
+Exit is accepted by SUCCESS and refused by BUSY (``cg_answer.answer`` bins
+``exit_success`` and ``exit_busy``). A REJECT answers an EXIT read from a core in no group.
+
+Firewall
+========
+
+Every core-side AW handshake outside the window, from a free core or slot 0, is sampled
+with the lock state of its port as the pins show it and whether its granule lies in an
+enabled region of the model's active set. A free port's write into a region is refused,
+and every other combination is allowed. Commits are sampled when the model's PENDING
+clears.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_firewall.port``
+     - free port, locked port
+     - top_dr13_first_fetch
+   * - ``cg_firewall.region``
+     - outside every region, inside an enabled region
+     - top_dr15_refused_then_allowed
+   * - ``cg_firewall.port_region``
+     - refused (free, inside), allowed (free, outside), bypassed (locked, inside),
+       allowed (locked, outside)
+     - top_fw_refuse
+   * - ``cg_commit.commit``
+     - copy with no group, copy at a group boundary, region write refused with PSLVERR
+       while PENDING is set
+     - top_fw_pending
+
+Backpressure
+============
+
+A stall is a cycle with VALID high and READY low. It is sampled on the five channels at
+the core side of every core out of warm reset and at the port side of every port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_stall.channel``
+     - AW, W, AR, R, B
+     - top_free_errors
+   * - ``cg_stall.side``
+     - core side, port side
+     - top_dr15_refused_then_allowed
+   * - ``cg_stall.channel_side``
+     - each channel at each side
+     - top_free_backpressure
+
+Errors and reactions
+====================
+
+An error source is sampled when its bit in the model's record rises, and an error class
+on a port when its integrity or availability pin pair drops to 00. A reaction is taken
+from the model's state change: a group entering the safe state is classed by the sources
+raised in the 16 cycles before it (control copy, then no majority, then a group timer,
+otherwise an integrity error), an outvote by the isolation of a triple member, and a join
+that ends without a group by the join returning to idle. An error reported only is a pin
+that drops on a port that carries no group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_error.source``
+     - each of the 22 sources in the specification's error table
+     - top_dr11_second_divergence, top_err_registers, top_heartbeat,
+       top_safe_release_selftest, top_sr4_abandon, top_timer_drain, top_timer_quiesce
+   * - ``cg_pin.port``
+     - ports 0 to 3
+     - top_err_registers
+   * - ``cg_pin.kind``
+     - integrity, availability
+     - top_dr11_second_divergence
+   * - ``cg_pin.port_kind``
+     - each error class on each port
+     - top_dr11_second_divergence, top_err_registers, top_pair_diverge_halt_checker
+   * - ``cg_reaction.reaction``
+     - safe state after an integrity error, after no majority, after a group timer, all
+       groups safe after a control copy error, isolation of an outvoted member, join ended
+       without a group, reported only on a free port, firewall refusal after a firewall
+       error, heartbeat reported
+     - top_dr11_second_divergence, top_err_registers, top_heartbeat,
+       top_pair_diverge_halt_checker, top_timer_quiesce
+   * - ``cg_triple.outvoted_slot``
+     - outvoted member in slot 0, 1 and 2
+     - top_dr03_outvote_owner, top_triple_outvote_slot1, top_triple_outvote_slot2
+
+Resets and self-tests
+=====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_reset.reset``
+     - frame reset with transfers outstanding, platform warm reset of a free core with
+       transfers outstanding, group warm reset (quiesce), SAFE_RELEASE, ISO_RELEASE
+     - top_reset_warm, top_timer_quiesce
+   * - ``cg_selftest.selftest``
+     - comparator self-test passed, comparator self-test refused, core self-test passed,
+       core self-test failed
+     - top_cst_refused, top_safe_release_selftest
+
+Corner cases
+============
+
+The requirements name five corner cases, and each has a bin of ``cg_corner.corner``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Bin
+     - Condition
+     - Tests
+   * - ``lone_join``
+     - The barrier closes on its timer with exactly one core arrived.
+     - top_pair_lone_join
+   * - ``stray_exit_pair``
+     - A pair enters the safe state while exactly one member has read EXIT.
+     - top_pair_stray_exit
+   * - ``stray_exit_triple``
+     - A triple member that alone has read EXIT is outvoted.
+     - none, see `Holes`_
+   * - ``release_irq_edge``
+     - An interrupt output of a core changes in the first cycle its warm reset is low.
+     - top_interrupts
+   * - ``drain_read_stalled``
+     - An accepted core holds RREADY low on a valid R beat during the drain.
+     - top_pair_drain_backpressure
+   * - ``second_divergence``
+     - A no-majority error follows an outvote within 8 cycles.
+     - top_dr11_second_divergence
+   * - ``release_write``
+     - A member hands over a write into an enabled region in its exit release cycle.
+     - none, see `Holes`_
+   * - ``dissolve_write``
+     - A member hands over a write into an enabled region in the cycle its group dissolves.
+     - none, see `Holes`_
+
+The whole corner point is ``cg_corner.corner``.
+
+Holes
+=====
+
+No current test hits the bins below. Each is listed with the same reason in
+``dv/coverage_holes.txt``, so ``make coverage`` passes while they stay unhit and notes any
+that a new test reaches. The internal integrity errors need faults forced inside the frame
+at the top level, the three group timers need tests that hold a group in its reset,
+release or exit state past the limit, and the missing triples and the trigger-opened
+triple need a regrouping test that reaches them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason
+   * - ``cg_barrier.outcome.oversubscribed``
+     - No test has more JOIN reads arrive in the deciding cycle than the join's size.
+   * - ``cg_corner.corner.release_write``
+     - The behavioral core hands over its next write one cycle after it takes the EXIT
+       answer, so the writes of top_fw_dissolve_write reach the core side one cycle after
+       each member's release.
+   * - ``cg_corner.corner.dissolve_write``
+     - The behavioral core hands over its next write one cycle after it takes the EXIT
+       answer, so the last member's write in top_fw_dissolve_write comes one cycle after the
+       group dissolves.
+   * - ``cg_corner.corner.stray_exit_triple``
+     - No top-level test gives a single triple member a stray EXIT read, and
+       top_pair_stray_exit does it for a pair only.
+   * - ``cg_error.source.par_delay``
+     - A delayed-bus parity error cannot be caused from the pins, and it is raised only in
+       the unit testbenches with forced faults.
+   * - ``cg_error.source.par_buffer``
+     - A voted-buffer parity error cannot be caused from the pins, and it is raised only in
+       the unit testbenches with forced faults.
+   * - ``cg_error.source.par_port``
+     - A port parity error cannot be caused from the pins, and it is raised only in the unit
+       testbenches with forced faults.
+   * - ``cg_error.source.buf_index``
+     - A voted-buffer index error cannot be caused from the pins, and it is raised only in
+       the unit testbenches with forced faults.
+   * - ``cg_error.source.rail``
+     - A rail error on a replicated input cannot be caused from the pins, and it is raised
+       only in the unit testbenches with forced faults.
+   * - ``cg_error.source.cmp_code``
+     - An invalid compare code cannot be caused from the pins, and it is raised only in the
+       unit testbenches with forced faults.
+   * - ``cg_error.source.ctrl_copy``
+     - A control-copy disagreement cannot be caused from the pins, and it is raised only in
+       the unit testbenches with forced faults.
+   * - ``cg_error.source.fw_parity``
+     - A firewall parity error cannot be caused from the pins, and it is raised only in the
+       unit testbenches with forced faults.
+   * - ``cg_error.source.fw_copy``
+     - A firewall decision-copy disagreement cannot be caused from the pins, and it is
+       raised only in the unit testbenches with forced faults.
+   * - ``cg_error.source.cmp_selftest``
+     - A failing comparator self-test needs a fault in the comparator, and no top-level test
+       forces one.
+   * - ``cg_error.source.timer_reset``
+     - No top-level test lets the reset timer of a group expire.
+   * - ``cg_error.source.timer_release``
+     - No top-level test lets the release timer of a group expire.
+   * - ``cg_error.source.timer_exit``
+     - No top-level test lets the exit timer of a group expire.
+   * - ``cg_group.members.triple_013``
+     - No test forms a triple of cores 0, 1 and 3.
+   * - ``cg_group.members.triple_023``
+     - No test forms a triple of cores 0, 2 and 3.
+   * - ``cg_join.source_size.trigger_x_triple``
+     - No test opens a triple from the external trigger.
+   * - ``cg_reaction.reaction.fw_refusal``
+     - The firewall refuses all free writes only after a firewall parity or copy error,
+       which cannot be caused from the pins.
+   * - ``cg_reaction.reaction.safe_all_groups``
+     - All groups enter the safe state only after a control-copy disagreement, which cannot
+       be caused from the pins.
