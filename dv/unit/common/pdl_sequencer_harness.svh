@@ -206,3 +206,27 @@
       waited++;
     end
   endtask
+
+  // Opens a join of the cores in mask, whose JOIN reads then arrive one per cycle
+  task automatic join_reads(core_mask_t mask);
+    regs_seq_cfg.eligible = mask;
+    apb_join(2'(ones(mask)));
+    tick();
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (mask[c]) begin
+        issue(c, WIN_JOIN);
+        tick();
+      end
+    end
+  endtask
+
+  // Every member reads EXIT in its own view, slot by slot, and the owner's read waits at its port
+  task automatic exit_reads(core_mask_t mask);
+    issue(ref_owner(mask), WIN_EXIT);
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      for (int unsigned c = 0; c < NUM_CORES; c++)
+      if (mask[c] && ref_slot(mask, c) == slot) core_seq_exit[c] = 1'b1;
+      tick();
+      core_seq_exit = '0;
+    end
+  endtask

@@ -36,15 +36,7 @@ module tb_pdl_sequencer;
 
   // Opens a join for the cores in mask, lets them arrive one per cycle and waits for the lock
   task automatic form_group(core_mask_t mask, int unsigned group);
-    regs_seq_cfg.eligible = mask;
-    apb_join(2'(ones(mask)));
-    tick();
-    for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      if (mask[c]) begin
-        issue(c, WIN_JOIN);
-        tick();
-      end
-    end
+    join_reads(mask);
     for (int c = NUM_CORES - 1; c >= 0; c--) begin
       if (mask[c]) begin
         pointer_ref = (c + 1) % NUM_CORES;
@@ -55,19 +47,6 @@ module tb_pdl_sequencer;
     for (int unsigned p = 0; p < NUM_CORES; p++) exit_group[p] = '0;
     exit_group[ref_owner(mask)] = mask;
     regs_seq_cfg.eligible = '1;
-  endtask
-
-  // Reads EXIT on every member, the owner's read waits at its port
-  task automatic exit_group_now(core_mask_t mask);
-    int unsigned owner;
-    owner = ref_owner(mask);
-    issue(owner, WIN_EXIT);
-    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
-      for (int unsigned c = 0; c < NUM_CORES; c++)
-      if (mask[c] && ref_slot(mask, c) == slot) core_seq_exit[c] = 1'b1;
-      tick();
-      core_seq_exit = '0;
-    end
   endtask
 
   task automatic frame_reset();
@@ -195,7 +174,7 @@ module tb_pdl_sequencer;
   task automatic test_exit_busy();
     form_group(4'b0101, 0);
     busy[0] = 1'b1;
-    exit_group_now(4'b0101);
+    exit_reads(4'b0101);
     tick(3);
     check(take_answer(0, WIN_EXIT, 0, WIN_CODE_BUSY), "EXIT answered BUSY while busy");
     tick(4);
@@ -204,7 +183,7 @@ module tb_pdl_sequencer;
           seq_core_ctrl[2].source == 0,
         "group stays locked after BUSY");
     busy[0] = 1'b0;
-    exit_group_now(4'b0101);
+    exit_reads(4'b0101);
     tick(8);
     check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "retry answered SUCCESS");
     check(seq_stat.table_q.group[0].state == GROUP_NONE, "retry dissolves");
@@ -220,7 +199,7 @@ module tb_pdl_sequencer;
     logic [MAX_SLOTS-1:0] live;
 
     form_group(4'b0111, 0);
-    exit_group_now(4'b0111);
+    exit_reads(4'b0111);
     released_at = '{default: 0};
     for (int unsigned k = 0; k < 12; k++) begin
       for (int unsigned c = 0; c < MAX_SLOTS; c++) begin
@@ -581,7 +560,7 @@ module tb_pdl_sequencer;
         "pair {1,3} locks ports 1 and 3");
 
     // Exit, then SAFE_RELEASE once port 1 has gone free
-    exit_group_now(4'b1010);
+    exit_reads(4'b1010);
     waited = 0;
     while (seq_port_lock[1] != 2'b01 && waited < 12) begin
       tick();
@@ -619,7 +598,7 @@ module tb_pdl_sequencer;
     form_group(4'b0011, 1);
     for (int unsigned p = 0; p < NUM_CORES; p++) exit_group[p] = '0;
     exit_group[2] = 4'b1100;
-    exit_group_now(4'b1100);
+    exit_reads(4'b1100);
     wait_group_state(0, GROUP_NONE, 12, "pair {2,3} dissolved");
     check(take_answer(2, WIN_EXIT, 0, WIN_CODE_SUCCESS), "pair {2,3} EXIT answered SUCCESS");
 
@@ -637,7 +616,7 @@ module tb_pdl_sequencer;
     form_group(4'b1010, 0);
 
     // Exit, then the safe request in the cycle core 1 takes its answer
-    exit_group_now(4'b1010);
+    exit_reads(4'b1010);
     waited = 0;
     while (!core_seq_rfire[1] && waited < 12) begin
       tick();
@@ -689,7 +668,7 @@ module tb_pdl_sequencer;
               if (ones(
                       seq_stat.table_q.group[g].members
                   ) >= 2 && !pend_valid[seq_stat.table_q.group[g].port])
-                exit_group_now(seq_stat.table_q.group[g].members);
+                exit_reads(seq_stat.table_q.group[g].members);
             end
           end
         end

@@ -29,15 +29,7 @@ module tb_pdl_sequencer_cases;
 
   // Join of exactly the cores in mask, one JOIN read per cycle
   task automatic form(core_mask_t mask, int unsigned group);
-    regs_seq_cfg.eligible = mask;
-    apb_join(2'($countones(mask)));
-    tick();
-    for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      if (mask[c]) begin
-        issue(c, WIN_JOIN);
-        tick();
-      end
-    end
+    join_reads(mask);
     regs_seq_cfg.eligible = '1;
     wait_state(group, GROUP_LOCKED, 60);
     check(
@@ -45,17 +37,6 @@ module tb_pdl_sequencer_cases;
           .members == mask,
         $sformatf("group %0d formed from %b", group, mask));
     exit_group[ref_owner(mask)] = mask;
-  endtask
-
-  // Every member reads EXIT in its own view, slot by slot
-  task automatic exit_reads(core_mask_t mask);
-    issue(ref_owner(mask), WIN_EXIT);
-    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
-      for (int unsigned c = 0; c < NUM_CORES; c++)
-      if (mask[c] && ref_slot(mask, c) == slot) core_seq_exit[c] = 1'b1;
-      tick();
-      core_seq_exit = '0;
-    end
   endtask
 
   // Layout of two pairs against the reference
