@@ -391,7 +391,7 @@ module pdl_cover
   core_mask_t selftest_fail_q;
   bit cst_pass_q;
   bit cst_refused_q;
-  bit fw_pending_q;
+  longint unsigned fw_changed_q;
   bit group_exists_q;
   core_mask_t core_reset_q;
   core_mask_t irq_q[3];
@@ -540,8 +540,9 @@ module pdl_cover
     if ((model.selftest_fail & ~selftest_fail_q) != 0) selftest_cover.sample(SELFTEST_CORE_FAIL);
 
     // Firewall commits
-    // The last release of an exit dissolves the group before it copies the set
-    if (fw_pending_q && !model.fw_pending)
+    // A copy moves the model's change stamp. Without a group the model copies in the cycle
+    // of the write, and the last release of an exit dissolves the group before it copies.
+    if (fw_changed != fw_changed_q)
       commit_cover.sample((model.group_exists() || group_exists_q) ? COMMIT_BOUNDARY :
                                                                     COMMIT_NO_GROUP);
     if (apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite && apb_rsp_i.pslverr &&
@@ -676,7 +677,7 @@ module pdl_cover
     selftest_fail_q = model.selftest_fail;
     cst_pass_q = model.cst_pass;
     cst_refused_q = model.cst_refused;
-    fw_pending_q = model.fw_pending;
+    fw_changed_q = fw_changed;
     group_exists_q = model.group_exists();
     core_reset_q = core_reset_i;
     irq_q[0] = core_meip_i;
