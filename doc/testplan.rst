@@ -136,8 +136,8 @@ clears.
        while PENDING is set
      - top_fw_pending
 
-Backpressure
-============
+Backpressure and bursts
+=======================
 
 A stall is a cycle with VALID high and READY low. It is sampled on the five channels at
 the core side of every core out of warm reset and at the port side of every port.
@@ -158,6 +158,25 @@ the core side of every core out of warm reset and at the port side of every port
    * - ``cg_stall.channel_side``
      - each channel at each side
      - top_free_backpressure
+
+Burst types are sampled at the port-side AW and AR handshakes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_burst.channel``
+     - AW, AR
+     - TESTS
+   * - ``cg_burst.burst``
+     - FIXED, INCR, WRAP
+     - TESTS
+   * - ``cg_burst.channel_burst``
+     - each burst type on each channel
+     - TESTS
 
 Errors and reactions
 ====================
@@ -214,7 +233,7 @@ Resets and self-tests
    * - ``cg_reset.reset``
      - frame reset with transfers outstanding, platform warm reset of a free core with
        transfers outstanding, group warm reset (quiesce), SAFE_RELEASE, ISO_RELEASE
-     - top_reset_warm, top_timer_quiesce
+     - top_reset_frame, top_reset_warm, top_timer_quiesce
    * - ``cg_selftest.selftest``
      - comparator self-test passed, comparator self-test refused, core self-test passed,
        core self-test failed

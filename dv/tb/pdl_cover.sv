@@ -288,6 +288,19 @@ module pdl_cover
     channel_side: cross channel, side;
   endgroup
 
+  covergroup cg_burst with function sample (int read_value, int burst_value);
+    channel: coverpoint read_value {
+      bins aw = {0};
+      bins ar = {1};
+    }
+    burst: coverpoint burst_value {
+      bins fixed = {0};
+      bins incr = {1};
+      bins wrap = {2};
+    }
+    channel_burst: cross channel, burst;
+  endgroup
+
   covergroup cg_triple with function sample (int slot_value);
     outvoted_slot: coverpoint slot_value {
       bins slot0 = {0};
@@ -340,6 +353,7 @@ module pdl_cover
   cg_firewall firewall_cover = new();
   cg_commit commit_cover = new();
   cg_stall stall_cover = new();
+  cg_burst burst_cover = new();
   cg_triple triple_cover = new();
   cg_reset reset_cover = new();
   cg_selftest selftest_cover = new();
@@ -600,6 +614,8 @@ module pdl_cover
       if (req.ar_valid && !rsp.ar_ready) stall_cover.sample(CHANNEL_AR, 1);
       if (rsp.r_valid && !req.r_ready) stall_cover.sample(CHANNEL_R, 1);
       if (rsp.b_valid && !req.b_ready) stall_cover.sample(CHANNEL_B, 1);
+      if (req.aw_valid && rsp.aw_ready) burst_cover.sample(0, int'(req.aw.burst));
+      if (req.ar_valid && rsp.ar_ready) burst_cover.sample(1, int'(req.ar.burst));
     end
 
     // Window answers as the cores record them
