@@ -111,8 +111,8 @@ Firewall
 Every core-side AW handshake outside the window, from a free core or slot 0, is sampled
 with the lock state of its port as the pins show it and whether its granule lies in an
 enabled region of the model's active set. A free port's write into a region is refused,
-and every other combination is allowed. Commits are sampled when the model's PENDING
-clears.
+and every other combination is allowed. A copy of the shadow set is sampled when the
+model records one.
 
 .. list-table::
    :header-rows: 1
@@ -170,13 +170,13 @@ Burst types are sampled at the port-side AW and AR handshakes.
      - Tests
    * - ``cg_burst.channel``
      - AW, AR
-     - TESTS
+     - top_free_errors
    * - ``cg_burst.burst``
      - FIXED, INCR, WRAP
-     - TESTS
+     - top_dr15_refused_then_allowed
    * - ``cg_burst.channel_burst``
      - each burst type on each channel
-     - TESTS
+     - top_free_errors
 
 Errors and reactions
 ====================
@@ -285,8 +285,9 @@ No current test hits the bins below. Each is listed with the same reason in
 ``dv/coverage_holes.txt``, so ``make coverage`` passes while they stay unhit and notes any
 that a new test reaches. The internal integrity errors need faults forced inside the frame
 at the top level, the three group timers need tests that hold a group in its reset,
-release or exit state past the limit, and the missing triples and the trigger-opened
-triple need a regrouping test that reaches them.
+release or exit state past the limit, the missing triples and the trigger-opened triple
+need a regrouping test that reaches them, and the FIXED and WRAP bursts need cores that
+issue them.
 
 .. list-table::
    :header-rows: 1
@@ -355,3 +356,15 @@ triple need a regrouping test that reaches them.
    * - ``cg_reaction.reaction.safe_all_groups``
      - All groups enter the safe state only after a control-copy disagreement, which cannot
        be caused from the pins.
+   * - ``cg_burst.burst.fixed``
+     - The behavioral cores issue INCR bursts only.
+   * - ``cg_burst.burst.wrap``
+     - The behavioral cores issue INCR bursts only.
+   * - ``cg_burst.channel_burst.aw_x_fixed``
+     - The behavioral cores issue INCR bursts only.
+   * - ``cg_burst.channel_burst.ar_x_fixed``
+     - The behavioral cores issue INCR bursts only.
+   * - ``cg_burst.channel_burst.aw_x_wrap``
+     - The behavioral cores issue INCR bursts only.
+   * - ``cg_burst.channel_burst.ar_x_wrap``
+     - The behavioral cores issue INCR bursts only.
