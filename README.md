@@ -63,11 +63,12 @@ requirements' own.
 | unit and top-level tests | all pass | 25 unit runs and 86 top-level runs pass | `make test` |
 | planted faults | every one caught, proved equivalent or waived | 26 caught, 3 proved equivalent, 1 waived of 30 | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 99.1 percent of lines, 94.6 percent of branches | `make coverage` |
+| cover points of the test plan | every bin hit | 127 of 155 bins hit; the other 28 are known holes (see known issues) | `make coverage` |
 | divergence detection in a pair entry (proof) | detected in t+4 | proved by induction | `make formal` |
 | no voted output without a majority (proof) | never | proved by induction | `make formal` |
 | port accounting and stalled beats across mode changes (proof) | nothing lost or duplicated | proved by induction; beat-level W routing bounded to 16 cycles; full environment undecided | `make formal` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| lint | Verilator -Wall and slang clean | clean | `make lint` |
+| lint | Verilator -Wall and slang clean | clean, the testbench with the rules waived in `dv/lint_tb.vlt` | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no failing path | met with 31 ps to spare by the synthesis layout estimate, 102,871 cells (18,262 registers); the unrepaired static report shows -183 ps (see known issues) | `make synth` |
 
 ## Known issues
@@ -101,8 +102,18 @@ Each line is a test, target or feature that is not met or not built, with its re
   from the pins. The exit, reset and release timer expiries, same-cycle APB, REQUEST and
   trigger collisions, and FIXED and WRAP bursts have no top-level test.
 - Coverage is measured by Verilator, which counts procedural code only; continuous
-  assignments are not counted, and the test plan has no covergroup cover points yet.
-- Verilator -Wall reports style warnings on the testbench; `make lint` checks the RTL only.
+  assignments are not counted.
+- 28 of the 155 cover-point bins of the test plan (`doc/testplan.rst`) are hit by no
+  test, and `make coverage` passes because each is listed with its reason in
+  `dv/coverage_holes.txt`. They are the internal integrity errors that cannot be caused
+  from the pins, the reset, release and exit timer expiries, a failing comparator
+  self-test, the triples {0,1,3} and {0,2,3}, a triple opened by the trigger, FIXED and
+  WRAP bursts, more JOIN reads than the size in the deciding cycle, a stray EXIT in a
+  triple, and a safety-region write in the exact cycle of a member's exit release or of
+  the group's dissolution (the behavioral core writes one cycle later).
+- `make lint` checks the top-level testbench with whole rules waived for the testbench
+  folders (`dv/lint_tb.vlt`), so it finds only the rules not waived there. The unit
+  testbenches are not linted.
 - Mutant M10 is waived: it widens a select to a port that never leads a group.
 - The checkpoint-and-rollback unit and the ECC-protected cluster cache, which the
   requirements name as the next steps, are not started.
@@ -113,7 +124,7 @@ Each line is a test, target or feature that is not met or not built, with its re
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file, `pdl_frame.f` lists the whole frame |
 | `dv/` | top-level testbench, reference model and tests, unit testbenches, bound checkers, mutants |
-| `doc/` | specification and design-review record |
+| `doc/` | specification, design-review record and test plan |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the join and leave protocol (Rumur) |
 | `syn/` | timing constraints |
@@ -126,7 +137,7 @@ The test command is `make test` (unit and top-level tests, a summary line
 "N passed, N failed" for each). `make lint` runs Verilator and slang, `make elab` checks
 the elaborated design for latches, loops and undriven or multiply driven nets, and
 `make mutants` runs the planted faults of `dv/mutants/mutants.tsv`, and `make coverage`
-measures line and branch coverage with Verilator. CI runs these five through `.ci/run`.
+measures line and branch coverage and the cover points of `doc/testplan.rst` with Verilator. CI runs these five through `.ci/run`.
 Outside CI: `make synth`, `make model`, `make formal` and `make mutants-equiv`. The simulator, synthesis and equivalence tools
 are called only through `tools/`, whose README gives their versions and which step each
 one runs.
