@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+# Top-level tests on a frame netlist from unknown values; words: netlist, build folder, test filter
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+netlist=$(realpath "${1:?frame netlist}")
+build=$(realpath -m "${2:-$root/build/gatesim}")
+filter=${3:-^top_pair_(traffic|join_request)$}
+cells=${FLOW_HOME:?FLOW_HOME must point to the flow scripts}/platforms/asap7/verilog/stdcell
+[ -f "$netlist" ] || { echo "missing netlist: $netlist" >&2; exit 1; }
+mkdir -p "$build"
+
+# The kit's functional cell models with their timing checks off, then the netlist and the check
+{
+  echo "-nospecify"
+  echo "$root/rtl/pdl_pkg.sv"
+  echo "$root/rtl/pdl_seq_pkg.sv"
+  for model in "$cells"/*RVT*.v "$cells/empty.v"; do
+    echo "$model"
+  done
+  echo "$netlist"
+  echo "$root/dv/gate/pdl_frame_known_checker.sv"
+  echo "$root/dv/gate/pdl_frame_known_bind.sv"
+} >"$build/frame_gate.f"
+
+cd "$root"
+python3 dv/run_tests.py --sim tools/sim.sh --rtl "$build/frame_gate.f" --build "$build" \
+  --filter "$filter" --jobs 1

@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# Synthesis, layout and equivalence of one layout unit; words: unit, build folder, steps
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+unit=${1:?unit name from syn/pnr/units.txt}
+build=$(realpath -m "${2:-$root/build/pnr}")
+steps=${3:-synth layout equiv}
+cd "$root"
+
+line=$(awk -v name="$unit" '$1 == name' syn/pnr/units.txt)
+[ -n "$line" ] || { echo "unknown unit: $unit" >&2; exit 1; }
+read -r _ top params <<<"$line"
+parameters=()
+for value in $params; do
+  parameters+=(-G "$value")
+done
+
+lib_dir=${FLOW_HOME:?FLOW_HOME must point to the flow scripts}/platforms/asap7/lib/NLDM
+libs=(
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+)
+lib_words=()
+for lib in "${libs[@]}"; do
+  [ -f "$lib" ] || { echo "missing liberty file: $lib" >&2; exit 1; }
+  lib_words+=(--lib "$lib")
+done
+
+dir=$build/$unit
+synth=$dir/synth
+flow=$dir/flow
+equiv=$dir/equiv
+export DESIGN_NAME=$top
+mkdir -p "$dir"
+
+# Synthesis, with the stages that guide the equivalence check
+if [[ " $steps " == *" synth "* ]]; then
+  rm -rf "$synth"
+  mkdir -p "$synth"
+  start=$(date +%s)
+  gatesyn --run-record "$synth/run.json" --top "$top" "${parameters[@]}" "${lib_words[@]}" \
+    --sdc syn/pnr/pdl_unit.sdc --threads 2 --same-polarity \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+    --stages "$synth/stages" --stat "$synth/cells.rpt" -o "$synth/$top.v" \
+    -f syn/pnr/sources.f >"$synth/synth.log" 2>&1 || { tail -20 "$synth/synth.log"; exit 1; }
+  gatesyn ref --top "$top" "${parameters[@]}" "${lib_words[@]}" --findings "$synth/ref_findings.txt" \
+    -o "$synth/ref.v" -f syn/pnr/sources.f >"$synth/ref.log" 2>&1 || { tail -20 "$synth/ref.log"; exit 1; }
+  echo "synth_seconds $(($(date +%s) - start))" >"$synth/time.txt"
+fi
+
+# Layout under the stock flow, with the router taking OpenROAD's place
+if [[ " $steps " == *" layout "* ]]; then
+  rm -rf "$flow"
+  mkdir -p "$flow"
+  start=$(date +%s)
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+    DESIGN_NAME="$top" SYNTH_NETLIST_FILES="$synth/$top.v" WORK_HOME="$flow" \
+    NUM_CORES="${NUM_CORES:-2}" OPENROAD_EXE="$(command -v laypnr)" finish \
+    >"$flow/flow.log" 2>&1 || { tail -30 "$flow/flow.log"; exit 1; }
+  echo "layout_seconds $(($(date +%s) - start))" >"$flow/time.txt"
+fi
+
+# Equivalence of the routed netlist to the RTL, run in its own folder with the inputs one below
+if [[ " $steps " == *" equiv "* ]]; then
+  rm -rf "$equiv"
+  mkdir -p "$equiv/in"
+  routed=$flow/results/asap7/$top/base/6_final.v
+  [ -f "$routed" ] || { echo "no routed netlist: $routed" >&2; exit 1; }
+  cp "$routed" "$equiv/in/net.v"
+  cp "$synth/ref.v" "$synth/ref.v.boxes" "$equiv/in/"
+  cp -r "$synth/stages" "$equiv/in/stages"
+  equiv_libs=()
+  for lib in "${libs[@]}"; do
+    cp "$lib" "$equiv/in/"
+    equiv_libs+=("'in/$(basename "$lib")'")
+  done
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [$(IFS=,; echo "${equiv_libs[*]}" | sed 's/,/, /g')]"
+    echo "mode: replace"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    echo "clock: ['clk_i']"
+    echo "hints: ['in/stages']"
+    echo "budget_wall_s: ${EQUIV_WALL_S:-1800}"
+    echo "report_json: 'report.json'"
+  } >"$equiv/job.yaml"
+  start=$(date +%s)
+  set +e
+  (cd "$equiv" && eqcheck --config job.yaml >equiv.log 2>&1)
+  code=$?
+  set -e
+  echo "equiv_exit $code" >"$equiv/result.txt"
+  echo "equiv_seconds $(($(date +%s) - start))" >>"$equiv/result.txt"
+  tail -5 "$equiv/equiv.log"
+  [ "$code" -eq 0 ] || { echo "equivalence of $unit failed with exit $code" >&2; exit 1; }
+fi
