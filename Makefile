@@ -6,8 +6,9 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/pnr.mk
 
-.PHONY: mutants-equiv coverage formal
+.PHONY: mutants-equiv coverage formal pnr gatesim
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
@@ -50,6 +51,20 @@ model:
 
 synth:
 	$(SYNTH_CMD) $(BUILD)/synth
+
+# Layout of every unit, one after another, then the results of all of them
+PNR_UNITS := $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/units.txt)
+
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_UNIT_CMD) $$unit $(BUILD)/pnr || status=1; \
+	done; \
+	python3 syn/pnr/unit_results.py --build $(BUILD)/pnr || status=1; \
+	exit $$status
+
+gatesim: synth
+	$(GATESIM_CMD) $(BUILD)/synth/pdl_frame_synth.v $(BUILD)/gatesim
 
 clean:
 	rm -rf $(BUILD)
