@@ -47,15 +47,21 @@ set frame_outputs {
   pdl_regs            {regs_apb_rsp_o}
 }
 
-# Unit-to-unit values driven from a register stage, at both ends
+# Unit-to-unit values driven from a register stage, at both ends. The hold bit of each
+# port control (bit 2 of its five) is left out, because the sequencer makes it from the
+# port's own window request and busy state in the same cycle.
 set registered_outputs {
   pdl_port            {port_err_parity_o port_err_fw_copy_o}
   pdl_unit_replicate  {desk_port_par_o desk_cmp_o}
   pdl_compare_matrix  {cmp_pair_q_o cmp_enable_q_o cmp_expect_q_o cmp_enable_comb_o
                        cmp_expect_comb_o}
   pdl_unit_vote       {vote_port_req_o vote_port_par_o}
-  pdl_sequencer       {seq_port_ctrl_o seq_core_ctrl_o seq_vote_ctrl_o seq_cmp_enable_o
-                       seq_port_lock_o seq_port_status_o seq_stat_o seq_err_o}
+  pdl_sequencer       {seq_port_ctrl_o[0] seq_port_ctrl_o[1] seq_port_ctrl_o[3] seq_port_ctrl_o[4]
+                       seq_port_ctrl_o[5] seq_port_ctrl_o[6] seq_port_ctrl_o[8] seq_port_ctrl_o[9]
+                       seq_port_ctrl_o[10] seq_port_ctrl_o[11] seq_port_ctrl_o[13]
+                       seq_port_ctrl_o[14] seq_port_ctrl_o[15] seq_port_ctrl_o[16]
+                       seq_port_ctrl_o[18] seq_port_ctrl_o[19] seq_core_ctrl_o seq_vote_ctrl_o
+                       seq_cmp_enable_o seq_port_lock_o seq_port_status_o seq_stat_o seq_err_o}
   pdl_firewall        {fw_active_o fw_refuse_all_o fw_stat_o fw_err_o}
   pdl_observer        {obs_err_o}
   pdl_error           {err_port_win_o err_phase_o err_cmp_test_active_o err_cmp_test_entry_o
@@ -63,7 +69,8 @@ set registered_outputs {
   pdl_regs            {regs_cfg_o regs_cmd_o}
 }
 set registered_inputs {
-  pdl_port            {seq_port_ctrl_i seq_port_lock_i regs_port_win_base_i fw_port_active_i
+  pdl_port            {seq_port_ctrl_i[0] seq_port_ctrl_i[1] seq_port_ctrl_i[3] seq_port_ctrl_i[4]
+                       seq_port_lock_i regs_port_win_base_i fw_port_active_i
                        fw_port_refuse_all_i seq_port_status_i vote_port_req_i vote_port_par_i
                        desk_port_par_i err_port_win_i}
   pdl_unit_replicate  {seq_repl_ctrl_i regs_repl_restore_i seq_desk_ctrl_i}
@@ -106,7 +113,11 @@ proc unit_ports {table unit} {
 proc port_bits {names} {
   set bits {}
   foreach name $names {
-    set found [get_ports -quiet "${name}*"]
+    if {[string index $name end] eq "\]"} {
+      set found [get_ports -quiet $name]
+    } else {
+      set found [get_ports -quiet "${name}*"]
+    }
     if {[llength $found] == 0} {
       error "pdl_unit.sdc: no port $name"
     }
