@@ -23,5 +23,16 @@ mkdir -p "$build"
 } >"$build/frame_gate.f"
 
 cd "$root"
+rm -rf "$build"/top_*
 python3 dv/run_tests.py --sim tools/sim.sh --rtl "$build/frame_gate.f" --build "$build" \
   --filter "$filter" --jobs 1
+
+# A run whose known-output check never counted an edge did not check anything
+runs=0
+for log in "$build"/top_*/sim.log; do
+  [ -f "$log" ] || continue
+  runs=$((runs + 1))
+  grep -Eq '^KNOWN CHECK edges=[1-9]' "$log" || { echo "no known-output check in $log" >&2; exit 1; }
+done
+[ "$runs" -gt 0 ] || { echo "no gate-level run" >&2; exit 1; }
+echo "known-output check ran in $runs runs"
