@@ -17,12 +17,13 @@ set_clock_uncertainty -hold 20 [get_clocks {clk frame_clk}]
 #
 # A port that meets a frame port keeps the frame's own budget of 30 percent of the period
 # outside. Between two units the frame wiring is taken off first. A value that a unit
-# drives from a register, through at most two gates, is due at the clock-to-q of that
-# register stage and the receiver gets the rest. A value made by logic on both sides is
+# drives from a register, through at most two gates and a port buffer, is due 300 ps after
+# the clock at the slow corner, and the receiver gets the rest. A value made by logic on both sides is
 # split evenly. A long output (one whose own logic takes most of the period) is budgeted
 # like a frame output, and its receiver sees it late, as it sees a value that already
 # crossed a frame port and another unit. The fastest value at a unit input is a fast-corner
-# clock-to-q, the frame ports' fastest is at the clock edge.
+# clock-to-q, the frame ports' fastest is at the clock edge. Frame ports are timed on the
+# unit's own clock, as the frame's constraints time them.
 set frame_share [expr {0.30 * $clock_period}]
 set frame_wire 90
 set register_out 300
