@@ -28,3 +28,6 @@ export POST_FINAL_REPORT_TCL = $(PNR_DIR)unit_report.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# Resets are a false path until placement has buffered them
+export PRE_CTS_TCL = $(PNR_DIR)reset_timing.tcl
