@@ -5,9 +5,10 @@ set clock_period 1667
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Ports between units are timed against a virtual copy of the clock that carries the
-# frame clock tree's insertion delay, since the register at the other end sits behind that
-# tree too. The latency is a source latency because a plain one is dropped after CTS.
+# Ports are timed against a virtual copy of the clock that carries the insertion delay of
+# the clock tree, since the register at the other end, in another unit, a core or the
+# interconnect, sits behind that tree too. The latency is a source latency because a plain
+# one is dropped after CTS.
 create_clock -name frame_clk -period $clock_period
 set_clock_latency -source 80 [get_clocks frame_clk]
 set_clock_uncertainty -setup 50 [get_clocks {clk frame_clk}]
@@ -22,8 +23,7 @@ set_clock_uncertainty -hold 20 [get_clocks {clk frame_clk}]
 # split evenly. A long output (one whose own logic takes most of the period) is budgeted
 # like a frame output, and its receiver sees it late, as it sees a value that already
 # crossed a frame port and another unit. The fastest value at a unit input is a fast-corner
-# clock-to-q, the frame ports' fastest is at the clock edge. Frame ports are timed on the
-# unit's own clock, as the frame's constraints time them.
+# clock-to-q, the frame ports' fastest is at the clock edge.
 set frame_share [expr {0.30 * $clock_period}]
 set frame_wire 90
 set register_out 300
@@ -90,13 +90,13 @@ set registered_inputs {
 # Long outputs and the inputs that receive them late
 set late_outputs {
   pdl_sequencer       {seq_port_win_o}
-  pdl_unit_vote       {vote_err_o voter_err_o vote_repl_view_o}
+  pdl_unit_vote       {vote_err_o voter_err_o}
+  pdl_unit_replicate  {repl_err_parity_o repl_err_rail_o}
 }
 set late_inputs {
   pdl_port            {seq_port_win_i}
-  pdl_unit_replicate  {vote_repl_view_i}
   pdl_sequencer       {core_seq_exit_i core_seq_rfire_i}
-  pdl_error           {vote_err_i voter_err_i}
+  pdl_error           {vote_err_i voter_err_i repl_err_i}
 }
 
 # Quasi-static platform values, held while the cores that use them are in reset
@@ -157,14 +157,14 @@ if {[llength $names]} {
 
 set names [unit_ports $frame_inputs $unit]
 if {[llength $names]} {
-  set_input_delay -clock clk -max $frame_share [port_bits $names]
-  set_input_delay -clock clk -min 0 [port_bits $names]
+  set_input_delay -clock frame_clk -max $frame_share [port_bits $names]
+  set_input_delay -clock frame_clk -min 0 [port_bits $names]
 }
 
 set names [unit_ports $frame_outputs $unit]
 if {[llength $names]} {
-  set_output_delay -clock clk -max $frame_share [port_bits $names]
-  set_output_delay -clock clk -min 0 [port_bits $names]
+  set_output_delay -clock frame_clk -max $frame_share [port_bits $names]
+  set_output_delay -clock frame_clk -min 0 [port_bits $names]
 }
 
 set names [unit_ports $static_inputs $unit]
