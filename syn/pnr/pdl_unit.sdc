@@ -32,6 +32,8 @@ set unit_share [expr {($clock_period - $frame_wire) / 2.0}]
 set unit_arrival [expr {$clock_period - $unit_share}]
 set register_arrival [expr {$register_out + $frame_wire}]
 set late_arrival [expr {$clock_period - $frame_share + $frame_wire}]
+set feed_share [expr {0.25 * $clock_period}]
+set feed_due [expr {$frame_share + $feed_share}]
 
 # Ports of each unit that meet a frame port
 set frame_inputs {
@@ -53,7 +55,6 @@ set frame_outputs {
 # port's own window request and busy state in the same cycle.
 set registered_outputs {
   pdl_port            {port_err_parity_o port_err_fw_copy_o}
-  pdl_unit_replicate  {desk_port_par_o desk_cmp_o}
   pdl_compare_matrix  {cmp_pair_q_o cmp_enable_q_o cmp_expect_q_o cmp_enable_comb_o
                        cmp_expect_comb_o}
   pdl_unit_vote       {vote_port_req_o vote_port_par_o}
@@ -73,11 +74,10 @@ set registered_inputs {
   pdl_port            {seq_port_ctrl_i[0] seq_port_ctrl_i[1] seq_port_ctrl_i[3] seq_port_ctrl_i[4]
                        seq_port_lock_i regs_port_win_base_i fw_port_active_i
                        fw_port_refuse_all_i seq_port_status_i vote_port_req_i vote_port_par_i
-                       desk_port_par_i err_port_win_i}
+                       err_port_win_i}
   pdl_unit_replicate  {seq_repl_ctrl_i regs_repl_restore_i seq_desk_ctrl_i}
-  pdl_compare_matrix  {desk_cmp_i seq_cmp_enable_i err_cmp_test_active_i err_cmp_test_entry_i}
-  pdl_unit_vote       {seq_vote_ctrl_i cmp_vote_pair_i cmp_vote_enable_i cmp_vote_expect_i
-                       desk_vote_cmp_i}
+  pdl_compare_matrix  {seq_cmp_enable_i err_cmp_test_active_i err_cmp_test_entry_i}
+  pdl_unit_vote       {seq_vote_ctrl_i cmp_vote_pair_i cmp_vote_enable_i cmp_vote_expect_i}
   pdl_sequencer       {regs_seq_cfg_i regs_seq_cmd_i sync_seq_trigger_i}
   pdl_firewall        {regs_fw_cfg_i regs_fw_commit_i seq_fw_boundary_i seq_fw_group_exists_i}
   pdl_observer        {regs_obs_cfg_i seq_obs_stat_i}
@@ -97,6 +97,18 @@ set late_inputs {
   pdl_port            {seq_port_win_i}
   pdl_sequencer       {core_seq_exit_i core_seq_rfire_i}
   pdl_error           {vote_err_i voter_err_i repl_err_i}
+}
+
+# Values that a unit makes from a frame input in the same cycle and hands to other units.
+# The driving unit gets a quarter of the period after the frame's 30 percent, and its
+# receivers see the value at that time plus the wiring.
+set feed_outputs {
+  pdl_unit_replicate  {desk_cmp_o desk_port_par_o}
+}
+set feed_inputs {
+  pdl_port            {desk_port_par_i}
+  pdl_compare_matrix  {desk_cmp_i}
+  pdl_unit_vote       {desk_vote_cmp_i}
 }
 
 # Quasi-static platform values, held while the cores that use them are in reset
@@ -153,6 +165,16 @@ if {[llength $names]} {
 set names [unit_ports $late_outputs $unit]
 if {[llength $names]} {
   set_output_delay -clock frame_clk -max $frame_share [port_bits $names]
+}
+
+set names [unit_ports $feed_outputs $unit]
+if {[llength $names]} {
+  set_output_delay -clock frame_clk -max [expr {$clock_period - $feed_due}] [port_bits $names]
+}
+
+set names [unit_ports $feed_inputs $unit]
+if {[llength $names]} {
+  set_input_delay -clock frame_clk -max [expr {$feed_due + $frame_wire}] [port_bits $names]
 }
 
 set names [unit_ports $frame_inputs $unit]
