@@ -69,6 +69,76 @@ requirements' own.
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no failing path | met with 31 ps to spare by the synthesis layout estimate, 102,871 cells (18,262 registers); the unrepaired static report shows -183 ps (see known issues) | `make synth` |
+| unit layouts at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | 5 of 10 units met; every net routed, no router violation, hold met in every unit, setup missed by up to 455 ps in 5 units (see known issues) | `make pnr` |
+| routed netlists equal to their RTL | proved for every unit | proved for 10 of 10 | `make pnr` |
+| synthesized frame netlist from unknown values, pair tests | pass, every control output known from the first edge after reset | 4 of 4 runs pass (`top_pair_traffic` and `top_pair_join_request`, 2 seeds each) | `make gatesim` |
+
+## Layout
+
+The frame has about 103,000 cells, well past the 40,000 that the requirements allow for
+a block laid out whole, so `make pnr` lays it out unit by unit. Each unit is synthesized on its own, placed and routed
+by the stock OpenROAD flow scripts for ASAP7 at the slow (WC) and fast (BC) corners, and
+its routed netlist is proved equal to its RTL. All units share one flow setting file
+(`syn/pnr/config.mk`) and one constraint file (`syn/pnr/pdl_unit.sdc`). The units and
+their top modules are listed in `syn/pnr/units.txt`. Two of them are small wrappers in
+`syn/pnr/` that put two RTL modules side by side (replication with deskew, and the voter
+with the voted path). The port unit is placed four times but comes in two kinds, ports 0
+and 1 with the voted path and ports 2 and 3 without it, so each kind is laid out once.
+No unit is over 40,000 cells, so none is split further. The frame has no memory macros.
+The synchronizers, the lock pins and the few gates in `pdl_frame` itself belong to no
+unit and are not laid out.
+
+Every port of a unit has a minimum and a maximum delay, from these rules:
+
+| the port meets | maximum delay | minimum delay |
+|---|---|---|
+| a frame port | 30 percent of the period outside, the frame's own budget | 0 |
+| a register stage in another unit (register, at most two gates, port buffer) | due 300 ps after the clock, seen 90 ps later for the frame wiring | 15 ps |
+| logic in another unit | the period less 90 ps of wiring, split evenly between the two units | 15 ps |
+| a long output and the input that receives it | the driver keeps 70 percent of the period, the receiver gets the rest less the wiring | 15 ps |
+| a value made from a frame input in the same cycle (the deskew outputs) | due at 55 percent of the period, seen 90 ps later | 15 ps |
+| a frame-port value that already crossed another unit (`core_seq_exit_i`, `core_seq_rfire_i`) | seen at 70 percent of the period plus the wiring | 15 ps |
+
+All ports are timed against a virtual copy of the clock with 80 ps of source latency,
+which stands for the clock tree in front of the register at the other end. Clock
+uncertainty is 50 ps for setup and 20 ps for hold. The reset is not buffered before
+placement, so it is a false path until CTS and is timed from then on. The reset vectors
+and hart IDs are quasi-static, as in the frame's constraints. The port lists behind each
+rule are in `syn/pnr/pdl_unit.sdc`. They hold module port names, so a change of the RTL
+that keeps the ports needs no change there, and a renamed port stops the run.
+
+`syn/pnr/unit_results.py` reads each unit's reports and prints one row per unit. It fails
+when a report or one of its sections is missing, when a line cannot be read, and on any
+miss. A unit passes with every net routed, no router violation, no negative setup or hold
+slack at either corner, and the equivalence proof passed.
+
+Results of `make pnr` (area in square micrometres, slack in ps, time in minutes for
+synthesis, layout and the equivalence proof together):
+
+| unit | cells | area | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equal to RTL | time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| port, ports 0 and 1 | 10,200 | 1,313 | -235.9 | 23.6 | -187.5 | 8.8 | 0 | 12,213 of 12,213 | proved | 3.1 |
+| port, ports 2 and 3 | 9,541 | 1,254 | -233.3 | 23.8 | -186.9 | 10.1 | 0 | 11,210 of 11,210 | proved | 2.7 |
+| replication and deskew | 33,315 | 4,393 | -242.9 | 28.0 | 5.1 | 10.9 | 0 | 36,476 of 36,476 | proved | 5.3 |
+| compare matrix | 15,303 | 2,006 | 88.2 | 50.8 | 206.0 | 6.5 | 0 | 17,081 of 17,081 | proved | 1.8 |
+| voter and voted path | 34,891 | 4,825 | -455.0 | 35.5 | -358.4 | 13.4 | 0 | 36,673 of 36,673 | proved | 3.2 |
+| sequencer | 5,376 | 628 | -453.2 | 53.5 | -292.4 | 6.0 | 0 | 6,063 of 6,063 | proved | 1.6 |
+| firewall region sets | 6,689 | 913 | 58.8 | 17.1 | 189.4 | 12.6 | 0 | 7,802 of 7,802 | proved | 1.1 |
+| observer | 929 | 122 | 84.5 | 22.0 | 212.0 | 8.2 | 0 | 1,169 of 1,169 | proved | 0.8 |
+| error unit | 4,625 | 517 | 45.7 | 25.7 | 180.7 | 6.5 | 0 | 6,005 of 6,005 | proved | 1.1 |
+| register block | 6,886 | 966 | 49.3 | 32.6 | 184.5 | 11.5 | 0 | 7,284 of 7,284 | proved | 2.0 |
+
+Cells are the logic cells after routing, with the clock tree and the repair buffers but
+without taps and fillers. The five misses are all on paths that cross three or more units
+within one clock cycle, so no split of the period closes them at unit level. They are
+listed under known issues.
+
+The gate-level test runs the synthesized frame netlist of `make synth` in the simulator
+from unknown values, with the kit's functional cell models and no timing. It runs the
+top-level tests `top_pair_traffic` and `top_pair_join_request` from `dv/tests/`, with the
+check of `dv/gate/` bound to the frame. That check fails the run if any AXI valid or ready,
+warm reset, halt or interrupt line, safety-manager pin or the APB ready is unknown at any
+clock edge from the first one after reset release (`make gatesim`).
 
 ## Known issues
 
@@ -77,8 +147,31 @@ Each line is a test, target or feature that is not met or not built, with its re
 - The fault simulation of the synthesized netlist under lock-mode traffic is not built, so
   the requirement of 99 percent of activated stuck-at faults detected in the comparator,
   voter, sequencer and firewall is not measured (design-review case DR-10).
-- `make pnr` is not built: no layout, no routed-netlist equivalence check and no
-  gate-level test from an unknown start state. Only `make synth` has run.
+- `make pnr` meets timing in five of its ten units (compare matrix, firewall, observer,
+  error unit and register block). The port units, the replication unit, the voted path and
+  the sequencer miss setup by 187 to 455 ps, every one on a path that runs through three
+  or more units in one cycle. Every unit is fully routed with no router violation, and
+  every routed netlist is proved equal to its RTL. The paths are these:
+  - The sequencer makes the hold bit of each port control (`pair_exit`, `drain_idle`)
+    from the port's window request and busy state in the same cycle, and the port gates
+    its core response with it, which the replication unit passes on to
+    `frame_core_rsp_o`. The path runs port, sequencer, port, replication.
+  - The sequencer's window answers (`seq_port_win_o`) take about 800 ps from the port's
+    window request, which itself leaves the port through logic.
+  - `core_seq_exit_i` is made in `pdl_frame` from `frame_core_rsp_o.ar_ready`, so a port
+    response ready runs through the port, the replication unit and the frame's own gates
+    into both sequencer copies.
+  - The voted path's busy flag to the sequencer is made from the port status and the
+    deskew outputs in the same cycle.
+  - The replication unit checks parity and rails of the port responses in the same cycle
+    and hands the result to the error unit.
+  Registering the hold bit, the window answer, the exit strobe, the busy flag and the
+  replication errors at their unit boundary should close these paths at the cost of a
+  cycle each, which changes timing in the specification. The synchronizers, the lock
+  pins and the gates of `pdl_frame` are not laid out.
+- In the layout's fast corner, the ASAP7 fast-corner library of the flow scripts has an
+  A-to-Y arc on the XOR2 and XNOR2 cells that the slow-corner cells lack, and static
+  timing passes it by (STA-1122), so hold at BC is not checked through that arc.
 - Synthesis meets 600 MHz only by the synthesis layout estimate (31 ps to spare). Its
   static report before repair shows -183 ps on paths from `plat_frame_reset_req_i` through
   the sequencer's window answers into the port units' local-answer state. The input should
@@ -116,7 +209,7 @@ Each line is a test, target or feature that is not met or not built, with its re
 | `doc/` | specification and design-review record |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the join and leave protocol (Rumur) |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints of the frame, and the unit layout flow in `syn/pnr/` |
 | `sw/include/` | register header |
 | `tools/` | the team's simulation, synthesis and equivalence tool wrappers (see `tools/README.rst`) |
 
@@ -127,6 +220,7 @@ The test command is `make test` (unit and top-level tests, a summary line
 the elaborated design for latches, loops and undriven or multiply driven nets, and
 `make mutants` runs the planted faults of `dv/mutants/mutants.tsv`, and `make coverage`
 measures line and branch coverage with Verilator. CI runs these five through `.ci/run`.
-Outside CI: `make synth`, `make model`, `make formal` and `make mutants-equiv`. The simulator, synthesis and equivalence tools
+Outside CI: `make synth`, `make model`, `make formal`, `make mutants-equiv`, `make pnr`
+(the unit layouts, about half an hour on two cores) and `make gatesim`. The simulator, synthesis and equivalence tools
 are called only through `tools/`, whose README gives their versions and which step each
 one runs.
