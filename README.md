@@ -171,7 +171,7 @@ Each line is a test, target or feature that is not met or not built, with its re
   pins and the gates of `pdl_frame` are not laid out.
 - In the layout's fast corner, the ASAP7 fast-corner library of the flow scripts has an
   A-to-Y arc on the XOR2 and XNOR2 cells that the slow-corner cells lack, and static
-  timing passes it by (STA-1122), so hold at BC is not checked through that arc.
+  timing passes it by with a warning, so hold at BC is not checked through that arc.
 - Synthesis meets 600 MHz only by the synthesis layout estimate (31 ps to spare). Its
   static report before repair shows -183 ps on paths from `plat_frame_reset_req_i` through
   the sequencer's window answers into the port units' local-answer state. The input should
