@@ -6,8 +6,9 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/pnr.mk
 
-.PHONY: mutants-equiv coverage formal
+.PHONY: mutants-equiv coverage formal pnr gatesim
 .PHONY: all lint lint-verilator lint-slang lint-tb test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
@@ -61,6 +62,20 @@ synth:
 	  sta -no_init -no_splash -exit syn/hold.tcl > $(BUILD)/synth/hold.log 2>&1
 	python3 syn/check_timing.py $(BUILD)/synth/timing_summary.txt \
 	  --report $(BUILD)/synth/timing_max.rpt --hold $(BUILD)/synth/hold_summary.txt
+
+# Layout of every unit, one after another, then the results of all of them
+PNR_UNITS := $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/units.txt)
+
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_UNIT_CMD) $$unit $(BUILD)/pnr || status=1; \
+	done; \
+	python3 syn/pnr/unit_results.py --build $(BUILD)/pnr || status=1; \
+	exit $$status
+
+gatesim: synth
+	$(GATESIM_CMD) $(BUILD)/synth/pdl_frame_synth.v $(BUILD)/gatesim
 
 clean:
 	rm -rf $(BUILD)
