@@ -35,3 +35,8 @@ lint_off -rule UNDRIVEN -file "*dv/model/pdl_ref_model.svh" -match "*platform_re
 // The RTL uses the frame reset asynchronously, and the scoreboard samples it on the clock to
 // check what the frame does during and after it
 lint_off -rule SYNCASYNCNET -file "*dv/tb/pdl_frame_tb.sv"
+
+// The top-level fault tests force these registers from the testbench to raise firewall
+// parity and sequencer copy errors, which lint sees as a second driver
+lint_off -rule MULTIDRIVEN -file "*rtl/pdl_firewall.sv" -match "*active_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/pdl_seq_copy.sv" -match "*stored_state_q*"
