@@ -323,6 +323,7 @@ package pdl_seq_pkg;
             if (early.formed[g][c] && late.leaving[g][c])
               ctrl.vote.live[slot_in(early.formed[g], entry.size, c)] = 1'b0;
           end
+          if (late.leaving[g][entry.port]) ctrl.vote.port_free = 1'b1;
         end
       end
     end
@@ -334,14 +335,20 @@ package pdl_seq_pkg;
       group_entry_t entry;
       logic compared;
       core_mask_t aligned;
+      logic [1:0] since;
+      logic [2:0] lead_slot;
       entry = early.table_q.group[g];
       compared = !late.dissolving[g] &&
           (entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT ||
            (entry.state == GROUP_RELEASE && early.step[g] == RELEASE_STEP_LAST));
+      since = late.started[g] ? 2'd1 : early.exit_since[g];
+      lead_slot = {1'b0, slot_in(early.formed[g], entry.size, 32'(lowest(entry.members)))};
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        aligned[c] = entry.members[c] && (!(early.released[c] || leaving[c]) ||
-                                          (slot_in(early.formed[g], entry.size, c) == 2'd0 &&
-                                           (late.started[g] || early.exit_since[g] != 2'd3)));
+        slot_t slot;
+        slot = slot_in(early.formed[g], entry.size, c);
+        aligned[c] = entry.members[c] &&
+            (!(early.released[c] || leaving[c]) || (slot == 2'd0 && since != 2'd3) ||
+             (slot == 2'd1 && {1'b0, since} == 3'd2 - lead_slot));
       end
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (compared && aligned[entry_first(e)] && aligned[entry_second(e)])
