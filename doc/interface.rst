@@ -821,8 +821,15 @@ answered with one of two codes.
 
 - SUCCESS (0) if the group has nothing else outstanding, neither at the port nor in the
   voted path,
-- BUSY (2) otherwise. The arrival bits clear, the group returns to LOCKED and the exit
-  timer stops.
+- BUSY (2) otherwise.
+
+Like any window read, the answer leaves the port only once the port has no read
+outstanding at the interconnect (see `Order of local answers`_). After BUSY the group stays
+in EXIT, and its exit timer keeps running, until the answer has left. If the port hands the
+answer's R beat over in cycle b, the arrival bits clear and the group returns to LOCKED in
+cycle b+2, which stops the timer. A BUSY answer held behind a read that outlasts the
+TIMER_EXIT limit therefore ends in ERR_TIMER_EXIT and the safe state, and the safe state
+drops the answer.
 
 The members receive the answer through their normal input path. After a SUCCESS answer
 the group's request readys are low. Each member is released in the cycle after it

@@ -426,6 +426,14 @@ module pdl_seq_next
             // Group warm reset, pending exit reads are dropped with the flush
             entry.state = GROUP_QUIESCE;
             arrivals = '0;
+            d.exit_waiting[g] = 1'b0;
+          end else if (q.exit_waiting[g]) begin
+            // A BUSY answer leaves the port only behind the port's earlier reads, so the
+            // group stays in EXIT, with its timer running, until the port's read hold drops
+            if (!port_seq_stat_i[owner].read_hold) begin
+              d.exit_waiting[g] = 1'b0;
+              entry.state = (arrivals != '0) ? GROUP_EXIT : GROUP_LOCKED;
+            end
           end else if (arrivals == members && shown_exit[owner] && !safe) begin
             exit_answer[g] = 1'b1;
             exit_busy[g] = busy;
@@ -437,7 +445,8 @@ module pdl_seq_next
               d.exit_lead[g] = 1'b0;
               d.exit_since[g] = '0;
             end else begin
-              entry.state = GROUP_LOCKED;
+              entry.state = GROUP_EXIT;
+              d.exit_waiting[g] = 1'b1;
               arrivals = '0;
             end
           end else begin
@@ -482,6 +491,7 @@ module pdl_seq_next
         entry.members = members;
         arrivals = '0;
         d.exit_success[g] = 1'b0;
+        d.exit_waiting[g] = 1'b0;
         d.exit_lead[g] = 1'b0;
         d.exit_since[g] = '0;
         d.step[g] = '0;
@@ -553,6 +563,7 @@ module pdl_seq_next
       d.step[form_group] = '0;
       d.rewarm[form_group] = 1'b0;
       d.exit_success[form_group] = 1'b0;
+      d.exit_waiting[form_group] = 1'b0;
       d.exit_lead[form_group] = 1'b0;
       d.exit_since[form_group] = '0;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin

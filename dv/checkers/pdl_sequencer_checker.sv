@@ -149,6 +149,17 @@ module pdl_sequencer_checker
       seq_cmp_enable_o != '0 |-> table_q.group[0].state != GROUP_NONE ||
       table_q.group[1].state != GROUP_NONE);
 
+  // A BUSY answer waiting at the port keeps its group in EXIT
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_waiting
+    assert_busy_wait_in_exit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_a.exit_waiting[g] |-> table_q.group[g].state == GROUP_EXIT);
+
+    assert_busy_wait_not_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_a.exit_waiting[g] |-> !state_a.exit_success[g]);
+  end
+
   // The barrier accepts exactly N
   assert_accept_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

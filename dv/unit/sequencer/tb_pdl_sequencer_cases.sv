@@ -132,6 +132,11 @@ module tb_pdl_sequencer_cases;
   core_mask_t rfire_block;
   int rfire_wait[NUM_CORES];
 
+  // A port with reads still at the interconnect keeps a window answer, and its read hold,
+  // for answer_delay cycles after the sequencer gives it
+  int unsigned answer_delay[NUM_CORES];
+  int unsigned answer_left[NUM_CORES];
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
       port_seq_win[p].valid = pend_valid[p];
@@ -139,7 +144,7 @@ module tb_pdl_sequencer_cases;
       port_seq_win[p].data = pend_data[p];
       port_seq_stat[p] = '0;
       port_seq_stat[p].busy = busy[p];
-      port_seq_stat[p].read_hold = pend_valid[p];
+      port_seq_stat[p].read_hold = pend_valid[p] || answer_left[p] != 0;
       core_seq_rfire[p] = rfire_wait[p] == 0 && !rfire_block[p];
     end
   end
@@ -148,12 +153,14 @@ module tb_pdl_sequencer_cases;
     for (int unsigned c = 0; c < NUM_CORES; c++)
     if (rfire_wait[c] >= 0) rfire_wait[c] <= rfire_wait[c] - 1;
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      if (answer_left[p] != 0) answer_left[p] <= answer_left[p] - 1;
       if (seq_port_win[p].valid) begin
         if (!pend_valid[p]) begin
           stray_answers <= stray_answers + 1;
         end else begin
           answers[p].push_back('{pend_op[p], seq_port_win[p].error, seq_port_win[p].data});
           pend_valid[p] <= 1'b0;
+          answer_left[p] <= answer_delay[p];
           if (pend_op[p] == WIN_EXIT && seq_port_win[p].data == WIN_CODE_SUCCESS) begin
             for (int unsigned c = 0; c < NUM_CORES; c++) begin
               if (exit_group[p][c]) rfire_wait[c] <= 1 + int'(slot_of(exit_group[p], c));
@@ -211,6 +218,8 @@ module tb_pdl_sequencer_cases;
     busy = '0;
     rfire_block = '0;
     rfire_wait = '{default: -1};
+    answer_delay = '{default: 0};
+    answer_left = '{default: 0};
     err_seq = '0;
     obs_seq = '0;
     plat_seq_reset_req = '0;
@@ -443,6 +452,49 @@ module tb_pdl_sequencer_cases;
     err_seq = '0;
   endtask
 
+  // A BUSY answer that waits at the port behind a slow read keeps the group in EXIT, so the
+  // exit timer runs on, and the group returns to LOCKED only once the answer has left
+  task automatic test_busy_answer_waits();
+    int unsigned exit_cycles;
+    form(4'b0101, 0);
+    busy[0] = 1'b1;
+    answer_delay[0] = 40;
+    exit_reads(4'b0101);
+    check(take_answer(0, WIN_EXIT, WIN_CODE_BUSY), "BUSY decided while the port is busy");
+    exit_cycles = 0;
+    while (port_seq_stat[0].read_hold) begin
+      if (seq_stat.table_q.group[0].state == GROUP_EXIT) exit_cycles++;
+      tick();
+    end
+    check(exit_cycles >= 38, $sformatf("EXIT for %0d of the answer's 40 waiting cycles",
+                                       exit_cycles));
+    tick();
+    check(seq_stat.table_q.group[0].state == GROUP_LOCKED && seq_port_lock[0] == 2'b10,
+          "LOCKED once the answer has left");
+
+    // The same wait cut short by the exit timer
+    exit_reads(4'b0101);
+    check(take_answer(0, WIN_EXIT, WIN_CODE_BUSY), "second BUSY");
+    tick(20);
+    check(seq_stat.table_q.group[0].state == GROUP_EXIT, "EXIT while the second answer waits");
+    obs_seq.group_expire[0] = 1'b1;
+    tick();
+    obs_seq = '0;
+    check(seq_err[ERR_TIMER_EXIT] == 4'b0101, "exit timer expires while the answer waits");
+    err_seq.safe[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(seq_stat.table_q.group[0].state == GROUP_SAFE, "safe state");
+    busy[0] = 1'b0;
+    err_seq.safe_release[0] = 1'b1;
+    tick();
+    err_seq.iso_release = 4'b0101;
+    tick();
+    err_seq.tested = 4'b0101;
+    tick();
+    err_seq = '0;
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
@@ -474,6 +526,8 @@ module tb_pdl_sequencer_cases;
     test_pair_exit_hold();
     frame_reset();
     test_stray_exit_after_busy();
+    frame_reset();
+    test_busy_answer_waits();
     check(stray_answers == 0, "no answer without a pending access");
     check(seq_err[ERR_CTRL_COPY] == '0, "copies agreed");
 
