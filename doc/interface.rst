@@ -839,6 +839,12 @@ port's lock pin shows free from the next cycle. The group is compared until its 
 member is released, and the group dissolves (GROUP_NONE) at that release. A pending
 firewall commit is applied at the last release.
 
+Every output that a member drives up to and including the cycle in which it takes the
+answer is compared, also where it reaches the compare after the member's release. In a
+degraded triple of slots 0 and 1 the two members' outputs of their answer cycles meet at
+the compare in the cycle after the group dissolves, so the entry of the two members stays
+enabled for that one cycle.
+
 In a triple the port owner is released first, while members 1 and 2 still read the voted
 response buffers. From the owner's release cycle the voted path takes no R or B beat and
 no ready from that port, which now answers the free owner alone. For example, if the

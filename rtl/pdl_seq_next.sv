@@ -160,6 +160,7 @@ module pdl_seq_next
 
     d.held = plat_seq_reset_req_i;
     d.trigger = sync_seq_trigger_i;
+    d.final_compare = '0;
     if (frame_busy) d.frame_step = q.frame_step + 1'b1;
 
     // Requests in priority order: APB, REQUEST by port, trigger
@@ -538,6 +539,9 @@ module pdl_seq_next
         end
       end
       if (dissolving[g]) begin
+        d.final_compare = d.final_compare | final_entries(
+            dissolved_members[g], q.table_q.group[g].size, q.formed[g], tail_since[g] + 2'd1
+        );
         d.table_q.group[g] = '0;
         d.formed[g] = '0;
         d.released = d.released & ~dissolved_members[g];

@@ -30,6 +30,7 @@ package pdl_seq_pkg;
     logic [NUM_GROUPS-1:0] exit_waiting;
     logic [NUM_GROUPS-1:0] exit_lead;
     logic [NUM_GROUPS-1:0][1:0] exit_since;
+    entry_mask_t final_compare;
     logic [NUM_GROUPS-1:0] rewarm;
     logic [NUM_GROUPS-1:0][STEP_W-1:0] step;
     logic [FRAME_STEP_W-1:0] frame_step;
@@ -89,6 +90,25 @@ package pdl_seq_pkg;
     end
     if (size == 2'd2) return (rank == 3'd0) ? 2'd0 : 2'd2;
     return slot_t'(rank);
+  endfunction
+
+  // Entry of a degraded triple of slots 0 and 1 that dissolving at its slot-1 member's
+  // release still owes one compare. Both members' outputs of the cycles they took the EXIT
+  // answer reach the compare in the cycle after the dissolve.
+  function automatic entry_mask_t final_entries(core_mask_t members, logic [1:0] size,
+                                                core_mask_t formed, logic [1:0] since);
+    entry_mask_t mask;
+    logic [NUM_CORES-1:0] low_slot;
+    mask = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      low_slot[c] = members[c] && slot_in(formed, size, c) != 2'd2;
+    end
+    if (size == 2'd3 && since == 2'd2 && count_of(low_slot) == 3'd2 && members == low_slot) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (low_slot[entry_first(e)] && low_slot[entry_second(e)]) mask[e] = 1'b1;
+      end
+    end
+    return mask;
   endfunction
 
   // Datapath controls of a state, registered by each copy
@@ -218,6 +238,7 @@ package pdl_seq_pkg;
           ctrl.cmp_enable[e] = 1'b1;
       end
     end
+    ctrl.cmp_enable = ctrl.cmp_enable | state.final_compare;
 
     // STATUS words, a group port answers with its owner's view
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
@@ -355,6 +376,10 @@ package pdl_seq_pkg;
         if (compared && aligned[entry_first(e)] && aligned[entry_second(e)])
           ctrl.cmp_enable[e] = 1'b1;
       end
+      if (late.dissolving[g])
+        ctrl.cmp_enable = ctrl.cmp_enable | final_entries(
+            entry.members, entry.size, early.formed[g], early.exit_since[g]
+        );
     end
 
     return ctrl;

@@ -495,6 +495,41 @@ module tb_pdl_sequencer_cases;
     err_seq = '0;
   endtask
 
+  // Degraded triple of slots 0 and 1: the outputs both members drive in the cycles they take
+  // the EXIT answer meet at the compare in the cycle after the slot-1 member's R handshake,
+  // which is the cycle after the group dissolves
+  task automatic test_degraded_exit_compare();
+    int unsigned final_seen;
+    int unsigned after_seen;
+    form(4'b0111, 0);
+    err_seq.isolate[2] = 1'b1;
+    tick();
+    err_seq = '0;
+    tick(2);
+    check(seq_stat.table_q.group[0].members == 4'b0011 && seq_vote_ctrl.live == 3'b011,
+          "slot 2 isolated, slots 0 and 1 go on");
+    issue(0, WIN_EXIT);
+    core_seq_exit[0] = 1'b1;
+    tick();
+    core_seq_exit = 4'b0010;
+    tick();
+    core_seq_exit = '0;
+    while (!core_seq_rfire[1]) tick();
+    tick();
+    check(seq_stat.table_q.group[0].state == GROUP_NONE, "group dissolved at the last release");
+    final_seen = seq_cmp_enable == entries_of(4'b0011);
+    tick();
+    after_seen = seq_cmp_enable == '0;
+    check(final_seen, "answer-cycle outputs of slots 0 and 1 compared after the dissolve");
+    check(after_seen, "compare off one cycle later");
+    check(take_answer(0, WIN_EXIT, WIN_CODE_SUCCESS), "exit answered SUCCESS");
+    err_seq.iso_release = 4'b0100;
+    tick();
+    err_seq.tested = 4'b0100;
+    tick();
+    err_seq = '0;
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
@@ -528,6 +563,8 @@ module tb_pdl_sequencer_cases;
     test_stray_exit_after_busy();
     frame_reset();
     test_busy_answer_waits();
+    frame_reset();
+    test_degraded_exit_compare();
     check(stray_answers == 0, "no answer without a pending access");
     check(seq_err[ERR_CTRL_COPY] == '0, "copies agreed");
 
