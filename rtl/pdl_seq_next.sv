@@ -433,7 +433,7 @@ module pdl_seq_next
             // group stays in EXIT, with its timer running, until the port's read hold drops
             if (!port_seq_stat_i[owner].read_hold) begin
               d.exit_waiting[g] = 1'b0;
-              entry.state = (arrivals != '0) ? GROUP_EXIT : GROUP_LOCKED;
+              entry.state = (arrivals == '0) ? GROUP_LOCKED : GROUP_EXIT;
             end
           end else if (arrivals == members && shown_exit[owner] && !safe) begin
             exit_answer[g] = 1'b1;
