@@ -355,6 +355,10 @@ module pdl_seq_next
       busy = port_seq_stat_i[owner].busy || (entry.size == 2'd3 && vote_seq_busy_i);
       safe = err_seq_i.safe[g] && entry.state != GROUP_NONE && entry.state != GROUP_SAFE;
 
+      // A BUSY answer leaves the port only behind the port's earlier reads. The group is
+      // shown in EXIT, with its timer running, until the port's read hold drops.
+      d.exit_waiting[g] = q.exit_waiting[g] && port_seq_stat_i[owner].read_hold;
+
       // Member exit reads, counted in the member's own view
       arrivals = q.exit_arrived & members;
       if (!q.exit_success[g] && (entry.state == GROUP_RELEASE || entry.state == GROUP_LOCKED ||
@@ -428,13 +432,6 @@ module pdl_seq_next
             entry.state = GROUP_QUIESCE;
             arrivals = '0;
             d.exit_waiting[g] = 1'b0;
-          end else if (q.exit_waiting[g]) begin
-            // A BUSY answer leaves the port only behind the port's earlier reads, so the
-            // group stays in EXIT, with its timer running, until the port's read hold drops
-            if (!port_seq_stat_i[owner].read_hold) begin
-              d.exit_waiting[g] = 1'b0;
-              entry.state = (arrivals == '0) ? GROUP_LOCKED : GROUP_EXIT;
-            end
           end else if (arrivals == members && shown_exit[owner] && !safe) begin
             exit_answer[g] = 1'b1;
             exit_busy[g] = busy;
@@ -446,9 +443,9 @@ module pdl_seq_next
               d.exit_lead[g] = 1'b0;
               d.exit_since[g] = '0;
             end else begin
-              entry.state = GROUP_EXIT;
-              d.exit_waiting[g] = 1'b1;
+              entry.state = GROUP_LOCKED;
               arrivals = '0;
+              d.exit_waiting[g] = 1'b1;
             end
           end else begin
             entry.state = (arrivals != '0) ? GROUP_EXIT : GROUP_LOCKED;
@@ -508,6 +505,10 @@ module pdl_seq_next
           GROUP_RELEASE:
           ev.err[ERR_TIMER_RELEASE] = ev.err[ERR_TIMER_RELEASE] | q.table_q.group[g].members;
           GROUP_EXIT: ev.err[ERR_TIMER_EXIT] = ev.err[ERR_TIMER_EXIT] | q.table_q.group[g].members;
+          // Shown in EXIT while its BUSY answer waits
+          GROUP_LOCKED:
+          if (q.exit_waiting[g])
+            ev.err[ERR_TIMER_EXIT] = ev.err[ERR_TIMER_EXIT] | q.table_q.group[g].members;
           GROUP_QUIESCE:
           ev.err[ERR_TIMER_QUIESCE] = ev.err[ERR_TIMER_QUIESCE] | q.table_q.group[g].members;
           default: ;
@@ -540,8 +541,7 @@ module pdl_seq_next
       end
       if (dissolving[g]) begin
         d.final_compare = d.final_compare | final_entries(
-            dissolved_members[g], q.table_q.group[g].size, q.formed[g], tail_since[g] + 2'd1
-        );
+            dissolved_members[g], q.table_q.group[g].size, q.formed[g], tail_since[g] + 2'd1);
         d.table_q.group[g] = '0;
         d.formed[g] = '0;
         d.released = d.released & ~dissolved_members[g];

@@ -229,6 +229,10 @@ module pdl_sequencer
   always_comb begin
     seq_stat_o = '0;
     seq_stat_o.table_q = state_a.table_q;
+    // A group whose BUSY answer still waits at its port is in EXIT to everyone else
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (state_a.exit_waiting[g]) seq_stat_o.table_q.group[g].state = GROUP_EXIT;
+    end
     seq_stat_o.join_state = state_a.join_state;
     seq_stat_o.join_size = state_a.join_size;
     seq_stat_o.call = state_a.call;

@@ -151,16 +151,18 @@ module pdl_sequencer_checker
 
   // A final compare lasts one cycle and follows a dissolve of a degraded triple
   assert_final_compare_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_a.final_compare != '0 |-> ($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_a.final_compare != '0 |-> ($past(
       seq_vote_ctrl_o.active
   ) && !seq_vote_ctrl_o.active) ##1 state_a.final_compare == '0);
 
-  // A BUSY answer waiting at the port keeps its group in EXIT
+  // While a BUSY answer waits at its port, the group is shown in EXIT and gets no second
+  // EXIT answer
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_waiting
     assert_busy_wait_in_exit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        state_a.exit_waiting[g] |-> table_q.group[g].state == GROUP_EXIT);
+        state_a.exit_waiting[g] |-> table_q.group[g].state == GROUP_EXIT &&
+        !(seq_port_win_o[state_a.table_q.group[g].port].valid &&
+          port_seq_win_i[state_a.table_q.group[g].port].op == WIN_EXIT));
 
     assert_busy_wait_not_granted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

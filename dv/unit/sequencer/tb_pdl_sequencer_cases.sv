@@ -159,7 +159,7 @@ module tb_pdl_sequencer_cases;
           stray_answers <= stray_answers + 1;
         end else begin
           answers[p].push_back('{pend_op[p], seq_port_win[p].error, seq_port_win[p].data});
-          pend_valid[p] <= 1'b0;
+          pend_valid[p]  <= 1'b0;
           answer_left[p] <= answer_delay[p];
           if (pend_op[p] == WIN_EXIT && seq_port_win[p].data == WIN_CODE_SUCCESS) begin
             for (int unsigned c = 0; c < NUM_CORES; c++) begin
@@ -466,8 +466,8 @@ module tb_pdl_sequencer_cases;
       if (seq_stat.table_q.group[0].state == GROUP_EXIT) exit_cycles++;
       tick();
     end
-    check(exit_cycles >= 38, $sformatf("EXIT for %0d of the answer's 40 waiting cycles",
-                                       exit_cycles));
+    check(exit_cycles >= 38, $sformatf("EXIT for %0d of the answer's 40 waiting cycles", exit_cycles
+          ));
     tick();
     check(seq_stat.table_q.group[0].state == GROUP_LOCKED && seq_port_lock[0] == 2'b10,
           "LOCKED once the answer has left");
