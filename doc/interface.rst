@@ -905,7 +905,33 @@ A named member is left out of the vote from the cycle after it is named, so a se
 diverging within the detection window of the first meets a degraded triple and ends in
 the safe state. A voted request leaves only when two live members agree on it.
 Disagreements in a triple are reported only as ERR_OUTVOTE or ERR_NO_MAJORITY, never as
-ERR_MISMATCH.
+ERR_MISMATCH, with the one exception of the exit tail below.
+
+Exit tail
+---------
+
+A member stops voting at its release, but its outputs up to the cycle in which it takes
+the EXIT answer are still compared (see `Leaving a group`_). A disagreement is judged in
+the cycle after the compare. If by then both cores of the disagreeing entry have been
+released, or the group has dissolved, there is no member left to outvote and no group to
+stop, so the vote cannot apply. Such a disagreement is reported as ERR_MISMATCH instead.
+
+- It names both cores of the entry.
+- The integrity pins show it two cycles after the compare, so an output that slot k
+  drives in cycle u shows in u-k+4, the same bound as in a pair. They light the ports of
+  the named cores and, while the group still exists, the ports of every core it was formed
+  with.
+- There is no further reaction. The named cores are free, so they are neither held in warm
+  reset nor isolated, and a member that has not been released yet finishes its exit.
+
+For example, if the slot-0 member of a full triple takes the answer in cycle t, the
+outputs of the three answer cycles (t, t+1 and t+2) meet at the compare in t+2 and are
+judged in t+3, after the group has dissolved. A divergence of any one member in its answer
+cycle makes two entries disagree, so all three cores are named, and their three integrity
+pins show the error in t+4. In a degraded triple of slots 0 and 1 the same outputs meet in
+the cycle after the dissolve, and a divergence there names the two members and lights their
+two ports. A disagreement judged while a core of the entry is still a member is voted as
+described above.
 
 Firewall
 ========
@@ -1013,8 +1039,9 @@ dissolves. In the table, members means the members of the group concerned.
      - ERR_MISMATCH
      - integrity
      - The two members of a pair differ in any compared bit (AW, W, AR, RREADY, BREADY,
-       halt and WFI status, payload parity).
-     - both members
+       halt and WFI status, payload parity), or two cores of a triple differ after both
+       have left it (see `Exit tail`_).
+     - both cores compared
      - t+4 (see below)
    * - 2
      - ERR_OUTVOTE
