@@ -160,7 +160,7 @@ module pdl_seq_next
 
     d.held = plat_seq_reset_req_i;
     d.trigger = sync_seq_trigger_i;
-    d.final_compare = '0;
+    d.tail_compare = '0;
     if (frame_busy) d.frame_step = q.frame_step + 1'b1;
 
     // Requests in priority order: APB, REQUEST by port, trigger
@@ -505,15 +505,14 @@ module pdl_seq_next
           GROUP_RELEASE:
           ev.err[ERR_TIMER_RELEASE] = ev.err[ERR_TIMER_RELEASE] | q.table_q.group[g].members;
           GROUP_EXIT: ev.err[ERR_TIMER_EXIT] = ev.err[ERR_TIMER_EXIT] | q.table_q.group[g].members;
-          // Shown in EXIT while its BUSY answer waits
-          GROUP_LOCKED:
-          if (q.exit_waiting[g])
-            ev.err[ERR_TIMER_EXIT] = ev.err[ERR_TIMER_EXIT] | q.table_q.group[g].members;
           GROUP_QUIESCE:
           ev.err[ERR_TIMER_QUIESCE] = ev.err[ERR_TIMER_QUIESCE] | q.table_q.group[g].members;
           default: ;
         endcase
       end
+      // A waiting BUSY group is shown in EXIT
+      if (obs_seq_i.group_expire[g] && q.exit_waiting[g])
+        ev.err[ERR_TIMER_EXIT] = ev.err[ERR_TIMER_EXIT] | q.table_q.group[g].members;
 
       d.exit_arrived = (d.exit_arrived & ~q.table_q.group[g].members) | arrivals;
       d.table_q.group[g] = entry;
@@ -539,8 +538,17 @@ module pdl_seq_next
           d.table_q.core[c] = '0;
         end
       end
+      if (in_tail[g] && !dissolving[g]) begin
+        d.tail_compare = d.tail_compare | held_entries(
+          d.table_q.group[g].members,
+          q.table_q.group[g].size,
+          q.formed[g],
+          q.released | leaving[g],
+          d.exit_since[g]
+        );
+      end
       if (dissolving[g]) begin
-        d.final_compare = d.final_compare | final_entries(
+        d.tail_compare = d.tail_compare | final_entries(
             dissolved_members[g], q.table_q.group[g].size, q.formed[g], tail_since[g] + 2'd1);
         d.table_q.group[g] = '0;
         d.formed[g] = '0;

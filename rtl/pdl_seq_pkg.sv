@@ -30,7 +30,7 @@ package pdl_seq_pkg;
     logic [NUM_GROUPS-1:0] exit_waiting;
     logic [NUM_GROUPS-1:0] exit_lead;
     logic [NUM_GROUPS-1:0][1:0] exit_since;
-    entry_mask_t final_compare;
+    entry_mask_t tail_compare;
     logic [NUM_GROUPS-1:0] rewarm;
     logic [NUM_GROUPS-1:0][STEP_W-1:0] step;
     logic [FRAME_STEP_W-1:0] frame_step;
@@ -107,6 +107,40 @@ package pdl_seq_pkg;
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (low_slot[entry_first(e)] && low_slot[entry_second(e)]) mask[e] = 1'b1;
       end
+    end
+    return mask;
+  endfunction
+
+  // Entries that only the deskew's held slot-1 tap aligns in a triple's exit tail. A
+  // released slot-1 member's output of the cycle it took the EXIT answer reaches the compare
+  // in its release cycle, 2 - s cycles after the lead (the lowest member left, in slot s)
+  // took the answer. These are formed from the next state and registered on their own.
+  function automatic entry_mask_t held_entries(core_mask_t members, logic [1:0] size,
+                                               core_mask_t formed, core_mask_t released,
+                                               logic [1:0] since);
+    entry_mask_t mask;
+    core_mask_t held;
+    core_mask_t aligned;
+    logic [2:0] lead_slot;
+    mask = '0;
+    lead_slot = {1'b0, slot_in(formed, size, 32'(lowest(members)))};
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      slot_t slot;
+      slot = slot_in(formed, size, c);
+      held[c] = members[c] && released[c] && slot == 2'd1 && {1'b0, since} == 3'd2 - lead_slot;
+      aligned[c] = members[c] && (!released[c] || (slot == 2'd0 && since != 2'd3) || held[c]);
+    end
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      if ((held[entry_first(
+              e
+          )] && aligned[entry_second(
+              e
+          )]) || (aligned[entry_first(
+              e
+          )] && held[entry_second(
+              e
+          )]))
+        mask[e] = 1'b1;
     end
     return mask;
   endfunction
@@ -198,7 +232,6 @@ package pdl_seq_pkg;
       group_entry_t entry;
       logic compared;
       core_mask_t aligned;
-      logic [2:0] lead_slot;
       entry = state.table_q.group[g];
       if (entry.state != GROUP_NONE && entry.size == 2'd3) begin
         ctrl.vote.active = 1'b1;
@@ -219,18 +252,13 @@ package pdl_seq_pkg;
           (entry.state == GROUP_RELEASE && state.step[g] == RELEASE_STEP_LAST);
 
       // Exit tail. A released slot-0 member keeps its tap, and its free outputs reach the
-      // compare two cycles after its release. A released slot-1 member moves to slot 0 of its
-      // own port, but the deskew holds its slot-1 tap in its release cycle, when its output of
-      // the cycle it took the EXIT answer reaches the compare. In lockstep that cycle comes
-      // 2 - s cycles after the lead (the lowest member left, in slot s) took the answer. A
-      // released slot-2 member's entries stop at its release.
-      lead_slot = {1'b0, slot_in(state.formed[g], entry.size, 32'(lowest(entry.members)))};
+      // compare two cycles after its release. A released slot-1 member's last compare comes
+      // from the held tap and is added apart (tail_compare). A released slot-2 member's
+      // entries stop at its release.
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        slot_t slot;
-        slot = slot_in(state.formed[g], entry.size, c);
         aligned[c] = entry.members[c] &&
-            (!state.released[c] || (slot == 2'd0 && state.exit_since[g] != 2'd3) ||
-             (slot == 2'd1 && {1'b0, state.exit_since[g]} == 3'd2 - lead_slot));
+            (!state.released[c] ||
+             (slot_in(state.formed[g], entry.size, c) == 2'd0 && state.exit_since[g] != 2'd3));
       end
 
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
@@ -238,7 +266,6 @@ package pdl_seq_pkg;
           ctrl.cmp_enable[e] = 1'b1;
       end
     end
-    ctrl.cmp_enable = ctrl.cmp_enable | state.final_compare;
 
     // STATUS words, a group port answers with its owner's view
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
@@ -357,29 +384,19 @@ package pdl_seq_pkg;
       group_entry_t entry;
       logic compared;
       core_mask_t aligned;
-      logic [1:0] since;
-      logic [2:0] lead_slot;
       entry = early.table_q.group[g];
       compared = !late.dissolving[g] &&
           (entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT ||
            (entry.state == GROUP_RELEASE && early.step[g] == RELEASE_STEP_LAST));
-      since = late.started[g] ? 2'd1 : early.exit_since[g];
-      lead_slot = {1'b0, slot_in(early.formed[g], entry.size, 32'(lowest(entry.members)))};
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        slot_t slot;
-        slot = slot_in(early.formed[g], entry.size, c);
-        aligned[c] = entry.members[c] &&
-            (!(early.released[c] || leaving[c]) || (slot == 2'd0 && since != 2'd3) ||
-             (slot == 2'd1 && {1'b0, since} == 3'd2 - lead_slot));
+        aligned[c] = entry.members[c] && (!(early.released[c] || leaving[c]) ||
+                                          (slot_in(early.formed[g], entry.size, c) == 2'd0 &&
+                                           (late.started[g] || early.exit_since[g] != 2'd3)));
       end
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (compared && aligned[entry_first(e)] && aligned[entry_second(e)])
           ctrl.cmp_enable[e] = 1'b1;
       end
-      if (late.dissolving[g])
-        ctrl.cmp_enable = ctrl.cmp_enable | final_entries(
-            entry.members, entry.size, early.formed[g], early.exit_since[g]
-        );
     end
 
     return ctrl;

@@ -204,7 +204,9 @@ module pdl_sequencer
     seq_vote_ctrl_o.flush = ctrl_a.vote.flush || ctrl_b.vote.flush;
   end
 
-  assign seq_cmp_enable_o = ctrl_a.cmp_enable;
+  // The exit tail's compares of the held slot-1 tap and after a dissolve come registered
+  // from the state, off the decode
+  assign seq_cmp_enable_o = ctrl_a.cmp_enable | state_a.tail_compare;
   assign seq_port_status_o = ctrl_a.status;
   assign seq_port_win_o = event_a.answer;
 

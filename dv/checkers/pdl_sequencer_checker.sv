@@ -143,17 +143,16 @@ module pdl_sequencer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_stat_o.join_state == JOIN_IDLE |-> seq_stat_o.call == '0 && seq_stat_o.accepted == '0);
 
-  // Compare entries only between live members of one group, or for one cycle after an exit
+  // Compare entries only between members of one group, or for one cycle after an exit
   assert_compare_members :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_cmp_enable_o != '0 |-> table_q.group[0].state != GROUP_NONE ||
-      table_q.group[1].state != GROUP_NONE || state_a.final_compare != '0);
+      table_q.group[1].state != GROUP_NONE || state_a.tail_compare != '0);
 
-  // A final compare lasts one cycle and follows a dissolve of a degraded triple
-  assert_final_compare_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_a.final_compare != '0 |-> ($past(
-      seq_vote_ctrl_o.active
-  ) && !seq_vote_ctrl_o.active) ##1 state_a.final_compare == '0);
+  // The exit tail's extra compares last one cycle each
+  assert_tail_compare_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_a.tail_compare != '0 |=> state_a.tail_compare == '0);
 
   // While a BUSY answer waits at its port, the group is shown in EXIT and gets no second
   // EXIT answer
