@@ -153,6 +153,8 @@ module pdl_seq_next
   logic [NUM_GROUPS-1:0][1:0] tail_since;
   logic [NUM_GROUPS-1:0] exit_answer;
   logic [NUM_GROUPS-1:0] exit_busy;
+  // The tail's distance in the next cycle if the lead has taken the answer by then
+  logic [NUM_GROUPS-1:0][1:0] lead_since;
 
   always_comb begin
     d = q;
@@ -337,6 +339,10 @@ module pdl_seq_next
     tail_since = '0;
     exit_answer = '0;
     exit_busy = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      lead_since[g] = 2'd1;
+      if (q.exit_lead[g]) lead_since[g] = (q.exit_since[g] == 2'd3) ? 2'd3 : q.exit_since[g] + 2'd1;
+    end
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_entry_t entry;
       core_mask_t members;
@@ -538,18 +544,16 @@ module pdl_seq_next
           d.table_q.core[c] = '0;
         end
       end
-      if (in_tail[g] && !dissolving[g]) begin
-        d.tail_compare = d.tail_compare | held_entries(
-          d.table_q.group[g].members,
-          q.table_q.group[g].size,
-          q.formed[g],
-          q.released | leaving[g],
-          d.exit_since[g]
-        );
-      end
+      // Also the final compare of a degraded triple of slots 0 and 1, after its dissolve
+      d.tail_compare = d.tail_compare | held_entries(
+        d.table_q.group[g].members,
+        q.table_q.group[g].size,
+        q.formed[g],
+        q.released,
+        leaving[g],
+        lead_since[g]
+      );
       if (dissolving[g]) begin
-        d.tail_compare = d.tail_compare | final_entries(
-            dissolved_members[g], q.table_q.group[g].size, q.formed[g], tail_since[g] + 2'd1);
         d.table_q.group[g] = '0;
         d.formed[g] = '0;
         d.released = d.released & ~dissolved_members[g];

@@ -92,55 +92,38 @@ package pdl_seq_pkg;
     return slot_t'(rank);
   endfunction
 
-  // Entry of a degraded triple of slots 0 and 1 that dissolving at its slot-1 member's
-  // release still owes one compare. Both members' outputs of the cycles they took the EXIT
-  // answer reach the compare in the cycle after the dissolve.
-  function automatic entry_mask_t final_entries(core_mask_t members, logic [1:0] size,
-                                                core_mask_t formed, logic [1:0] since);
-    entry_mask_t mask;
-    logic [NUM_CORES-1:0] low_slot;
-    mask = '0;
-    for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      low_slot[c] = members[c] && slot_in(formed, size, c) != 2'd2;
-    end
-    if (size == 2'd3 && since == 2'd2 && count_of(low_slot) == 3'd2 && members == low_slot) begin
-      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-        if (low_slot[entry_first(e)] && low_slot[entry_second(e)]) mask[e] = 1'b1;
-      end
-    end
-    return mask;
-  endfunction
-
   // Entries that only the deskew's held slot-1 tap aligns in a triple's exit tail. A
   // released slot-1 member's output of the cycle it took the EXIT answer reaches the compare
   // in its release cycle, 2 - s cycles after the lead (the lowest member left, in slot s)
-  // took the answer. These are formed from the next state and registered on their own.
+  // took the answer. In lockstep that is the cycle after the member leaves, so everything
+  // but this cycle's leaving mask comes from the current state, and the late handshakes
+  // only gate the result. Since is the tail's distance in the next cycle.
   function automatic entry_mask_t held_entries(core_mask_t members, logic [1:0] size,
                                                core_mask_t formed, core_mask_t released,
-                                               logic [1:0] since);
+                                               core_mask_t leaving, logic [1:0] since);
     entry_mask_t mask;
     core_mask_t held;
-    core_mask_t aligned;
+    core_mask_t staying;
+    core_mask_t kept;
     logic [2:0] lead_slot;
     mask = '0;
     lead_slot = {1'b0, slot_in(formed, size, 32'(lowest(members)))};
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       slot_t slot;
       slot = slot_in(formed, size, c);
-      held[c] = members[c] && released[c] && slot == 2'd1 && {1'b0, since} == 3'd2 - lead_slot;
-      aligned[c] = members[c] && (!released[c] || (slot == 2'd0 && since != 2'd3) || held[c]);
+      held[c] = members[c] && !released[c] && slot == 2'd1 && {1'b0, since} == 3'd2 - lead_slot;
+      staying[c] = members[c] && !released[c];
+      kept[c] = members[c] && slot == 2'd0 && since != 2'd3;
     end
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-      if ((held[entry_first(
-              e
-          )] && aligned[entry_second(
-              e
-          )]) || (aligned[entry_first(
-              e
-          )] && held[entry_second(
-              e
-          )]))
-        mask[e] = 1'b1;
+      core_idx_t first;
+      core_idx_t second;
+      first = core_idx_t'(entry_first(e));
+      second = core_idx_t'(entry_second(e));
+      mask[e] = (leaving[first] && held[first] &&
+                 (kept[second] || (staying[second] && !leaving[second]))) ||
+          (leaving[second] && held[second] &&
+           (kept[first] || (staying[first] && !leaving[first])));
     end
     return mask;
   endfunction
