@@ -153,6 +153,8 @@ module pdl_seq_next
   logic [NUM_GROUPS-1:0][1:0] tail_since;
   logic [NUM_GROUPS-1:0] exit_answer;
   logic [NUM_GROUPS-1:0] exit_busy;
+  // The tail's distance in the next cycle if the lead has taken the answer by then
+  logic [NUM_GROUPS-1:0][1:0] lead_since;
 
   always_comb begin
     d = q;
@@ -160,6 +162,7 @@ module pdl_seq_next
 
     d.held = plat_seq_reset_req_i;
     d.trigger = sync_seq_trigger_i;
+    d.tail_compare = '0;
     if (frame_busy) d.frame_step = q.frame_step + 1'b1;
 
     // Requests in priority order: APB, REQUEST by port, trigger
@@ -337,6 +340,10 @@ module pdl_seq_next
     exit_answer = '0;
     exit_busy = '0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      lead_since[g] = 2'd1;
+      if (q.exit_lead[g]) lead_since[g] = (q.exit_since[g] == 2'd3) ? 2'd3 : q.exit_since[g] + 2'd1;
+    end
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_entry_t entry;
       core_mask_t members;
       core_mask_t arrivals;
@@ -353,6 +360,10 @@ module pdl_seq_next
       owner = entry.port;
       busy = port_seq_stat_i[owner].busy || (entry.size == 2'd3 && vote_seq_busy_i);
       safe = err_seq_i.safe[g] && entry.state != GROUP_NONE && entry.state != GROUP_SAFE;
+
+      // A BUSY answer leaves the port only behind the port's earlier reads. The group is
+      // shown in EXIT, with its timer running, until the port's read hold drops.
+      d.exit_waiting[g] = q.exit_waiting[g] && port_seq_stat_i[owner].read_hold;
 
       // Member exit reads, counted in the member's own view
       arrivals = q.exit_arrived & members;
@@ -426,6 +437,7 @@ module pdl_seq_next
             // Group warm reset, pending exit reads are dropped with the flush
             entry.state = GROUP_QUIESCE;
             arrivals = '0;
+            d.exit_waiting[g] = 1'b0;
           end else if (arrivals == members && shown_exit[owner] && !safe) begin
             exit_answer[g] = 1'b1;
             exit_busy[g] = busy;
@@ -439,6 +451,7 @@ module pdl_seq_next
             end else begin
               entry.state = GROUP_LOCKED;
               arrivals = '0;
+              d.exit_waiting[g] = 1'b1;
             end
           end else begin
             entry.state = (arrivals != '0) ? GROUP_EXIT : GROUP_LOCKED;
@@ -482,6 +495,7 @@ module pdl_seq_next
         entry.members = members;
         arrivals = '0;
         d.exit_success[g] = 1'b0;
+        d.exit_waiting[g] = 1'b0;
         d.exit_lead[g] = 1'b0;
         d.exit_since[g] = '0;
         d.step[g] = '0;
@@ -502,6 +516,9 @@ module pdl_seq_next
           default: ;
         endcase
       end
+      // A waiting BUSY group is shown in EXIT
+      if (obs_seq_i.group_expire[g] && q.exit_waiting[g])
+        ev.err[ERR_TIMER_EXIT] = ev.err[ERR_TIMER_EXIT] | q.table_q.group[g].members;
 
       d.exit_arrived = (d.exit_arrived & ~q.table_q.group[g].members) | arrivals;
       d.table_q.group[g] = entry;
@@ -527,6 +544,15 @@ module pdl_seq_next
           d.table_q.core[c] = '0;
         end
       end
+      // Also the final compare of a degraded triple of slots 0 and 1, after its dissolve
+      d.tail_compare = d.tail_compare | held_entries(
+        d.table_q.group[g].members,
+        q.table_q.group[g].size,
+        q.formed[g],
+        q.released,
+        leaving[g],
+        lead_since[g]
+      );
       if (dissolving[g]) begin
         d.table_q.group[g] = '0;
         d.formed[g] = '0;
@@ -553,6 +579,7 @@ module pdl_seq_next
       d.step[form_group] = '0;
       d.rewarm[form_group] = 1'b0;
       d.exit_success[form_group] = 1'b0;
+      d.exit_waiting[form_group] = 1'b0;
       d.exit_lead[form_group] = 1'b0;
       d.exit_since[form_group] = '0;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin

@@ -204,7 +204,9 @@ module pdl_sequencer
     seq_vote_ctrl_o.flush = ctrl_a.vote.flush || ctrl_b.vote.flush;
   end
 
-  assign seq_cmp_enable_o = ctrl_a.cmp_enable;
+  // The exit tail's compares of the held slot-1 tap and after a dissolve come registered
+  // from the state, off the decode
+  assign seq_cmp_enable_o = ctrl_a.cmp_enable | state_a.tail_compare;
   assign seq_port_status_o = ctrl_a.status;
   assign seq_port_win_o = event_a.answer;
 
@@ -229,6 +231,10 @@ module pdl_sequencer
   always_comb begin
     seq_stat_o = '0;
     seq_stat_o.table_q = state_a.table_q;
+    // A group whose BUSY answer still waits at its port is in EXIT to everyone else
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (state_a.exit_waiting[g]) seq_stat_o.table_q.group[g].state = GROUP_EXIT;
+    end
     seq_stat_o.join_state = state_a.join_state;
     seq_stat_o.join_size = state_a.join_size;
     seq_stat_o.call = state_a.call;

@@ -143,11 +143,30 @@ module pdl_sequencer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_stat_o.join_state == JOIN_IDLE |-> seq_stat_o.call == '0 && seq_stat_o.accepted == '0);
 
-  // Compare entries only between live members of one group
+  // Compare entries only between members of one group, or for one cycle after an exit
   assert_compare_members :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_cmp_enable_o != '0 |-> table_q.group[0].state != GROUP_NONE ||
-      table_q.group[1].state != GROUP_NONE);
+      table_q.group[1].state != GROUP_NONE || state_a.tail_compare != '0);
+
+  // The exit tail's extra compares last one cycle each
+  assert_tail_compare_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_a.tail_compare != '0 |=> state_a.tail_compare == '0);
+
+  // While a BUSY answer waits at its port, the group is shown in EXIT and gets no second
+  // EXIT answer
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_waiting
+    assert_busy_wait_in_exit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_a.exit_waiting[g] |-> table_q.group[g].state == GROUP_EXIT &&
+        !(seq_port_win_o[state_a.table_q.group[g].port].valid &&
+          port_seq_win_i[state_a.table_q.group[g].port].op == WIN_EXIT));
+
+    assert_busy_wait_not_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_a.exit_waiting[g] |-> !state_a.exit_success[g]);
+  end
 
   // The barrier accepts exactly N
   assert_accept_count :

@@ -133,6 +133,11 @@
   core_mask_t rfire_block = '0;
   int rfire_wait[NUM_CORES];
 
+  // A port with reads still at the interconnect keeps a window answer, and its read hold,
+  // for answer_delay cycles after the sequencer gives it
+  int unsigned answer_delay[NUM_CORES] = '{default: 0};
+  int unsigned answer_left[NUM_CORES] = '{default: 0};
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
       port_seq_win[p].valid = pend_valid[p];
@@ -140,7 +145,7 @@
       port_seq_win[p].data = pend_data[p];
       port_seq_stat[p] = '0;
       port_seq_stat[p].busy = busy[p];
-      port_seq_stat[p].read_hold = pend_valid[p];
+      port_seq_stat[p].read_hold = pend_valid[p] || answer_left[p] != 0;
       core_seq_rfire[p] = rfire_wait[p] == 0 && !rfire_block[p];
     end
   end
@@ -149,12 +154,14 @@
     for (int unsigned c = 0; c < NUM_CORES; c++)
     if (rfire_wait[c] >= 0) rfire_wait[c] <= rfire_wait[c] - 1;
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      if (answer_left[p] != 0) answer_left[p] <= answer_left[p] - 1;
       if (seq_port_win[p].valid) begin
         if (!pend_valid[p]) begin
           stray_answers <= stray_answers + 1;
         end else begin
           answers[p].push_back('{pend_op[p], seq_port_win[p].error, seq_port_win[p].data});
-          pend_valid[p] <= 1'b0;
+          pend_valid[p]  <= 1'b0;
+          answer_left[p] <= answer_delay[p];
           if (pend_op[p] == WIN_EXIT) begin
             for (int unsigned c = 0; c < NUM_CORES; c++) begin
               if (exit_group[p][c]) rfire_wait[c] <= 1 + int'(ref_slot(exit_group[p], c));

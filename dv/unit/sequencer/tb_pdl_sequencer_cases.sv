@@ -13,6 +13,8 @@ module tb_pdl_sequencer_cases;
     busy = '0;
     rfire_block = '0;
     rfire_wait = '{default: -1};
+    answer_delay = '{default: 0};
+    answer_left = '{default: 0};
     err_seq = '0;
     obs_seq = '0;
     plat_seq_reset_req = '0;
@@ -226,6 +228,84 @@ module tb_pdl_sequencer_cases;
     err_seq = '0;
   endtask
 
+  // A BUSY answer that waits at the port behind a slow read keeps the group in EXIT, so the
+  // exit timer runs on, and the group returns to LOCKED only once the answer has left
+  task automatic test_busy_answer_waits();
+    int unsigned exit_cycles;
+    form(4'b0101, 0);
+    busy[0] = 1'b1;
+    answer_delay[0] = 40;
+    exit_reads(4'b0101);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_BUSY), "BUSY decided while the port is busy");
+    exit_cycles = 0;
+    while (port_seq_stat[0].read_hold) begin
+      if (seq_stat.table_q.group[0].state == GROUP_EXIT) exit_cycles++;
+      tick();
+    end
+    check(exit_cycles >= 38, $sformatf("EXIT for %0d of the answer's 40 waiting cycles", exit_cycles
+          ));
+    tick();
+    check(seq_stat.table_q.group[0].state == GROUP_LOCKED && seq_port_lock[0] == 2'b10,
+          "LOCKED once the answer has left");
+
+    // The same wait cut short by the exit timer
+    exit_reads(4'b0101);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_BUSY), "second BUSY");
+    tick(20);
+    check(seq_stat.table_q.group[0].state == GROUP_EXIT, "EXIT while the second answer waits");
+    obs_seq.group_expire[0] = 1'b1;
+    tick();
+    obs_seq = '0;
+    check(seq_err[ERR_TIMER_EXIT] == 4'b0101, "exit timer expires while the answer waits");
+    err_seq.safe[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(seq_stat.table_q.group[0].state == GROUP_SAFE, "safe state");
+    busy[0] = 1'b0;
+    err_seq.safe_release[0] = 1'b1;
+    tick();
+    err_seq.iso_release = 4'b0101;
+    tick();
+    err_seq.tested = 4'b0101;
+    tick();
+    err_seq = '0;
+  endtask
+
+  // Degraded triple of slots 0 and 1: the outputs both members drive in the cycles they take
+  // the EXIT answer meet at the compare in the cycle after the slot-1 member's R handshake,
+  // which is the cycle after the group dissolves
+  task automatic test_degraded_exit_compare();
+    int unsigned final_seen;
+    int unsigned after_seen;
+    form(4'b0111, 0);
+    err_seq.isolate[2] = 1'b1;
+    tick();
+    err_seq = '0;
+    tick(2);
+    check(seq_stat.table_q.group[0].members == 4'b0011 && seq_vote_ctrl.live == 3'b011,
+          "slot 2 isolated, slots 0 and 1 go on");
+    issue(0, WIN_EXIT);
+    core_seq_exit[0] = 1'b1;
+    tick();
+    core_seq_exit = 4'b0010;
+    tick();
+    core_seq_exit = '0;
+    while (!core_seq_rfire[1]) tick();
+    tick();
+    check(seq_stat.table_q.group[0].state == GROUP_NONE, "group dissolved at the last release");
+    final_seen = seq_cmp_enable == ref_entries(4'b0011);
+    tick();
+    after_seen = seq_cmp_enable == '0;
+    check(final_seen, "answer-cycle outputs of slots 0 and 1 compared after the dissolve");
+    check(after_seen, "compare off one cycle later");
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "exit answered SUCCESS");
+    err_seq.iso_release = 4'b0100;
+    tick();
+    err_seq.tested = 4'b0100;
+    tick();
+    err_seq = '0;
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
@@ -257,6 +337,10 @@ module tb_pdl_sequencer_cases;
     test_pair_exit_hold();
     frame_reset();
     test_stray_exit_after_busy();
+    frame_reset();
+    test_busy_answer_waits();
+    frame_reset();
+    test_degraded_exit_compare();
     check(stray_answers == 0, "no answer without a pending access");
     check(seq_err[ERR_CTRL_COPY] == '0, "copies agreed");
 
