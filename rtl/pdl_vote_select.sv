@@ -16,13 +16,28 @@ module pdl_vote_select
     output slot_t                              select_o,
     output logic        [  MAX_SLOTS-1:0]      named_o,
     output logic                               no_majority_o,
-    output logic        [  MAX_SLOTS-1:0]      mask_o
+    output logic        [  MAX_SLOTS-1:0]      mask_o,
+    output core_idx_t   [  MAX_SLOTS-1:0]      judged_member_o,
+    output logic        [  MAX_SLOTS-1:0]      judged_active_o
 );
+
+  // Cycles from a slot-0 output to its stage-2 compare result
+  localparam int unsigned JUDGE_DELAY = 4;
+
+  typedef struct packed {
+    logic      active;
+    core_idx_t member;
+    logic      live;
+  } slot_ctrl_t;
 
   logic [NUM_ENTRIES-1:0] entry_agree;
   logic [2:0] entry_01;
   logic [2:0] entry_02;
   logic [2:0] entry_12;
+  slot_ctrl_t [MAX_SLOTS-1:0] judged;
+  core_idx_t [MAX_SLOTS-1:0] member;
+  logic [MAX_SLOTS-1:0] live;
+  logic [MAX_SLOTS-1:0] slot_active;
   logic [MAX_SLOTS-1:0] voting;
   logic agree_01;
   logic agree_02;
@@ -34,6 +49,37 @@ module pdl_vote_select
   logic [MAX_SLOTS-1:0] mask_d;
   logic mask_enable;
 
+  // Controls of the judged cycle
+  // The results we judge now come from outputs slot k drove JUDGE_DELAY - k cycles ago, so
+  // each slot's live bit and core are delayed by as much. A member released in the exit tail
+  // is then still judged on what it drove while locked.
+  for (genvar k = 0; k < MAX_SLOTS; k++) begin : g_judged
+    localparam int unsigned DEPTH = JUDGE_DELAY - k;
+
+    slot_ctrl_t [DEPTH-1:0] pipe_q;
+    slot_ctrl_t             current;
+
+    assign current = '{active: active_i, member: member_i[k], live: live_i[k]};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pipe_q <= '0;
+      end else begin
+        pipe_q <= {pipe_q[DEPTH-2:0], current};
+      end
+    end
+
+    assign judged[k] = pipe_q[DEPTH-1];
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+      member[k] = judged[k].member;
+      live[k] = judged[k].live;
+      slot_active[k] = judged[k].active;
+    end
+  end
+
   // Entry results
   always_comb begin
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
@@ -41,9 +87,9 @@ module pdl_vote_select
     end
   end
 
-  assign entry_01 = 3'(entry_index(member_i[0], member_i[1]));
-  assign entry_02 = 3'(entry_index(member_i[0], member_i[2]));
-  assign entry_12 = 3'(entry_index(member_i[1], member_i[2]));
+  assign entry_01 = 3'(entry_index(member[0], member[1]));
+  assign entry_02 = 3'(entry_index(member[0], member[2]));
+  assign entry_12 = 3'(entry_index(member[1], member[2]));
 
   // Entry indexes are three bits wide, so both vectors are read as eight entries
   logic [7:0] agree_all;
@@ -57,7 +103,7 @@ module pdl_vote_select
   assign agree_12 = agree_all[entry_12];
 
   // Members taking part. Nothing is voted while the path is flushed.
-  assign voting = live_i & ~mask_q & {MAX_SLOTS{active_i & ~flush_i}};
+  assign voting = live & slot_active & ~mask_q & {MAX_SLOTS{~flush_i}};
 
   // While the entries of the voting members are disabled (reset, release) there is no vote.
   assign vote_on = (voting[0] & voting[1] & enable_all[entry_01]) |
@@ -87,9 +133,9 @@ module pdl_vote_select
 
   assign named_o = {MAX_SLOTS{push_o}} & voting & ~agree_selected;
 
-  // Own mask of named members
-  assign mask_d = active_i ? (mask_q | named_o) : '0;
-  assign mask_enable = !active_i || (|named_o);
+  // Own mask of named members, kept until the group's last judged cycle
+  assign mask_d = (|slot_active) ? (mask_q | named_o) : '0;
+  assign mask_enable = !(|slot_active) || (|named_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,5 +146,7 @@ module pdl_vote_select
   end
 
   assign mask_o = mask_q;
+  assign judged_member_o = member;
+  assign judged_active_o = slot_active;
 
 endmodule

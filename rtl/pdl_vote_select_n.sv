@@ -16,13 +16,28 @@ module pdl_vote_select_n
     output slot_t                              select_n_o,
     output logic        [  MAX_SLOTS-1:0]      named_n_o,
     output logic                               no_majority_n_o,
-    output logic        [  MAX_SLOTS-1:0]      mask_n_o
+    output logic        [  MAX_SLOTS-1:0]      mask_n_o,
+    output core_idx_t   [  MAX_SLOTS-1:0]      judged_member_n_o,
+    output logic        [  MAX_SLOTS-1:0]      judged_active_n_o
 );
+
+  // Cycles from a slot-0 output to its stage-2 compare result
+  localparam int unsigned JUDGE_DELAY = 4;
+
+  typedef struct packed {
+    logic      active_n;
+    core_idx_t member_n;
+    logic      live_n;
+  } slot_ctrl_n_t;
 
   logic [NUM_ENTRIES-1:0] entry_differ;
   logic [2:0] entry_01;
   logic [2:0] entry_02;
   logic [2:0] entry_12;
+  slot_ctrl_n_t [MAX_SLOTS-1:0] judged_n;
+  core_idx_t [MAX_SLOTS-1:0] member;
+  logic [MAX_SLOTS-1:0] live_n;
+  logic [MAX_SLOTS-1:0] slot_active_n;
   logic [MAX_SLOTS-1:0] silent;
   logic differ_01;
   logic differ_02;
@@ -35,6 +50,37 @@ module pdl_vote_select_n
   logic [MAX_SLOTS-1:0] mask_n_d;
   logic mask_enable;
 
+  // Controls of the judged cycle, complement form
+  // The results we judge now come from outputs slot k drove JUDGE_DELAY - k cycles ago, so
+  // each slot's live bit and core are delayed by as much. A member released in the exit tail
+  // is then still judged on what it drove while locked.
+  for (genvar k = 0; k < MAX_SLOTS; k++) begin : g_judged
+    localparam int unsigned DEPTH = JUDGE_DELAY - k;
+
+    slot_ctrl_n_t [DEPTH-1:0] pipe_n_q;
+    slot_ctrl_n_t             current_n;
+
+    assign current_n = '{active_n: !active_i, member_n: ~member_i[k], live_n: !live_i[k]};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pipe_n_q <= '1;
+      end else begin
+        pipe_n_q <= {pipe_n_q[DEPTH-2:0], current_n};
+      end
+    end
+
+    assign judged_n[k] = pipe_n_q[DEPTH-1];
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+      member[k] = ~judged_n[k].member_n;
+      live_n[k] = judged_n[k].live_n;
+      slot_active_n[k] = judged_n[k].active_n;
+    end
+  end
+
   // Entry results, failing side
   always_comb begin
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
@@ -43,9 +89,9 @@ module pdl_vote_select_n
     end
   end
 
-  assign entry_01 = 3'(entry_index(member_i[1], member_i[0]));
-  assign entry_02 = 3'(entry_index(member_i[2], member_i[0]));
-  assign entry_12 = 3'(entry_index(member_i[2], member_i[1]));
+  assign entry_01 = 3'(entry_index(member[1], member[0]));
+  assign entry_02 = 3'(entry_index(member[2], member[0]));
+  assign entry_12 = 3'(entry_index(member[2], member[1]));
 
   // Entry indexes are three bits wide, so both vectors are read as eight entries
   logic [7:0] differ_all;
@@ -59,7 +105,7 @@ module pdl_vote_select_n
   assign differ_12 = differ_all[entry_12];
 
   // Members left out: not live, masked, path inactive or flushed
-  assign silent = ~live_i | ~mask_n_q | {MAX_SLOTS{~active_i | flush_i}};
+  assign silent = live_n | slot_active_n | ~mask_n_q | {MAX_SLOTS{flush_i}};
 
   assign vote_off = (silent[0] || silent[1] || !enable_all[entry_01]) &&
                     (silent[0] || silent[2] || !enable_all[entry_02]) &&
@@ -85,9 +131,9 @@ module pdl_vote_select_n
 
   assign named_n_o = {MAX_SLOTS{push_n_o}} | silent | ~differ_selected;
 
-  // Own mask, complement form
-  assign mask_n_d = active_i ? (mask_n_q & named_n_o) : '1;
-  assign mask_enable = !active_i || !(&named_n_o);
+  // Own mask, complement form, kept until the group's last judged cycle
+  assign mask_n_d = (&slot_active_n) ? '1 : (mask_n_q & named_n_o);
+  assign mask_enable = (&slot_active_n) || !(&named_n_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,5 +144,7 @@ module pdl_vote_select_n
   end
 
   assign mask_n_o = mask_n_q;
+  assign judged_member_n_o = ~member;
+  assign judged_active_n_o = slot_active_n;
 
 endmodule

@@ -1,9 +1,10 @@
 // Majority voter of the voted triple. It reads the stage-2 compare entries of the three
 // members and selects the first live member, in slot order, that agrees with at least one
 // other live member, following the majority voter of "Dynamic Lockstep Processors for
-// Applications with Functional Safety Relevance" (section III). Live members disagreeing with
-// the selected one are named and masked from the next cycle by the voter's own register. The
-// selection is computed twice, the second copy in complement form, and checked two-rail.
+// Applications with Functional Safety Relevance" (section III). A member counts as live if it
+// was live when it drove the outputs being judged. Live members disagreeing with the selected
+// one are named and masked from the next cycle by the voter's own register. The selection is
+// computed twice, the second copy in complement form, and checked two-rail.
 module pdl_voter
   import pdl_pkg::*;
 (
@@ -22,40 +23,27 @@ module pdl_voter
     output core_mask_t                         voter_seq_named_o
 );
 
-  localparam int unsigned RAIL_W = 2 * MAX_SLOTS + 4;
+  localparam int unsigned RAIL_W = 2 * MAX_SLOTS + 4 + MAX_SLOTS * (CORE_IDX_W + 1);
 
   logic                       push_a;
   slot_t                      select_a;
   logic       [MAX_SLOTS-1:0] named_a;
   logic                       no_majority_a;
   logic       [MAX_SLOTS-1:0] mask_a;
+  core_idx_t  [MAX_SLOTS-1:0] member_a;
+  logic       [MAX_SLOTS-1:0] active_a;
   logic                       push_n;
   slot_t                      select_n;
   logic       [MAX_SLOTS-1:0] named_n;
   logic                       no_majority_n;
   logic       [MAX_SLOTS-1:0] mask_n;
+  core_idx_t  [MAX_SLOTS-1:0] member_n;
+  logic       [MAX_SLOTS-1:0] active_n;
   logic                       copy_error;
   core_mask_t                 group_cores;
 
   // Selection copies
   pdl_vote_select u_select (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_i     (seq_vote_ctrl_i.active),
-      .flush_i      (seq_vote_ctrl_i.flush),
-      .member_i     (seq_vote_ctrl_i.member),
-      .live_i       (seq_vote_ctrl_i.live),
-      .pair_i       (cmp_vote_pair_i),
-      .enable_i     (cmp_vote_enable_i),
-      .expect_i     (cmp_vote_expect_i),
-      .push_o       (push_a),
-      .select_o     (select_a),
-      .named_o      (named_a),
-      .no_majority_o(no_majority_a),
-      .mask_o       (mask_a)
-  );
-
-  pdl_vote_select_n u_select_n (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .active_i       (seq_vote_ctrl_i.active),
@@ -65,18 +53,39 @@ module pdl_voter
       .pair_i         (cmp_vote_pair_i),
       .enable_i       (cmp_vote_enable_i),
       .expect_i       (cmp_vote_expect_i),
-      .push_n_o       (push_n),
-      .select_n_o     (select_n),
-      .named_n_o      (named_n),
-      .no_majority_n_o(no_majority_n),
-      .mask_n_o       (mask_n)
+      .push_o         (push_a),
+      .select_o       (select_a),
+      .named_o        (named_a),
+      .no_majority_o  (no_majority_a),
+      .mask_o         (mask_a),
+      .judged_member_o(member_a),
+      .judged_active_o(active_a)
+  );
+
+  pdl_vote_select_n u_select_n (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .active_i         (seq_vote_ctrl_i.active),
+      .flush_i          (seq_vote_ctrl_i.flush),
+      .member_i         (seq_vote_ctrl_i.member),
+      .live_i           (seq_vote_ctrl_i.live),
+      .pair_i           (cmp_vote_pair_i),
+      .enable_i         (cmp_vote_enable_i),
+      .expect_i         (cmp_vote_expect_i),
+      .push_n_o         (push_n),
+      .select_n_o       (select_n),
+      .named_n_o        (named_n),
+      .no_majority_n_o  (no_majority_n),
+      .mask_n_o         (mask_n),
+      .judged_member_n_o(member_n),
+      .judged_active_n_o(active_n)
   );
 
   pdl_vote_rail #(
       .WIDTH(RAIL_W)
   ) u_rail (
-      .true_i      ({push_a, select_a, named_a, no_majority_a, mask_a}),
-      .complement_i({push_n, select_n, named_n, no_majority_n, mask_n}),
+      .true_i      ({push_a, select_a, named_a, no_majority_a, mask_a, member_a, active_a}),
+      .complement_i({push_n, select_n, named_n, no_majority_n, mask_n, member_n, active_n}),
       .error_o     (copy_error)
   );
 
@@ -84,15 +93,14 @@ module pdl_voter
   assign voter_path_push_o   = push_a & ~push_n;
   assign voter_path_select_o = select_a;
 
-  // Cores behind the slots
+  // Cores behind the slots in the judged cycle
   always_comb begin
     group_cores       = '0;
     voter_seq_named_o = '0;
     for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
-      group_cores[seq_vote_ctrl_i.member[k]] = 1'b1;
-      if (named_a[k]) voter_seq_named_o[seq_vote_ctrl_i.member[k]] = 1'b1;
+      if (active_a[k]) group_cores[member_a[k]] = 1'b1;
+      if (named_a[k]) voter_seq_named_o[member_a[k]] = 1'b1;
     end
-    if (!seq_vote_ctrl_i.active) group_cores = '0;
   end
 
   // Error flags
@@ -101,7 +109,7 @@ module pdl_voter
     voter_err_o[ERR_OUTVOTE] = voter_seq_named_o;
     voter_err_o[ERR_NO_MAJORITY] = no_majority_a ? group_cores : '0;
     if (copy_error) begin
-      voter_err_o[ERR_CTRL_COPY] = seq_vote_ctrl_i.active ? group_cores : '1;
+      voter_err_o[ERR_CTRL_COPY] = (|active_a) ? group_cores : '1;
     end
   end
 

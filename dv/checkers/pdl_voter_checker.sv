@@ -22,24 +22,44 @@ module pdl_voter_checker
   endclocking
   default disable iff (!rst_ni);
 
+  localparam int unsigned JUDGE_DELAY = 4;
+
+  vote_ctrl_t [JUDGE_DELAY:1] ctrl_q;
+  logic [MAX_SLOTS-1:0] judged_live;
+  logic [MAX_SLOTS-1:0] judged_active;
+  core_idx_t [MAX_SLOTS-1:0] judged_member;
   logic [MAX_SLOTS-1:0] masked_q;
   logic [MAX_SLOTS-1:0] voting;
   logic selected_backed;
   logic first_backed;
   int failures = 0;
 
+  // Controls of the cycle each slot drove the judged outputs, 4 - k cycles back for slot k
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ctrl_q <= '0;
+    else ctrl_q <= {ctrl_q[JUDGE_DELAY-1:1], ctrl_i};
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+      judged_live[k]   = ctrl_q[JUDGE_DELAY-k].live[k];
+      judged_active[k] = ctrl_q[JUDGE_DELAY-k].active;
+      judged_member[k] = ctrl_q[JUDGE_DELAY-k].member[k];
+    end
+  end
+
   // Own record of named members
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) masked_q <= '0;
-    else if (!ctrl_i.active) masked_q <= '0;
+    else if (judged_active == '0) masked_q <= '0;
     else masked_q <= masked_q | named_i;
   end
 
-  assign voting = ctrl_i.live & ~masked_q & {MAX_SLOTS{ctrl_i.active & ~ctrl_i.flush}};
+  assign voting = judged_live & judged_active & ~masked_q & {MAX_SLOTS{~ctrl_i.flush}};
 
   function automatic logic agree(int unsigned a, int unsigned b);
     int unsigned e;
-    e = entry_index(32'(ctrl_i.member[a]), 32'(ctrl_i.member[b]));
+    e = entry_index(32'(judged_member[a]), 32'(judged_member[b]));
     return enable_i[e] && (pair_i[e] == {expect_i, !expect_i});
   endfunction
 
@@ -88,6 +108,23 @@ module pdl_voter_checker
   else begin
     failures++;
     $error("outvote flag does not name the named cores");
+  end
+
+  // Named slots map to the cores they had when they drove the judged outputs
+  core_mask_t named_expected;
+
+  always_comb begin
+    named_expected = '0;
+    for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+      if (named_i[k]) named_expected[judged_member[k]] = 1'b1;
+    end
+  end
+
+  a_named_cores :
+  assert property (named_cores_i == named_expected)
+  else begin
+    failures++;
+    $error("named cores are not the judged members of the named slots");
   end
 
   a_no_push_on_no_majority :

@@ -326,6 +326,7 @@ module tb;
   logic hist_running[MAX_SLOTS][HISTORY];
   logic [2:0] hist_ready[HISTORY];
   logic hist_active[HISTORY];
+  logic [MAX_SLOTS-1:0] hist_live[HISTORY];
   int unsigned hist_delivered[2][HISTORY];
 
   logic [MAX_SLOTS-1:0] model_mask = '0;
@@ -438,6 +439,7 @@ module tb;
       end
     end
     hist_active[now] = ctrl.active;
+    hist_live[now]   = ctrl.live;
 
     // Credit readys
     hold[CHANNEL_AW] = port_stat[ctrl.port].write_hold || ctrl.hold_write;
@@ -521,6 +523,7 @@ module tb;
       int unsigned select;
       logic [MAX_SLOTS-1:0] named;
       logic active_then;
+      logic [MAX_SLOTS-1:0] judged_active;
       t = c - 4;
       for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
         bundle[k] = hist_bundle[k][past_index(c, 4-k)];
@@ -534,7 +537,12 @@ module tb;
       agree_01 = enabled_01 && bundle[0] == bundle[1];
       agree_02 = enabled_02 && bundle[0] == bundle[2];
       agree_12 = enabled_12 && bundle[1] == bundle[2];
-      voting = ctrl.live & ~model_mask & {MAX_SLOTS{ctrl.active && !ctrl.flush}};
+      // Each slot votes with the live bit it had when it drove the bundle
+      for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+        judged_active[k] = hist_active[past_index(c, 4-k)];
+        voting[k] = hist_live[past_index(c, 4-k)][k] && judged_active[k] && !model_mask[k] &&
+            !ctrl.flush;
+      end
       vote_on = (voting[0] && voting[1] && enabled_01) || (voting[0] && voting[2] && enabled_02) ||
           (voting[1] && voting[2] && enabled_12);
       candidate[0] = voting[0] && ((voting[1] && agree_01) || (voting[2] && agree_02));
@@ -587,7 +595,7 @@ module tb;
           end
         end
       end
-      if (!ctrl.active) model_mask = '0;
+      if (judged_active == '0) model_mask = '0;
       else model_mask = model_mask | named;
     end
     if (pushed_w_beats > pushed_aw_beats) w_ahead_cycles++;
@@ -726,6 +734,7 @@ module tb;
     for (int i = 0; i < HISTORY; i++) begin
       hist_ready[i] = '0;
       hist_active[i] = 1'b0;
+      hist_live[i] = '0;
       hist_delivered[0][i] = 0;
       hist_delivered[1][i] = 0;
       for (int k = 0; k < MAX_SLOTS; k++) begin
@@ -1292,6 +1301,70 @@ module tb;
     end
   endtask
 
+  // Divergence in the exit tail. Each member is released in the cycle after it takes the EXIT
+  // answer, in slot order, and the group closes at the last release. One member flips its WFI
+  // output once, offset cycles from its answer. An output up to the answer cycle was driven
+  // while locked and must be outvoted, a later one is a free core's and must not be.
+  task automatic case_tail_divergence(int unsigned slot, int offset);
+    int unsigned answer;
+    int unsigned flip_at;
+    int unsigned named_seen;
+    int unsigned named_cycle;
+    logic other_named;
+    logic no_majority_seen;
+    start_group(1'b0, traffic(10, 10, 50, 80), port_mode(PORT_READY_ALWAYS, 100, 0));
+    drain(3000, 1'b0);
+    seq_hold_read  = 1'b1;
+    seq_hold_write = 1'b1;
+    repeat (6) @(negedge clk);
+
+    // Slot k takes the answer in answer + k
+    answer = cycle + 8;
+    flip_at = 32'(int'(answer + slot) + offset);
+    member_fault[slot] = '{
+        kind: FAULT_CORRUPT,
+        cycle: member_cycle[slot] + 16'(flip_at - cycle),
+        length: 8'd1,
+        flip: 2'b10
+    };
+    named_seen = 0;
+    named_cycle = 0;
+    other_named = 1'b0;
+    no_majority_seen = 1'b0;
+    while (cycle < answer + 12) begin
+      for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+        if (cycle == answer + 1 + k) released[k] = 1'b1;
+      end
+      if (cycle == answer + 1) seq_port_free = 1'b1;
+      if (cycle == answer + 3) seq_active = 1'b0;
+      #0;
+      if (voter_named[seq_member[slot]]) begin
+        named_seen++;
+        named_cycle = cycle;
+      end
+      if ((voter_named & ~(core_mask_t'(1) << seq_member[slot])) != '0) other_named = 1'b1;
+      if (voter_err[ERR_NO_MAJORITY] != '0) no_majority_seen = 1'b1;
+      @(negedge clk);
+    end
+    `CHECK(fault_seen_at[slot] == flip_at, $sformatf(
+           "slot %0d flipped in %0d, meant %0d", slot, fault_seen_at[slot], flip_at));
+    if (offset <= 0) begin
+      `CHECK(named_seen == 1 && named_cycle == 32'(int'(answer) + offset + 4), $sformatf(
+             "slot %0d named %0d times, last in %0d, expected once in %0d",
+             slot,
+             named_seen,
+             named_cycle,
+             int'(answer) + offset + 4
+             ));
+    end else begin
+      `CHECK(named_seen == 0, $sformatf("slot %0d named for an output driven free", slot));
+    end
+    `CHECK(!other_named, "another member named");
+    `CHECK(!no_majority_seen, "no majority in a full triple");
+    stop_group();
+    finish_case($sformatf("tail_slot%0d_offset%0d", slot, offset), "");
+  endtask
+
   initial begin
     int unsigned rounds;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
@@ -1314,6 +1387,9 @@ module tb;
     case_credit_copy();
     case_released_port(1'b0, 0);
     case_released_port(1'b1, 4);
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      for (int offset = -2; offset <= 2; offset++) case_tail_divergence(slot, offset);
+    end
     case_random(rounds);
 
     $display("%0d passed, %0d failed", passed, failed);
