@@ -74,13 +74,35 @@ module pdl_error
     own_flags, fw_err_i, obs_err_i, seq_err_i, vote_err_i, voter_slow, port_err_i, repl_err_i
   };
 
-  // Cores of a triple
-  core_mask_t triple_cores;
+  // Entries of a triple
+  // The results come a cycle after their outputs entered the compare, so we classify each
+  // entry by the table of that cycle. A member released in an exit tail stays in its group's
+  // member mask until the group dissolves, and we also take the cycle before, since the
+  // outputs of a last member's answer cycle can enter the compare as its group dissolves.
+  core_mask_t  triple_cores;
+  core_mask_t  triple_cores_q;
+  entry_mask_t cmp_voted;
 
   always_comb begin
-    for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      triple_cores[core] = seq_err_stat_i.table_q.core[core].member
-          && seq_err_stat_i.table_q.group[seq_err_stat_i.table_q.core[core].group_id].size == 2'd3;
+    triple_cores = '0;
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      if (seq_err_stat_i.table_q.group[group].state != GROUP_NONE
+          && seq_err_stat_i.table_q.group[group].size == 2'd3) begin
+        triple_cores = triple_cores | seq_err_stat_i.table_q.group[group].members;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      triple_cores_q <= '0;
+      cmp_voted <= '0;
+    end else begin
+      triple_cores_q <= triple_cores;
+      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+        cmp_voted[entry] <= triple_cores[entry_first(entry)] || triple_cores[entry_second(entry)] ||
+            triple_cores_q[entry_first(entry)] || triple_cores_q[entry_second(entry)];
+      end
     end
   end
 
@@ -88,7 +110,6 @@ module pdl_error
   // A disagreement inside a triple, degraded or not, belongs to the voter (ERR_OUTVOTE or
   // ERR_NO_MAJORITY), so only pair entries name cores for ERR_MISMATCH. The reaction still
   // sees every mismatch.
-  entry_mask_t cmp_voted;
   entry_mask_t cmp_mismatch;
   entry_mask_t cmp_code;
   core_mask_t  mismatch_cores;
@@ -96,7 +117,6 @@ module pdl_error
   always_comb begin
     mismatch_cores = '0;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      cmp_voted[entry] = triple_cores[entry_first(entry)] || triple_cores[entry_second(entry)];
       cmp_mismatch[entry] = cmp_err_enable_i[entry]
           && cmp_err_pair_i[entry][1] == cmp_err_pair_i[entry][0];
       cmp_code[entry] = cmp_err_enable_i[entry]

@@ -98,30 +98,67 @@ module pdl_error_pin_comp
     end
   end
 
-  // Cores outside a triple
-  core_mask_t unvoted_cores;
+  // Ports left dark by a voter flag
+  // The voter judges a result one cycle after the compare pairs show it here, and a member the
+  // exit tail has released in between has left the table. Its flags also light the ports its
+  // group had one cycle earlier, as a mismatch of a pair would.
+  core_mask_t [NUM_CORES-1:0] core_dark_q;
+  core_mask_t [NUM_CORES-1:0] voter_dark;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_dark_q <= '1;
+    end else begin
+      core_dark_q <= core_dark;
+    end
+  end
 
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      unvoted_cores[core] = ~table_i.core[core].member
-          | (table_i.group[table_i.core[core].group_id].size != 2'd3);
+      voter_dark[core] = core_dark[core] & core_dark_q[core];
+    end
+  end
+
+  // Entries outside a triple, by the tables of the cycle their outputs entered the compare
+  // and the cycle before
+  core_mask_t  unvoted_cores;
+  core_mask_t  unvoted_cores_q;
+  entry_mask_t entry_unvoted_q;
+
+  always_comb begin
+    unvoted_cores = '1;
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      if (table_i.group[group].state != GROUP_NONE && table_i.group[group].size == 2'd3) begin
+        unvoted_cores = unvoted_cores & ~table_i.group[group].members;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unvoted_cores_q <= '1;
+      entry_unvoted_q <= '1;
+    end else begin
+      unvoted_cores_q <= unvoted_cores;
+      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+        entry_unvoted_q[entry] <= unvoted_cores[entry_first(entry)] &
+            unvoted_cores[entry_second(entry)] & unvoted_cores_q[entry_first(entry)] &
+            unvoted_cores_q[entry_second(entry)];
+      end
     end
   end
 
   // Compare entries
   // A mismatch of a triple entry counts as quiet here, and only its code errors darken a port.
-  entry_mask_t entry_voted;
   entry_mask_t entry_ok;
   core_mask_t  compare_ok;
 
   always_comb begin
     compare_ok = '1;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      entry_voted[entry] =
-          ~(unvoted_cores[entry_first(entry)] & unvoted_cores[entry_second(entry)]);
       entry_ok[entry] = ~cmp_enable_i[entry]
           | (~(cmp_pair_i[entry][1] ^ cmp_expect_i) & (cmp_pair_i[entry][0] ^ cmp_expect_i))
-          | (entry_voted[entry] & ~(cmp_pair_i[entry][1] ^ cmp_pair_i[entry][0]));
+          | (~entry_unvoted_q[entry] & ~(cmp_pair_i[entry][1] ^ cmp_pair_i[entry][0]));
       compare_ok = compare_ok & ({NUM_CORES{entry_ok[entry]}} |
                                  (core_dark[entry_first(entry)] & core_dark[entry_second(entry)]));
     end
@@ -135,11 +172,11 @@ module pdl_error_pin_comp
     integrity_quiet = compare_ok & {NUM_CORES{copy_quiet_q}};
     availability_quiet = '1;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      integrity_quiet = integrity_quiet
-          & ({NUM_CORES{integrity_quiet_q[core] & integrity_fast_quiet[core]}} | core_dark[core]);
+      integrity_quiet = integrity_quiet & ({NUM_CORES{integrity_quiet_q[core]}} | core_dark[core])
+          & ({NUM_CORES{integrity_fast_quiet[core]}} | voter_dark[core]);
       availability_quiet = availability_quiet
-          & ({NUM_CORES{availability_quiet_q[core] & availability_fast_quiet[core]}}
-             | core_dark[core]);
+          & ({NUM_CORES{availability_quiet_q[core]}} | core_dark[core])
+          & ({NUM_CORES{availability_fast_quiet[core]}} | voter_dark[core]);
     end
   end
 

@@ -109,30 +109,67 @@ module pdl_error_pin_true
     end
   end
 
-  // Cores of a triple
-  core_mask_t triple_cores;
+  // Ports lit by a voter flag
+  // The voter judges a result one cycle after the compare pairs show it here, and a member the
+  // exit tail has released in between has left the table. Its flags also light the ports its
+  // group had one cycle earlier, as a mismatch of a pair would.
+  core_mask_t [NUM_CORES-1:0] core_ports_q;
+  core_mask_t [NUM_CORES-1:0] voter_ports;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_ports_q <= '0;
+    end else begin
+      core_ports_q <= core_ports;
+    end
+  end
 
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      triple_cores[core] = table_i.core[core].member
-          & (table_i.group[table_i.core[core].group_id].size == 2'd3);
+      voter_ports[core] = core_ports[core] | core_ports_q[core];
+    end
+  end
+
+  // Entries of a triple, by the tables of the cycle their outputs entered the compare and
+  // the cycle before
+  core_mask_t  triple_cores;
+  core_mask_t  triple_cores_q;
+  entry_mask_t entry_voted_q;
+
+  always_comb begin
+    triple_cores = '0;
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      if (table_i.group[group].state != GROUP_NONE && table_i.group[group].size == 2'd3) begin
+        triple_cores = triple_cores | table_i.group[group].members;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      triple_cores_q <= '0;
+      entry_voted_q  <= '0;
+    end else begin
+      triple_cores_q <= triple_cores;
+      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+        entry_voted_q[entry] <= triple_cores[entry_first(entry)] | triple_cores[entry_second(entry)]
+            | triple_cores_q[entry_first(entry)] | triple_cores_q[entry_second(entry)];
+      end
     end
   end
 
   // Compare entries
   // A triple entry lights the pins on a code error only. Its mismatches are the voter's
   // to report, and ERR_NO_MAJORITY must leave the integrity pins alone.
-  entry_mask_t entry_voted;
   entry_mask_t entry_error;
   core_mask_t  compare_ports;
 
   always_comb begin
     compare_ports = '0;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      entry_voted[entry] = triple_cores[entry_first(entry)] | triple_cores[entry_second(entry)];
       entry_error[entry] = cmp_enable_i[entry]
           & ((cmp_pair_i[entry][1] ^ cmp_expect_i) | ~(cmp_pair_i[entry][0] ^ cmp_expect_i))
-          & ~(entry_voted[entry] & ~(cmp_pair_i[entry][1] ^ cmp_pair_i[entry][0]));
+          & ~(entry_voted_q[entry] & ~(cmp_pair_i[entry][1] ^ cmp_pair_i[entry][0]));
       if (entry_error[entry]) begin
         compare_ports = compare_ports | core_ports[entry_first(entry)] |
             core_ports[entry_second(entry)];
@@ -148,12 +185,10 @@ module pdl_error_pin_true
     integrity_new = compare_ports | {NUM_CORES{global_q}};
     availability_new = '0;
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      if (integrity_core_q[core] || integrity_fast[core]) begin
-        integrity_new = integrity_new | core_ports[core];
-      end
-      if (availability_core_q[core] || availability_fast[core]) begin
-        availability_new = availability_new | core_ports[core];
-      end
+      if (integrity_core_q[core]) integrity_new = integrity_new | core_ports[core];
+      if (integrity_fast[core]) integrity_new = integrity_new | voter_ports[core];
+      if (availability_core_q[core]) availability_new = availability_new | core_ports[core];
+      if (availability_fast[core]) availability_new = availability_new | voter_ports[core];
     end
   end
 

@@ -434,17 +434,35 @@ module tb_pdl_error;
     return entries;
   endfunction
 
-  // Disagreements in a triple, degraded or not, are the voter's to report
+  // Disagreements in a triple, degraded or not, are the voter's to report. The table is the
+  // one of the cycle the outputs entered the compare, where a member released in an exit tail
+  // is still in its group's member mask.
   function automatic bit voted_entry(int entry, group_table_t table_value);
-    int cores[2];
-    cores = '{entry_first(entry), entry_second(entry)};
-    foreach (cores[index]) begin
-      if (table_value.core[cores[index]].member
-          && table_value.group[table_value.core[cores[index]].group_id].size == 2'd3) begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (table_value.group[group].state != GROUP_NONE && table_value.group[group].size == 2'd3
+          && (table_value.group[group].members[entry_first(
+              entry
+          )] || table_value.group[group].members[entry_second(
+              entry
+          )])) begin
         return 1;
       end
     end
     return 0;
+  endfunction
+
+  // Tables of the two previous cycles
+  group_table_t table_prev;
+  group_table_t table_prev2;
+
+  always @(posedge clk) begin
+    table_prev  <= stat.table_q;
+    table_prev2 <= table_prev;
+  end
+
+  // The last member's answer-cycle outputs can enter the compare as its group dissolves
+  function automatic bit voted_then(int entry);
+    return voted_entry(entry, table_prev) || voted_entry(entry, table_prev2);
   endfunction
 
   // Stimulus state
@@ -513,7 +531,7 @@ module tb_pdl_error;
         mismatch[entry] = staged_pairs[entry] == PAIR_ZERO || staged_pairs[entry] == PAIR_ONE;
         code[entry] = staged_pairs[entry] == PAIR_CODE;
       end
-      if (mismatch[entry] && !voted_entry(entry, table_value)) begin
+      if (mismatch[entry] && !voted_then(entry)) begin
         fast[ERR_MISMATCH][entry_first(entry)]  = 1'b1;
         fast[ERR_MISMATCH][entry_second(entry)] = 1'b1;
       end
@@ -525,20 +543,21 @@ module tb_pdl_error;
 
     // Pins
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
-      if ((mismatch[entry] && !voted_entry(entry, table_value)) || code[entry]) begin
+      if ((mismatch[entry] && !voted_then(entry)) || code[entry]) begin
         owe(0, ports_of(entry_first(entry), table_value) | ports_of(entry_second(entry), table_value
             ), PAIR_BOUND);
       end
     end
 
-    // The voter's outvote and no majority reach the pins as fast as a pair mismatch
+    // The voter's outvote and no majority reach the pins as fast as a pair mismatch, on the
+    // ports of this cycle's and the previous cycle's groups
     fast[ERR_OUTVOTE] = staged_flags[UNIT_VOTER][ERR_OUTVOTE]
         | staged_flags[UNIT_NAMED][ERR_OUTVOTE];
     fast[ERR_NO_MAJORITY] = staged_flags[UNIT_VOTER][ERR_NO_MAJORITY];
     for (int source = ERR_OUTVOTE; source <= ERR_NO_MAJORITY; source++) begin
       if (fast[source] != '0) begin
-        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, ports_of_mask(fast[source], table_value),
-            PAIR_BOUND);
+        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, ports_of_mask(fast[source], table_value
+            ) | ports_of_mask(fast[source], table_prev), PAIR_BOUND);
       end
     end
     for (int source = 1; source < NUM_ERR_SRC; source++) begin
@@ -992,6 +1011,34 @@ module tb_pdl_error;
       fire();
       check_outcome("mismatch in the degraded triple");
       check(seen_safe == 2'b01, "mismatch in a degraded triple must reach the safe state");
+      clear_all();
+    end
+
+    // Exit tail: a triple dissolves in the cycle its last compared outputs show a mismatch,
+    // which stays the voter's to report, and an outvote judged in the dissolve cycle still
+    // lights the ports the group had
+    begin
+      group_table_t table_value;
+      table_value = free_table();
+      add_group(table_value, 0, 4'b0111, GROUP_EXIT);
+      set_table(table_value);
+      clear_stage();
+      stage_pair(entry_index(0, 1), PAIR_ZERO, 1);
+      stat.table_q = free_table();
+      fire();
+      check_outcome("mismatch of a triple in its dissolve cycle");
+      check(!err_stat.sticky[ERR_MISMATCH], "a triple's mismatch reported as ERR_MISMATCH");
+      clear_all();
+      set_table(table_value);
+      clear_stage();
+      stage_flag(UNIT_NAMED, ERR_OUTVOTE, 4'b0001);
+      stat.table_q = free_table();
+      fire();
+      check_outcome("outvote in the dissolve cycle of the triple");
+      check(err_stat.integrity == 4'b0111, $sformatf(
+            "outvote in the dissolve cycle lit ports %b, expected the group's 0111",
+            err_stat.integrity
+            ));
       clear_all();
     end
 
