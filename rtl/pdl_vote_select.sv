@@ -18,7 +18,8 @@ module pdl_vote_select
     output logic                               no_majority_o,
     output logic        [  MAX_SLOTS-1:0]      mask_o,
     output core_idx_t   [  MAX_SLOTS-1:0]      judged_member_o,
-    output logic        [  MAX_SLOTS-1:0]      judged_active_o
+    output logic        [  MAX_SLOTS-1:0]      judged_active_o,
+    output logic        [  MAX_SLOTS-1:0]      voting_o
 );
 
   // Cycles from a slot-0 output to its stage-2 compare result
@@ -148,5 +149,6 @@ module pdl_vote_select
   assign mask_o = mask_q;
   assign judged_member_o = member;
   assign judged_active_o = slot_active;
+  assign voting_o = voting;
 
 endmodule

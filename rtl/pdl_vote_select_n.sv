@@ -18,7 +18,8 @@ module pdl_vote_select_n
     output logic                               no_majority_n_o,
     output logic        [  MAX_SLOTS-1:0]      mask_n_o,
     output core_idx_t   [  MAX_SLOTS-1:0]      judged_member_n_o,
-    output logic        [  MAX_SLOTS-1:0]      judged_active_n_o
+    output logic        [  MAX_SLOTS-1:0]      judged_active_n_o,
+    output logic        [  MAX_SLOTS-1:0]      silent_o
 );
 
   // Cycles from a slot-0 output to its stage-2 compare result
@@ -146,5 +147,6 @@ module pdl_vote_select_n
   assign mask_n_o = mask_n_q;
   assign judged_member_n_o = ~member;
   assign judged_active_n_o = slot_active_n;
+  assign silent_o = silent;
 
 endmodule

@@ -23,7 +23,7 @@ module pdl_voter
     output core_mask_t                         voter_seq_named_o
 );
 
-  localparam int unsigned RAIL_W = 2 * MAX_SLOTS + 4 + MAX_SLOTS * (CORE_IDX_W + 1);
+  localparam int unsigned RAIL_W = 3 * MAX_SLOTS + 4 + MAX_SLOTS * (CORE_IDX_W + 1);
 
   logic                       push_a;
   slot_t                      select_a;
@@ -32,6 +32,7 @@ module pdl_voter
   logic       [MAX_SLOTS-1:0] mask_a;
   core_idx_t  [MAX_SLOTS-1:0] member_a;
   logic       [MAX_SLOTS-1:0] active_a;
+  logic       [MAX_SLOTS-1:0] voting_a;
   logic                       push_n;
   slot_t                      select_n;
   logic       [MAX_SLOTS-1:0] named_n;
@@ -39,6 +40,7 @@ module pdl_voter
   logic       [MAX_SLOTS-1:0] mask_n;
   core_idx_t  [MAX_SLOTS-1:0] member_n;
   logic       [MAX_SLOTS-1:0] active_n;
+  logic       [MAX_SLOTS-1:0] silent_n;
   logic                       copy_error;
   core_mask_t                 group_cores;
 
@@ -59,7 +61,8 @@ module pdl_voter
       .no_majority_o  (no_majority_a),
       .mask_o         (mask_a),
       .judged_member_o(member_a),
-      .judged_active_o(active_a)
+      .judged_active_o(active_a),
+      .voting_o       (voting_a)
   );
 
   pdl_vote_select_n u_select_n (
@@ -78,36 +81,58 @@ module pdl_voter
       .no_majority_n_o  (no_majority_n),
       .mask_n_o         (mask_n),
       .judged_member_n_o(member_n),
-      .judged_active_n_o(active_n)
+      .judged_active_n_o(active_n),
+      .silent_o         (silent_n)
   );
 
   pdl_vote_rail #(
       .WIDTH(RAIL_W)
   ) u_rail (
-      .true_i      ({push_a, select_a, named_a, no_majority_a, mask_a, member_a, active_a}),
-      .complement_i({push_n, select_n, named_n, no_majority_n, mask_n, member_n, active_n}),
-      .error_o     (copy_error)
+      .true_i({push_a, select_a, named_a, no_majority_a, mask_a, member_a, active_a, voting_a}),
+      .complement_i({
+        push_n, select_n, named_n, no_majority_n, mask_n, member_n, active_n, silent_n
+      }),
+      .error_o(copy_error)
   );
 
   // A push leaves only when both copies agree on it.
   assign voter_path_push_o   = push_a & ~push_n;
   assign voter_path_select_o = select_a;
 
+  // Group as the compare pairs saw it, a cycle before we judge their results
+  logic group_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_seen_q <= 1'b0;
+    end else begin
+      group_seen_q <= seq_vote_ctrl_i.active;
+    end
+  end
+
   // Cores behind the slots in the judged cycle
+  // A no-majority names the live members, and while the group stands its isolated members
+  // too, so that their ports light until the group dissolves.
+  core_mask_t voting_cores;
+  core_mask_t majority_cores;
+
   always_comb begin
     group_cores       = '0;
+    voting_cores      = '0;
     voter_seq_named_o = '0;
     for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
       if (active_a[k]) group_cores[member_a[k]] = 1'b1;
+      if (voting_a[k]) voting_cores[member_a[k]] = 1'b1;
       if (named_a[k]) voter_seq_named_o[member_a[k]] = 1'b1;
     end
+    majority_cores = group_seen_q ? group_cores : voting_cores;
   end
 
   // Error flags
   always_comb begin
     voter_err_o = '0;
     voter_err_o[ERR_OUTVOTE] = voter_seq_named_o;
-    voter_err_o[ERR_NO_MAJORITY] = no_majority_a ? group_cores : '0;
+    voter_err_o[ERR_NO_MAJORITY] = no_majority_a ? majority_cores : '0;
     if (copy_error) begin
       voter_err_o[ERR_CTRL_COPY] = (|active_a) ? group_cores : '1;
     end
