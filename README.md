@@ -99,17 +99,11 @@ Each line is a test, target or feature that is not met or not built, with its re
 - The triple's exit is measured at exactly its 8-cycle limit, with no margin.
 - The sequencer's second copy is the same next-state module with complement storage, so
   a design error common to both copies is not caught by the copy check.
-- Triples miss divergences in their exit tail. The `top_tail_*` tests flip one member's WFI
-  output or halt status for one cycle, from two cycles before the cycle it takes the EXIT
-  SUCCESS answer to two cycles after. In a full triple an output two cycles before the answer
-  is not reported (for slot 2 also one cycle before). In a triple degraded to slots 1 and 2,
-  outputs one and two cycles before the answer are not reported. In a triple degraded to
-  slots 0 and 1, outputs in the answer cycle and two cycles before are not reported, because
-  the group dissolves at the slot-1 member's release, the cycle those outputs reach the
-  compare. Pairs report every case.
-- A divergence that an exit-tail compare finds is reported as ERR_MISMATCH on all member
-  ports, while the specification reports triple disagreements only as ERR_OUTVOTE or
-  ERR_NO_MAJORITY.
+- A triple degraded to slots 0 and 1 misses a divergence in the cycle its members take the
+  EXIT SUCCESS answer (`top_tail_degraded_slots01`). The group dissolves at the slot-1
+  member's release, the cycle those outputs reach the compare, and the compare entries are
+  off in that cycle. Full triples, triples degraded to slots 1 and 2, and pairs report every
+  output driven up to the answer cycle, with the error code the specification gives.
 - The specification does not say whether a member that takes the EXIT SUCCESS answer
   between the detection of a divergence and the latest cycle of its reaction is released or
   held by the safe state or isolation, nor which ports light when the named core has already
