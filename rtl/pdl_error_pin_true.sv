@@ -151,9 +151,9 @@ module pdl_error_pin_true
       entry_voted_q  <= '0;
     end else begin
       triple_cores_q <= triple_cores;
-      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-        entry_voted_q[entry] <= triple_cores[entry_first(entry)] | triple_cores[entry_second(entry)]
-            | triple_cores_q[entry_first(entry)] | triple_cores_q[entry_second(entry)];
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        entry_voted_q[e] <= triple_cores[entry_first(e)] | triple_cores[entry_second(e)] |
+            triple_cores_q[entry_first(e)] | triple_cores_q[entry_second(e)];
       end
     end
   end
