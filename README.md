@@ -68,7 +68,7 @@ requirements' own.
 | port accounting and stalled beats across mode changes (proof) | nothing lost or duplicated | proved by induction; beat-level W routing bounded to 16 cycles; full environment undecided | `make formal` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean | `make lint` |
-| synthesis at 600 MHz, ASAP7 slow corner | no failing path | static report before repair: worst setup slack 11.7 ps, total negative slack 0; 124,987 cells (18,272 registers), area 16,769; hold from OpenSTA with ideal clocks, before repair: worst -68.9 ps (see known issues) | `make synth` |
+| synthesis at 600 MHz, ASAP7 slow corner | no failing path | not met: static report before repair shows worst setup slack -67.4 ps, total negative slack -1,031.9 ps, all in the sequencer; 123,690 cells (18,397 registers), area 16,808; hold from OpenSTA with ideal clocks, before repair: worst -68.9 ps (see known issues) | `make synth` |
 
 ## Known issues
 
@@ -79,18 +79,18 @@ Each line is a test, target or feature that is not met or not built, with its re
   voter, sequencer and firewall is not measured (design-review case DR-10).
 - `make pnr` is not built: no layout, no routed-netlist equivalence check and no
   gate-level test from an unknown start state. Only `make synth` has run.
-- Setup at 600 MHz is met in the static report of `make synth` with only 11.7 ps to spare.
-  The margin rests on the fan-out limit of 8 in the constraints (with a limit of 10 or 16,
-  or none, builds of nearly the same RTL showed between -2 and -170 ps) and on the order in
-  which synthesis meets the gates, so a small change of any RTL file can bring negative slack back, and
-  `make synth` then fails. The closest paths run from the sequencer's state registers
-  through its next-state logic and table decode, about 30 gates deep, and from the cores'
-  R handshakes through the exit tail into the sequencer's controls.
+- Setup at 600 MHz is not met in the static report of `make synth`: worst slack -67.4 ps,
+  total -1,031.9 ps. Every failing path runs from a port's R response through the cores' R
+  handshakes into the sequencer's registered controls, about 25 gates deep. The result
+  swings by tens of picoseconds with small changes of unrelated RTL files, because it rests
+  on the fan-out limit of 8 in the constraints and on the order in which synthesis meets the
+  gates (with a limit of 10 or 16, or none, builds of nearly the same RTL showed between -2
+  and -170 ps).
 - The fan-out limit adds about 22,000 cells, mostly buffers, to the about 102,800 that
   `make synth` gives for the same RTL without it.
 - Hold is not timed by synthesis. OpenSTA on the synthesized netlist, with ideal clocks and
   no hold repair, shows a worst hold slack of -68.9 ps (inputs with a zero minimum delay
-  straight into registers, against the 50 ps clock uncertainty) and -87,514 ps in total.
+  straight into registers, against the 50 ps clock uncertainty) and -96,700 ps in total.
   Hold is left to the layout's repair, which is not built.
 - Formal proofs are not yet in CI. The port proof in its full environment (3a) ends
   undecided, because its induction starts from unreachable states. The beat-level port
