@@ -105,6 +105,9 @@ class pdl_ref_model;
   int request_serial[$];
   int serial_next = 1;
   logic [2:0] request_result[int];
+  int late_join_core[$];
+  axi_id_t late_join_id[$];
+  longint unsigned late_join_at[$];
 
   // Errors
   logic [NUM_ERR_SRC-1:0] sticky;
@@ -218,6 +221,9 @@ class pdl_ref_model;
     request_at.delete();
     request_serial.delete();
     request_result.delete();
+    late_join_core.delete();
+    late_join_id.delete();
+    late_join_at.delete();
     sticky = 0;
     integrity = 0;
     availability = 0;
@@ -704,11 +710,18 @@ class pdl_ref_model;
     return cst_busy && (c == cst_first || c == cst_second);
   endfunction
 
-  function bit refuse_reason(int size, output string reason);
+  // JOIN_STATUS turns idle in the first cycle of the new group's reset step
+  function bit join_running(longint unsigned when);
+    if (join_state != JOIN_IDLE) return 1;
+    return join_group >= 0 &&
+        (group_reset_seen[join_group] == 0 || group_reset_seen[join_group] > when);
+  endfunction
+
+  function bit refuse_reason(int size, output string reason, input longint unsigned when = cycle);
     core_mask_t snapshot;
     snapshot = eligible_now();
     reason = "";
-    if (join_state != JOIN_IDLE || join_group >= 0) reason = "a join is running";
+    if (join_running(when)) reason = "a join is running";
     else if (size != 2 && size != 3) reason = "size not 2 or 3";
     else if (size > $countones(snapshot)) reason = "too few eligible cores";
     else if (size == 3 && group_exists()) reason = "a group exists";
@@ -733,7 +746,7 @@ class pdl_ref_model;
       string reason;
       bit refused;
       i = order[k];
-      refused = refuse_reason(request_size[i], reason);
+      refused = refuse_reason(request_size[i], reason, request_at[i]);
       if (ambiguous && k > 0 && join_state == JOIN_BARRIER && !refused) refused = 1;
       if (refused) begin
         tb_info($sformatf("model: join request from %s refused (%s)",
@@ -783,7 +796,14 @@ class pdl_ref_model;
 
   // A JOIN read decoded at the port of core c (one cycle after the core-side handshake)
   function void join_read(int c, axi_id_t id, longint unsigned arrival);
-    if (join_state == JOIN_BARRIER && join_call[c] && !join_arrived[c]) begin
+    // A join request still waiting in the queue may open the barrier before this arrival
+    if (join_state == JOIN_IDLE && request_at.size() != 0) begin
+      late_join_core.push_back(c);
+      late_join_id.push_back(id);
+      late_join_at.push_back(arrival);
+      return;
+    end
+    if (join_state == JOIN_BARRIER && join_call[c] && !join_arrived[c] && arrival >= join_open_at) begin
       join_arrived[c] = 1;
       join_arrive_at[c] = arrival;
       join_id[c] = id;
@@ -1234,6 +1254,12 @@ class pdl_ref_model;
 
   function void tick(longint unsigned now);
     process_requests(now);
+    while (request_at.size() == 0 && late_join_core.size() != 0) begin
+      join_read(late_join_core[0], late_join_id[0], late_join_at[0]);
+      void'(late_join_core.pop_front());
+      void'(late_join_id.pop_front());
+      void'(late_join_at.pop_front());
+    end
 
     // Join
     if (arrivals_now != 0) begin

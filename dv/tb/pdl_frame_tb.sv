@@ -557,6 +557,7 @@ module pdl_frame_tb;
   `include "top_firewall.svh"
   `include "top_errors.svh"
   `include "top_review.svh"
+  `include "top_random.svh"
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -579,10 +580,11 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(firewall_tests)
   `PDL_TEST_GROUP(error_tests)
   `PDL_TEST_GROUP(review_tests)
+  `PDL_TEST_GROUP(random_tests)
 
   task automatic run_test(string name);
     test_go = 1;
-    wait (groups_done == 6);
+    wait (groups_done == 7);
     if (!test_found) tb_error($sformatf("unknown test %s", name));
   endtask
 

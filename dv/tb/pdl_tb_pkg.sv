@@ -70,7 +70,10 @@ package pdl_tb_pkg;
     OP_WRITE,
     OP_WINDOW,
     OP_GOTO,
-    OP_SET
+    OP_SET,
+    OP_IF_CALL,
+    OP_IF_MEIP,
+    OP_MAILBOX
   } op_e;
 
   // Traffic flags (b of OP_TRAFFIC)
@@ -114,6 +117,12 @@ package pdl_tb_pkg;
   function automatic void program_clear(int unsigned index);
     for (int i = 0; i < PROGRAM_LEN; i++) program_rom[index][i] = '{OP_END, 0, 0, 0, 0};
   endfunction
+
+  // One command per core for a free core's OP_MAILBOX step. A command is taken only by the core
+  // it names and only before that core's next warm reset, so group members never take one.
+  core_op_t mailbox_op[NUM_CORES];
+  bit mailbox_valid[NUM_CORES];
+  int unsigned mailbox_resets[NUM_CORES];
 
   function automatic void program_set(int unsigned index, int unsigned step, op_e kind,
                                       logic [63:0] a = 0, logic [31:0] b = 0, logic [31:0] c = 0,
@@ -216,6 +225,10 @@ package pdl_tb_pkg;
     answer_t last_answer;
     int unsigned unexpected;
     int unsigned resets_seen;
+
+    // Mailbox command being run in place of the OP_MAILBOX step
+    bit mail_active;
+    core_op_t mail_op;
 
     // Divergence hook
     inject_e inject_kind;
@@ -380,7 +393,7 @@ package pdl_tb_pkg;
     function automatic void run_program();
       core_op_t op;
       if (pc >= PROGRAM_LEN) return;
-      op = program_rom[program_index][pc];
+      op = mail_active ? mail_op : program_rom[program_index][pc];
       case (op.kind)
         OP_END: begin
           wfi = (op.a == 0) && (outstanding() == 0);
@@ -481,6 +494,26 @@ package pdl_tb_pkg;
           pc = op.a;
           phase = 0;
         end
+        OP_IF_CALL: begin
+          if (msip_q) begin
+            pc = op.a;
+            phase = 0;
+          end else next_op();
+        end
+        OP_IF_MEIP: begin
+          if (meip_q) begin
+            pc = op.a;
+            phase = 0;
+          end else next_op();
+        end
+        OP_MAILBOX: begin
+          if (mailbox_valid[index] && mailbox_resets[index] == resets_seen) begin
+            mailbox_valid[index] = 0;
+            mail_op = mailbox_op[index];
+            mail_active = 1;
+            phase = 0;
+          end else next_op();
+        end
         OP_SET: begin
           case (op.a)
             SET_RREADY: rready_percent = op.b;
@@ -498,6 +531,7 @@ package pdl_tb_pkg;
     endfunction
 
     function automatic void next_op();
+      mail_active = 0;
       pc++;
       phase = 0;
       remaining = 0;
@@ -529,6 +563,7 @@ package pdl_tb_pkg;
         corrupt_next = 0;
         spurious_read = 0;
         inject_kind = INJECT_NONE;
+        mail_active = 0;
         return;
       end
 

@@ -1,0 +1,422 @@
+// Random regrouping: an event generator drives joins, exits, errors, resets and settings
+
+typedef enum int {
+  EV_JOIN_APB,
+  EV_JOIN_REQUEST,
+  EV_JOIN_TRIGGER,
+  EV_JOIN_TOGETHER,
+  EV_EXIT,
+  EV_LONE_JOIN,
+  EV_STRAY_EXIT,
+  EV_DIVERGE,
+  EV_SAFE_RELEASE,
+  EV_ISO_RELEASE,
+  EV_SELFTEST,
+  EV_CLEAR_ERRORS,
+  EV_WARM_FREE,
+  EV_WARM_OWNER,
+  EV_FW_SHADOW,
+  EV_FW_COMMIT,
+  EV_TIMER,
+  EV_HEARTBEAT,
+  EV_BACKPRESSURE,
+  EV_ELIGIBLE,
+  EV_READ_STATUS
+} random_event_e;
+
+localparam int unsigned NUM_RANDOM_EVENTS = 21;
+
+// One event, drawn once per event
+class pdl_random_event;
+  rand random_event_e kind;
+  rand int unsigned gap;
+  rand int unsigned pick;
+  rand int unsigned size;
+  rand int unsigned length;
+  rand logic [31:0] value;
+  rand bit illegal;
+  rand int unsigned variant;
+
+  constraint c_kind {
+    kind dist {
+      EV_JOIN_APB := 10,
+      EV_JOIN_REQUEST := 8,
+      EV_JOIN_TRIGGER := 6,
+      EV_JOIN_TOGETHER := 3,
+      EV_EXIT := 14,
+      EV_LONE_JOIN := 3,
+      EV_STRAY_EXIT := 3,
+      EV_DIVERGE := 5,
+      EV_SAFE_RELEASE := 8,
+      EV_ISO_RELEASE := 8,
+      EV_SELFTEST := 3,
+      EV_CLEAR_ERRORS := 6,
+      EV_WARM_FREE := 4,
+      EV_WARM_OWNER := 3,
+      EV_FW_SHADOW := 4,
+      EV_FW_COMMIT := 3,
+      EV_TIMER := 3,
+      EV_HEARTBEAT := 2,
+      EV_BACKPRESSURE := 5,
+      EV_ELIGIBLE := 2,
+      EV_READ_STATUS := 3
+    };
+  }
+  constraint c_gap {gap dist {[2 : 10] := 2, [11 : 60] := 5, [61 : 200] := 3};}
+  constraint c_pick {pick < 1024;}
+  constraint c_size {size dist {2 := 6, 3 := 4};}
+  constraint c_length {length inside {[1 : 24]};}
+  constraint c_illegal {illegal dist {0 := 85, 1 := 15};}
+  constraint c_variant {variant < 16;}
+endclass
+
+// Picks the next event that the model's state allows, or now and then one it forbids
+class pdl_random_generator;
+  pdl_ref_model model;
+  pdl_random_event event_item;
+  bit [NUM_RANDOM_EVENTS-1:0] enabled;
+  int unsigned drawn[NUM_RANDOM_EVENTS];
+  int unsigned done[NUM_RANDOM_EVENTS];
+  int unsigned forced[NUM_RANDOM_EVENTS];
+
+  function new(pdl_ref_model model, int unsigned seed);
+    this.model = model;
+    event_item = new();
+    event_item.srandom(seed);
+    enabled = '1;
+  endfunction
+
+  function core_mask_t free_running();
+    core_mask_t mask;
+    for (int c = 0; c < NUM_CORES; c++)
+      mask[c] = !model.member[c] && !model.isolated[c] && !model.platform_held[c] &&
+          cores[c].running && !cores[c].reset_q;
+    return mask;
+  endfunction
+
+  function core_mask_t untested_running();
+    core_mask_t mask;
+    mask = free_running();
+    for (int c = 0; c < NUM_CORES; c++) mask[c] &= model.untested[c];
+    return mask;
+  endfunction
+
+  function int locked_group();
+    int found[$];
+    for (int g = 0; g < NUM_GROUPS; g++) if (model.group_state[g] == GROUP_LOCKED) found.push_back(g);
+    if (found.size() == 0) return -1;
+    return found[event_item.pick % found.size()];
+  endfunction
+
+  function int group_in(group_state_e state);
+    for (int g = 0; g < NUM_GROUPS; g++) if (model.group_state[g] == state) return g;
+    return -1;
+  endfunction
+
+  function core_mask_t isolated_free();
+    core_mask_t mask;
+    for (int c = 0; c < NUM_CORES; c++) mask[c] = model.isolated[c] && model.port_group(c) < 0;
+    return mask;
+  endfunction
+
+  // Whether the event can do what it is meant to in the model's state
+  function bit legal(random_event_e kind);
+    string reason;
+    case (kind)
+      EV_JOIN_APB, EV_JOIN_TRIGGER, EV_JOIN_TOGETHER:
+      return !model.refuse_reason(event_item.size, reason);
+      EV_JOIN_REQUEST:
+      return !model.refuse_reason(event_item.size, reason) && free_running() != 0;
+      EV_EXIT, EV_DIVERGE, EV_WARM_OWNER: return locked_group() >= 0;
+      EV_LONE_JOIN, EV_STRAY_EXIT, EV_WARM_FREE: return free_running() != 0;
+      EV_SAFE_RELEASE: return group_in(GROUP_SAFE) >= 0;
+      EV_ISO_RELEASE: return isolated_free() != 0;
+      EV_SELFTEST: return untested_running() != 0;
+      EV_FW_SHADOW: return !model.fw_pending;
+      EV_FW_COMMIT: return !model.fw_pending;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Events that may be done against the rules, for a refusal or an error response
+  function bit may_force(random_event_e kind);
+    return kind inside {EV_JOIN_APB, EV_JOIN_REQUEST, EV_JOIN_TRIGGER, EV_JOIN_TOGETHER,
+                        EV_SAFE_RELEASE, EV_ISO_RELEASE, EV_FW_SHADOW, EV_FW_COMMIT};
+  endfunction
+
+  function pdl_random_event next();
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      if (!event_item.randomize()) begin
+        tb_error("random event could not be drawn");
+        break;
+      end
+      if (!enabled[event_item.kind]) continue;
+      drawn[event_item.kind]++;
+      if (legal(event_item.kind)) return event_item;
+      if (event_item.illegal && may_force(event_item.kind)) begin
+        forced[event_item.kind]++;
+        return event_item;
+      end
+    end
+    event_item.kind = EV_READ_STATUS;
+    return event_item;
+  endfunction
+endclass
+
+// Program of every core: free loop, join on a call, exit on the machine external interrupt
+localparam int unsigned PROG_RANDOM = 24;
+localparam int unsigned RANDOM_LOOP = 2;
+
+function automatic void random_program();
+  program_clear(PROG_RANDOM);
+  program_set(PROG_RANDOM, 0, OP_SELFTEST, SIGNATURE);
+  program_set(PROG_RANDOM, 1, OP_STATUS);
+  program_set(PROG_RANDOM, 2, OP_TRAFFIC, 12, TF_MIXED | TF_SAFETY | TF_ERRORS);
+  program_set(PROG_RANDOM, 3, OP_IF_CALL, 7);
+  program_set(PROG_RANDOM, 4, OP_IF_MEIP, 10);
+  program_set(PROG_RANDOM, 5, OP_MAILBOX);
+  program_set(PROG_RANDOM, 6, OP_GOTO, RANDOM_LOOP);
+  program_set(PROG_RANDOM, 7, OP_FENCE);
+  program_set(PROG_RANDOM, 8, OP_JOIN);
+  program_set(PROG_RANDOM, 9, OP_GOTO, RANDOM_LOOP);
+  program_set(PROG_RANDOM, 10, OP_FENCE);
+  program_set(PROG_RANDOM, 11, OP_EXIT);
+  program_set(PROG_RANDOM, 12, OP_STATUS);
+  program_set(PROG_RANDOM, 13, OP_GOTO, RANDOM_LOOP);
+endfunction
+
+pdl_random_generator generator;
+int unsigned exit_wanted[NUM_CORES];
+int unsigned random_length;
+
+function automatic int pick_core(core_mask_t mask, int unsigned pick);
+  int found[$];
+  for (int c = 0; c < NUM_CORES; c++) if (mask[c]) found.push_back(c);
+  if (found.size() == 0) return -1;
+  return found[pick % found.size()];
+endfunction
+
+function automatic void post_mail(int c, op_e kind, logic [63:0] a = 0);
+  mailbox_op[c] = '{kind, a, 0, 30 + c, 0};
+  mailbox_resets[c] = cores[c].resets_seen;
+  mailbox_valid[c] = 1;
+endfunction
+
+// Exit requests stay raised on the owner's line until the group leaves LOCKED
+task automatic exit_keeper();
+  forever begin
+    @(negedge clk);
+    for (int p = 0; p < NUM_CORES; p++) begin
+      int g;
+      if (!u_irq.meip_o[p]) continue;
+      g = model.port_group(p);
+      if (g < 0 || model.group_state[g] != GROUP_LOCKED || !model.member[p] ||
+          cycle > exit_wanted[p] + 3000)
+        u_irq.drive(0, p, 0, 0.37ns);
+    end
+  end
+endtask
+
+task automatic pulse_reset(int unsigned core, int unsigned length);
+  fork
+    begin
+      plat_reset_req[core] <= 1;
+      cycles(length);
+      plat_reset_req[core] <= 0;
+    end
+  join_none
+endtask
+
+task automatic random_join(pdl_random_event ev, random_event_e kind);
+  int c;
+  logic [31:0] size;
+  size = (ev.illegal && ev.variant < 4) ? 32'(ev.variant % 2) : 32'(ev.size);
+  case (kind)
+    EV_JOIN_APB: reg_write(REG_JOIN_CMD, size);
+    EV_JOIN_REQUEST: begin
+      c = pick_core(generator.free_running(), ev.pick);
+      if (c >= 0) post_mail(c, OP_REQUEST, size);
+    end
+    EV_JOIN_TRIGGER: begin
+      reg_write(REG_JOIN_CFG, 32'h10 | size[1:0]);
+      u_irq.pulse_trigger(4, 0.1ns + 1.0ns * (ev.variant % 8) / 8);
+    end
+    default: begin
+      // APB, trigger and REQUEST close together: only the first can open the join
+      reg_write(REG_JOIN_CFG, 32'h10 | size[1:0]);
+      c = pick_core(generator.free_running(), ev.pick);
+      if (c >= 0) post_mail(c, OP_REQUEST, 32'(ev.size));
+      fork
+        u_irq.pulse_trigger(4, 0.1ns + 1.0ns * (ev.variant % 8) / 8);
+      join_none
+      cycles(ev.variant % 4);
+      reg_write(REG_JOIN_CMD, size);
+    end
+  endcase
+endtask
+
+task automatic random_event(pdl_random_event ev);
+  int c;
+  int g;
+  logic [31:0] data;
+  case (ev.kind)
+    EV_JOIN_APB, EV_JOIN_REQUEST, EV_JOIN_TRIGGER, EV_JOIN_TOGETHER: random_join(ev, ev.kind);
+    EV_EXIT: begin
+      g = generator.locked_group();
+      if (g >= 0) begin
+        exit_wanted[model.group_port[g]] = cycle;
+        u_irq.drive(0, model.group_port[g], 1, 0.21ns);
+      end
+    end
+    EV_LONE_JOIN: begin
+      c = pick_core(generator.free_running(), ev.pick);
+      if (c >= 0) post_mail(c, OP_JOIN);
+    end
+    EV_STRAY_EXIT: begin
+      c = pick_core(generator.free_running(), ev.pick);
+      if (c >= 0) post_mail(c, OP_EXIT);
+    end
+    EV_DIVERGE: begin
+      inject_e kinds[8] = '{INJECT_PAYLOAD, INJECT_VALID, INJECT_RREADY, INJECT_BREADY,
+                            INJECT_HALTED, INJECT_WFI, INJECT_STATE, INJECT_EXIT};
+      g = generator.locked_group();
+      if (g >= 0) begin
+        c = pick_core(model.group_live[g], ev.pick);
+        case (c)
+          0: gen_core[0].u_core.schedule(kinds[ev.variant % 8], cycle + 3);
+          1: gen_core[1].u_core.schedule(kinds[ev.variant % 8], cycle + 3);
+          2: gen_core[2].u_core.schedule(kinds[ev.variant % 8], cycle + 3);
+          default: gen_core[3].u_core.schedule(kinds[ev.variant % 8], cycle + 3);
+        endcase
+        tb_info($sformatf("random: core %0d diverges (%s)", c, kinds[ev.variant % 8].name()));
+      end
+    end
+    EV_SAFE_RELEASE: begin
+      reg_read(REG_ERR_FIRST, data);
+      reg_write(REG_SAFE_RELEASE, ev.illegal ? 32'(ev.variant % 4) :
+                32'(1 << generator.group_in(GROUP_SAFE)));
+    end
+    EV_ISO_RELEASE: begin
+      logic [63:0] expect_value;
+      expect_value = (ev.variant < 3) ? SIGNATURE_BAD : SIGNATURE;
+      reg_write(REG_SELFTEST_EXP_LO, expect_value[31:0]);
+      reg_write(REG_SELFTEST_EXP_HI, expect_value[63:32]);
+      if (ev.illegal) reg_write(REG_ISO_RELEASE, 32'(1 << (ev.pick % NUM_CORES)));
+      else begin
+        c = pick_core(generator.isolated_free(), ev.pick);
+        reg_write(REG_ISO_RELEASE, ev.variant[0] ? 32'(generator.isolated_free()) : 32'(1 << c));
+      end
+    end
+    EV_SELFTEST: begin
+      c = pick_core(generator.untested_running(), ev.pick);
+      reg_write(REG_SELFTEST_EXP_LO, SIGNATURE[31:0]);
+      reg_write(REG_SELFTEST_EXP_HI, SIGNATURE[63:32]);
+      if (c >= 0) post_mail(c, OP_SELFTEST, ev.variant < 4 ? SIGNATURE_BAD : SIGNATURE);
+    end
+    EV_CLEAR_ERRORS: begin
+      reg_read_all_errors();
+      reg_write(REG_ERR_PORT, 32'h0000_0F0F);
+      reg_write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+      if (ev.variant < 8) reg_write(REG_ERR_FIRST, 32'h8000_0000);
+    end
+    EV_WARM_FREE: begin
+      c = pick_core(generator.free_running(), ev.pick);
+      if (c >= 0) pulse_reset(c, 1 + ev.length);
+    end
+    EV_WARM_OWNER: begin
+      g = generator.locked_group();
+      if (g >= 0) begin
+        // Now and then a member that does not own the port, whose request is ignored
+        c = (ev.variant < 4) ? pick_core(model.group_live[g], ev.pick) : model.group_port[g];
+        pulse_reset(c, 1 + ev.length);
+      end
+    end
+    EV_FW_SHADOW: begin
+      int n;
+      logic [27:0] base;
+      n = ev.pick % NUM_REGIONS;
+      base = SAFETY_BASE[39:12] + 28'(ev.value % 48);
+      case (ev.variant % 3)
+        0: reg_write(region_reg(n, 0), {4'h0, base});
+        1: reg_write(region_reg(n, 1), {4'h0, base + 28'(ev.length)});
+        default: reg_write(region_reg(n, 2), 32'(ev.value[7:0] > 60));
+      endcase
+    end
+    EV_FW_COMMIT: reg_write(REG_FW_CTRL, 32'h1);
+    EV_TIMER: begin
+      logic [31:0] limit;
+      limit = (ev.variant < 5) ? 32'(ev.value % 40) : (ev.variant < 12) ? 32'(32 + ev.value % 400) :
+          32'd1024;
+      reg_write(REG_TIMER_BARRIER + 12'(4 * (ev.pick % NUM_TIMERS)), limit);
+    end
+    EV_HEARTBEAT: begin
+      logic [31:0] window;
+      window = (ev.variant < 6) ? 32'h0 : (ev.variant < 9) ? 32'(ev.value % 64) :
+          32'(64 + ev.value % 3000);
+      reg_write(REG_HEARTBEAT, window);
+    end
+    EV_BACKPRESSURE: begin
+      int p;
+      p = ev.pick % NUM_CORES;
+      case (ev.variant % 5)
+        0: port_config[p].set_all(READY_ALWAYS);
+        1: port_config[p].set_all(READY_SLOW);
+        default: port_config[p].set_all(READY_RANDOM);
+      endcase
+      port_config[p].ready_percent = 10 + ev.value % 91;
+      port_config[p].max_latency = 2 + ev.length;
+    end
+    EV_ELIGIBLE: reg_write(REG_ELIGIBLE, (ev.variant < 10) ? 32'hF : 32'(ev.value[3:0]));
+    default: begin
+      reg_read(REG_JOIN_STATUS, data);
+      reg_read(REG_GROUP_STATUS, data);
+      reg_read(REG_GROUP0, data);
+      reg_read(REG_GROUP1, data);
+      reg_read(REG_ISOLATED, data);
+      reg_read(REG_FW_STATUS, data);
+    end
+  endcase
+  generator.done[ev.kind]++;
+endtask
+
+task automatic test_random_regroup();
+  int unsigned seed_value;
+  pdl_random_event ev;
+  if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
+  if (!$value$plusargs("CYCLES=%d", random_length)) random_length = 6000;
+  generator = new(model, seed_value);
+  void'($value$plusargs("EVENTS=%h", generator.enabled));
+  random_program();
+  u_irq.set_random('0, '1, '0);
+  for (int c = 0; c < NUM_CORES; c++) plat_reset_vector[c] = program_vector(PROG_RANDOM);
+  frame_reset();
+  set_restore(PROG_RANDOM);
+  wait_cores_running();
+  fork
+    exit_keeper();
+  join_none
+  while (cycle < random_length) begin
+    ev = generator.next();
+    cycles(ev.gap);
+    tb_info($sformatf("random event %s", ev.kind.name()));
+    random_event(ev);
+  end
+
+  // Wind down: no new events, and the errors read once more
+  cycles(400);
+  reg_read_all_errors();
+  for (int k = 0; k < NUM_RANDOM_EVENTS; k++) begin
+    random_event_e kind;
+    kind = random_event_e'(k);
+    $display("INFO: event %s drawn %0d, done %0d, against the rules %0d", kind.name(),
+             generator.drawn[k], generator.done[k], generator.forced[k]);
+  end
+endtask
+
+task automatic random_tests(string name, output bit found);
+  found = 1;
+  case (name)
+    "top_random_regroup": test_random_regroup();
+    default: found = 0;
+  endcase
+endtask
