@@ -26,6 +26,9 @@ typedef enum int {
 
 localparam int unsigned NUM_RANDOM_EVENTS = 21;
 
+// Event kinds drawn unless +EVENTS gives another mask, one bit per kind
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 21'h1C_0811;
+
 // One event, drawn once per event
 class pdl_random_event;
   rand random_event_e kind;
@@ -83,7 +86,7 @@ class pdl_random_generator;
     this.model = model;
     event_item = new();
     event_item.srandom(seed);
-    enabled = '1;
+    enabled = RANDOM_EVENTS_DEFAULT;
   endfunction
 
   function core_mask_t free_running();
