@@ -46,6 +46,8 @@ class pdl_ref_model;
   bit platform_held[NUM_CORES];
   bit released[NUM_CORES];
   bit in_group_reset[NUM_CORES];
+  longint unsigned free_since[NUM_CORES];
+  longint unsigned group_free_since[NUM_GROUPS];
   core_mask_t selftest_pass;
   core_mask_t selftest_fail;
 
@@ -191,6 +193,7 @@ class pdl_ref_model;
       platform_held[c] = 0;
       released[c] = 0;
       in_group_reset[c] = 0;
+      free_since[c] = 0;
       platform_reset_q[c] = 0;
       reset_pin[c].set(1);
       call_pin[c].set(0);
@@ -200,7 +203,10 @@ class pdl_ref_model;
     end
     selftest_pass = 0;
     selftest_fail = 0;
-    for (int g = 0; g < NUM_GROUPS; g++) clear_group(g);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      clear_group(g);
+      group_free_since[g] = 0;
+    end
     join_state = JOIN_IDLE;
     join_size = 0;
     join_call = 0;
@@ -697,12 +703,14 @@ class pdl_ref_model;
     settle(when + 6);
   endfunction
 
-  function core_mask_t eligible_now();
+  // Requests are decided two cycles late, so a core whose group dissolved after the request
+  // still counts as a member
+  function core_mask_t eligible_now(longint unsigned when = '1);
     core_mask_t mask;
     mask = 0;
     for (int c = 0; c < NUM_CORES; c++)
       mask[c] = !member[c] && !isolated[c] && !untested[c] && !platform_held[c] &&
-          !cst_core(c) && eligible[c];
+          !cst_core(c) && eligible[c] && free_since[c] <= when;
     return mask;
   endfunction
 
@@ -719,9 +727,9 @@ class pdl_ref_model;
 
   function bit refuse_reason(int size, output string reason, input longint unsigned when = cycle);
     core_mask_t snapshot;
-    snapshot = eligible_now();
+    snapshot = eligible_now(when);
     reason = "";
-    if (join_running(when)) reason = "a join is running";
+    if (join_running(when - 1)) reason = "a join is running";
     else if (size != 2 && size != 3) reason = "size not 2 or 3";
     else if (size > $countones(snapshot)) reason = "too few eligible cores";
     else if (size == 3 && group_exists()) reason = "a group exists";
@@ -746,7 +754,7 @@ class pdl_ref_model;
       string reason;
       bit refused;
       i = order[k];
-      refused = refuse_reason(request_size[i], reason, request_at[i]);
+      refused = refuse_reason(request_size[i], reason, request_at[i] + 1);
       if (ambiguous && k > 0 && join_state == JOIN_BARRIER && !refused) refused = 1;
       if (refused) begin
         tb_info($sformatf("model: join request from %s refused (%s)",
@@ -778,7 +786,7 @@ class pdl_ref_model;
   endfunction
 
   function void open_join(int size, longint unsigned when, bit ambiguous, int slack);
-    join_snapshot = eligible_now();
+    join_snapshot = eligible_now(when + 1);
     join_call = join_snapshot;
     join_size = size;
     join_state = JOIN_BARRIER;
@@ -792,6 +800,12 @@ class pdl_ref_model;
     for (int c = 0; c < NUM_CORES; c++) if (join_call[c]) call_pin[c].change(1, when + 1, when + slack);
     tb_info($sformatf("model: join of %0d opened, call %b", size, join_call));
     settle(when + 4);
+  endfunction
+
+  // The call bit of a STATUS read may already show a join request the model has not decided
+  function void status_read(int p, axi_id_t id);
+    sb.push_local_r(p, id, {2{status_word(p)}}, AXI_RESP_OKAY, 1, TAG_STATUS);
+    if (request_at.size() != 0) sb.local_r[p][sb.local_r[p].size()-1].either = 1;
   endfunction
 
   // A JOIN read decoded at the port of core c (one cycle after the core-side handshake)
@@ -916,11 +930,51 @@ class pdl_ref_model;
     settle(now + 4);
   endfunction
 
+  // The group number is taken in the reset step, so a group that dissolved after the drain
+  // completed leaves its lower number to the new one
+  function void relocate_group(int from, int to);
+    group_state[to] = group_state[from];
+    group_members[to] = group_members[from];
+    group_live[to] = group_live[from];
+    group_size[to] = group_size[from];
+    group_port[to] = group_port[from];
+    exit_arrived[to] = exit_arrived[from];
+    exit_first_at[to] = exit_first_at[from];
+    exit_last_at[to] = exit_last_at[from];
+    exit_deciding[to] = exit_deciding[from];
+    exit_idle_seen[to] = exit_idle_seen[from];
+    exit_busy_seen[to] = exit_busy_seen[from];
+    exit_success[to] = exit_success[from];
+    exit_released[to] = exit_released[from];
+    exit_release_at[to] = exit_release_at[from];
+    group_reset_at[to] = group_reset_at[from];
+    group_release_at[to] = group_release_at[from];
+    group_compare[to] = group_compare[from];
+    group_degraded[to] = group_degraded[from];
+    group_quiesce_wait[to] = group_quiesce_wait[from];
+    group_rewarm[to] = group_rewarm[from];
+    group_owner_vector[to] = group_owner_vector[from];
+    group_reset_seen[to] = group_reset_seen[from];
+    timer_start[to] = timer_start[from];
+    timer_kind[to] = timer_kind[from];
+    timer_running[to] = timer_running[from];
+    sb.diverged[to] = sb.diverged[from];
+    for (int c = 0; c < NUM_CORES; c++) if (group_members[to][c]) core_group[c] = to;
+    if (join_group == from) join_group = to;
+    clear_group(from);
+    tb_info($sformatf("model: group %0d takes number %0d at its reset step", from, to));
+  endfunction
+
   // A change of a core's warm reset pin that the model announced has landed
   function void reset_landed(int c, logic level, longint unsigned now);
     int g;
     g = core_group[c];
     if (!member[c] || g < 0) return;
+    if (level && group_state[g] == GROUP_RESET && !group_rewarm[g] && group_reset_seen[g] == 0 &&
+        g > 0 && group_state[0] == GROUP_NONE && group_free_since[0] <= now) begin
+      relocate_group(g, 0);
+      g = core_group[c];
+    end
     if (level && group_state[g] == GROUP_RESET && !group_rewarm[g]) begin
       if (group_reset_seen[g] == 0) group_reset_seen[g] = now;
       else if (group_reset_seen[g] != now)
@@ -946,8 +1000,7 @@ class pdl_ref_model;
     if (!is_write) begin
       if (legal && offset == WIN_OFS_JOIN) join_read(p, ax.id, now + 1);
       else if (legal && offset == WIN_OFS_EXIT) exit_read(p, ax.id, now);
-      else if (legal && offset == WIN_OFS_STATUS)
-        sb.push_local_r(p, ax.id, {2{status_word(p)}}, AXI_RESP_OKAY, 1, TAG_STATUS);
+      else if (legal && offset == WIN_OFS_STATUS) status_read(p, ax.id);
       else sb.push_local_r(p, ax.id, 0, AXI_RESP_SLVERR, int'(ax.len) + 1, TAG_WINDOW);
     end else begin
       if (legal && offset == WIN_OFS_REQUEST) queue_request(SRC_REQUEST, lane[1:0], p, ax.id, now);
@@ -1047,9 +1100,11 @@ class pdl_ref_model;
         member[c] = 0;
         core_group[c] = -1;
         released[c] = 0;
+        free_since[c] = now;
       end
     end
     clear_group(g);
+    group_free_since[g] = now;
     heartbeat_start = now;
     fw_commit(now);
     tb_info($sformatf("model: group %0d dissolved", g));
@@ -1089,6 +1144,7 @@ class pdl_ref_model;
       released[c] = 0;
     end
     clear_group(g);
+    group_free_since[g] = now + 1;
     settle(now + 4);
   endfunction
 

@@ -1179,6 +1179,9 @@ class pdl_scoreboard;
     end
   endfunction
 
+  // STATUS read while a join request waits to be decided: the call bit may show either way
+  localparam logic [127:0] STATUS_CALL = {2{64'h200}};
+
   function void deliver_read(int c, int p, core_read_t item, axi_r_t r, int position,
                              longint unsigned now);
     if (item.kind == KIND_PORT && model.port_voted(p) && recent_r_match(p, r)) return;
@@ -1217,7 +1220,7 @@ class pdl_scoreboard;
       if (model.exit_answer_ok(local_r[p][0].group, r.data[63:0], now) &&
           r.data[63:0] == WIN_CODE_SUCCESS)
         model.exit_consumed(c, now);
-    end else if (r.data != local_r[p][0].data) begin
+    end else if ((r.data ^ local_r[p][0].data) & ~(local_r[p][0].either ? STATUS_CALL : 128'h0)) begin
       tb_error($sformatf("core %0d: window answer data %h, expected %h", c, r.data,
                          local_r[p][0].data));
     end
