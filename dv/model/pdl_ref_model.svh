@@ -54,6 +54,8 @@ class pdl_ref_model;
   // Per group
   group_state_e group_state[NUM_GROUPS];
   core_mask_t group_members[NUM_GROUPS];
+  // Members at formation, whose ports a group error lights even after one left by ISO_RELEASE
+  core_mask_t group_formed[NUM_GROUPS];
   core_mask_t group_live[NUM_GROUPS];
   int group_size[NUM_GROUPS];
   int group_port[NUM_GROUPS];
@@ -249,6 +251,7 @@ class pdl_ref_model;
   function void clear_group(int g);
     group_state[g] = GROUP_NONE;
     group_members[g] = 0;
+    group_formed[g] = 0;
     group_live[g] = 0;
     group_size[g] = 0;
     group_port[g] = 0;
@@ -376,7 +379,7 @@ class pdl_ref_model;
     sticky[source] = 1;
     lit = cores;
     for (int c = 0; c < NUM_CORES; c++)
-      if (cores[c] && member[c] && core_group[c] >= 0) lit |= group_members[core_group[c]];
+      if (cores[c] && member[c] && core_group[c] >= 0) lit |= group_formed[core_group[c]];
     if (!first_valid) begin
       first_valid = 1;
       first_sources.delete();
@@ -880,6 +883,7 @@ class pdl_ref_model;
     sb.diverged[g] = 0;
     group_state[g] = GROUP_RESET;
     group_members[g] = join_accepted;
+    group_formed[g] = join_accepted;
     group_live[g] = join_accepted;
     group_size[g] = join_size;
     group_reset_at[g] = now;
@@ -935,6 +939,7 @@ class pdl_ref_model;
   function void relocate_group(int from, int to);
     group_state[to] = group_state[from];
     group_members[to] = group_members[from];
+    group_formed[to] = group_formed[from];
     group_live[to] = group_live[from];
     group_size[to] = group_size[from];
     group_port[to] = group_port[from];
@@ -1155,6 +1160,13 @@ class pdl_ref_model;
     end
     for (int c = 0; c < NUM_CORES; c++) begin
       if (!mask[c]) continue;
+      // An outvoted member leaves its degraded triple for good
+      if (member[c] && core_group[c] >= 0) begin
+        group_members[core_group[c]][c] = 0;
+        member[c] = 0;
+        core_group[c] = -1;
+        free_since[c] = now;
+      end
       isolated[c] = 0;
       untested[c] = 1;
       selftest_pass[c] = 0;

@@ -1382,6 +1382,13 @@ class pdl_scoreboard;
       reference = port_core(model.group_port[g]);
       for (int c = 0; c < NUM_CORES; c++)
         if (model.group_members[g][c] && model.group_live[g][c]) live.push_back(c);
+
+      // A member whose outputs diverged consumes beats on its own, so its inputs are checked
+      // only while it is still compared clean
+      compare(g, live, now);
+      live.delete();
+      for (int c = 0; c < NUM_CORES; c++)
+        if (model.group_members[g][c] && model.group_live[g][c] && !diverged[g]) live.push_back(c);
       foreach (live[i]) begin
         int m;
         int d;
@@ -1398,7 +1405,6 @@ class pdl_scoreboard;
           tb_error($sformatf("core %0d interrupts differ from core %0d's of %0d cycles before", m,
                              reference, d));
       end
-      compare(g, live, now);
     end
   endfunction
 

@@ -27,7 +27,7 @@ typedef enum int {
 localparam int unsigned NUM_RANDOM_EVENTS = 21;
 
 // Event kinds drawn unless +EVENTS gives another mask, one bit per kind
-localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 21'h1C_087F;
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 21'h1C_0FFF;
 
 // One event, drawn once per event
 class pdl_random_event;
@@ -122,6 +122,31 @@ class pdl_random_generator;
     return mask;
   endfunction
 
+  function bit mail_pending(int c, op_e kind);
+    return (mailbox_valid[c] && mailbox_op[c].kind == kind) ||
+        (cores[c].mail_active && cores[c].mail_op.kind == kind);
+  endfunction
+
+  // The specification leaves open in which cycle a SELFTEST write ends the untested state, so
+  // a join request is kept apart from a self-test in flight
+  function bit selftest_busy();
+    for (int c = 0; c < NUM_CORES; c++)
+      if ((cores[c].running && cores[c].pc == 0) || mail_pending(c, OP_SELFTEST)) return 1;
+    return 0;
+  endfunction
+
+  function bit request_busy();
+    for (int c = 0; c < NUM_CORES; c++) if (mail_pending(c, OP_REQUEST)) return 1;
+    return model.request_at.size() != 0 || model.join_state != JOIN_IDLE;
+  endfunction
+
+  function bit apart(random_event_e kind);
+    if (kind inside {EV_JOIN_APB, EV_JOIN_REQUEST, EV_JOIN_TRIGGER, EV_JOIN_TOGETHER})
+      return !selftest_busy();
+    if (kind inside {EV_ISO_RELEASE, EV_SELFTEST}) return !request_busy() && !selftest_busy();
+    return 1;
+  endfunction
+
   // Whether the event can do what it is meant to in the model's state
   function bit legal(random_event_e kind);
     string reason;
@@ -153,7 +178,7 @@ class pdl_random_generator;
         tb_error("random event could not be drawn");
         break;
       end
-      if (!enabled[event_item.kind]) continue;
+      if (!enabled[event_item.kind] || !apart(event_item.kind)) continue;
       drawn[event_item.kind]++;
       if (legal(event_item.kind)) return event_item;
       if (event_item.illegal && may_force(event_item.kind)) begin
