@@ -877,10 +877,11 @@ class pdl_scoreboard;
             aw_at = 0;
           end
           if (aw_at > ready_at) ready_at = aw_at;
+
+          // Bursts are told apart by WLAST, and a burst that ends ahead of its AW is counted
           if (voted_aw[p].size() > 0) begin
-            voted_aw[p][0].beats--;
-            if (voted_aw[p][0].beats == 0) void'(voted_aw[p].pop_front());
-          end else pending_w_beats[p]++;
+            if (seen[0]) void'(voted_aw[p].pop_front());
+          end else if (seen[0]) pending_w_beats[p]++;
         end
         if (ch == 0 && handed <= local_r_done[p]) begin
           // Held behind a window read of the group, so the hold and not the voted path set the time
@@ -991,9 +992,11 @@ class pdl_scoreboard;
         vote_port(p, 1, AX_BITS'(req.aw), aw_shown[p], now);
         item.sink = port_loose[p];
         entry.at = aw_shown[p];
-        entry.beats = int'(req.aw.len) + 1 - pending_w_beats[p];
-        pending_w_beats[p] = 0;
-        if (entry.beats > 0) voted_aw[p].push_back(entry);
+        entry.beats = int'(req.aw.len) + 1;
+        // A flush completes what the port had presented, and its bursts are not the members'
+        if (port_loose[p]) ;
+        else if (pending_w_beats[p] > 0) pending_w_beats[p]--;
+        else voted_aw[p].push_back(entry);
       end else if (port_loose[p] && aw_match(p, req.aw) > 0) begin
         int k;
         k = aw_match(p, req.aw);

@@ -27,7 +27,7 @@ typedef enum int {
 localparam int unsigned NUM_RANDOM_EVENTS = 21;
 
 // Event kinds drawn unless +EVENTS gives another mask, one bit per kind
-localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 21'h1C_0FFF;
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 21'h1C_3FFF;
 
 // One event, drawn once per event
 class pdl_random_event;
