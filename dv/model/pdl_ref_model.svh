@@ -123,6 +123,15 @@ class pdl_ref_model;
   longint unsigned first_low;
   longint unsigned first_high;
   bit errors_loose;
+
+  // A clear that meets an error whose window is still open may land on either side of it
+  longint unsigned raise_latest;
+  longint unsigned clear_status_at;
+  longint unsigned clear_port_at;
+  longint unsigned clear_first_at;
+  bit status_unsure;
+  bit port_unsure;
+  bit first_unsure;
   core_mask_t first_pins;
   bit first_avail;
   bit first_stamp_known;
@@ -239,6 +248,13 @@ class pdl_ref_model;
     first_sources.delete();
     first_cores = 0;
     errors_loose = 0;
+    raise_latest = 0;
+    clear_status_at = 0;
+    clear_port_at = 0;
+    clear_first_at = 0;
+    status_unsure = 0;
+    port_unsure = 0;
+    first_unsure = 0;
     cst_busy = 0;
     cst_pass = 0;
     cst_fail = 0;
@@ -377,6 +393,10 @@ class pdl_ref_model;
     core_mask_t lit;
     avail = ERR_AVAILABILITY_MASK[source];
     sticky[source] = 1;
+    if (latest > raise_latest) raise_latest = latest;
+    if (clear_status_at != 0 && clear_status_at + 2 >= earliest) status_unsure = 1;
+    if (clear_first_at != 0 && clear_first_at + 2 >= earliest) first_unsure = 1;
+    if (clear_port_at != 0 && clear_port_at + 2 >= earliest) port_unsure = 1;
     lit = cores;
     for (int c = 0; c < NUM_CORES; c++)
       if (cores[c] && member[c] && core_group[c] >= 0) lit |= group_formed[core_group[c]];
@@ -399,9 +419,11 @@ class pdl_ref_model;
       if (avail) begin
         availability[p] = 1;
         availability_pin[p].change(1, earliest, latest);
+        if (clear_port_at != 0 && clear_port_at + 2 >= earliest) availability_pin[p].free();
       end else begin
         integrity[p] = 1;
         integrity_pin[p].change(1, earliest, latest);
+        if (clear_port_at != 0 && clear_port_at + 2 >= earliest) integrity_pin[p].free();
       end
     end
     tb_info($sformatf("model: error %s cores %b expected in [%0d,%0d]", source.name(), cores,
@@ -503,11 +525,11 @@ class pdl_ref_model;
       12'h060: begin
         p.value = {9'h0, sticky};
         p.value[0] = 0;
-        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+        if (!dynamic_settled(now) || errors_loose || status_unsure) p.mask = 0;
       end
       12'h064: begin
         p.value = {20'h0, availability, 4'h0, integrity};
-        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+        if (!dynamic_settled(now) || errors_loose || port_unsure) p.mask = 0;
       end
       12'h068: begin
         p.value[31] = first_valid;
@@ -518,10 +540,11 @@ class pdl_ref_model;
           for (int c = NUM_CORES - 1; c >= 0; c--) if (first_cores[c]) p.value[9:8] = 2'(c);
           p.mask[9:8] = '1;
         end
-        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+        if (!dynamic_settled(now) || errors_loose || first_unsure) p.mask = 0;
       end
       12'h06C: begin
-        if (first_valid && first_stamp_known && !errors_loose) p.value = 32'(first_stamp);
+        if (first_valid && first_stamp_known && !errors_loose && !first_unsure)
+          p.value = 32'(first_stamp);
         else p.mask = 0;
       end
       12'h070: p.value = 0;
@@ -623,10 +646,35 @@ class pdl_ref_model;
       end
       12'h060: begin
         for (int s = 1; s < NUM_ERR_SRC; s++) if (data[s]) sticky[s] = 0;
+        clear_status_at = now;
+        status_unsure = now <= raise_latest;
         settle(now, 3);
       end
       12'h064: begin
+        clear_port_at = now;
+        port_unsure = now <= raise_latest;
         for (int p = 0; p < NUM_CORES; p++) begin
+          if (port_unsure) begin
+            if (data[p]) begin
+              integrity[p] = 0;
+              integrity_pin[p].free();
+            end
+            if (data[8+p]) begin
+              availability[p] = 0;
+              availability_pin[p].free();
+            end
+            continue;
+          end
+          if (data[p] && integrity_pin[p].loose) begin
+            integrity[p] = 0;
+            if (integrity_pin[p].value) integrity_pin[p].change(0, now + 1, now + 2);
+            else integrity_pin[p].set(0);
+          end
+          if (data[8+p] && availability_pin[p].loose) begin
+            availability[p] = 0;
+            if (availability_pin[p].value) availability_pin[p].change(0, now + 1, now + 2);
+            else availability_pin[p].set(0);
+          end
           if (data[p] && integrity[p]) begin
             integrity[p] = 0;
             integrity_pin[p].change(0, now + 1, now + 2);
@@ -640,6 +688,8 @@ class pdl_ref_model;
       end
       12'h068: if (data[31]) begin
         first_valid = 0;
+        clear_first_at = now;
+        first_unsure = now <= raise_latest;
         settle(now, 3);
       end
       12'h080: begin
@@ -1150,6 +1200,9 @@ class pdl_ref_model;
     end
     clear_group(g);
     group_free_since[g] = now + 1;
+
+    // A copy that waits for a boundary is made as soon as no group is left
+    if (!group_exists()) fw_commit(now + 1);
     settle(now + 4);
   endfunction
 

@@ -430,6 +430,12 @@ class pdl_scoreboard;
     return (port_core(model.group_port[g]) == c) ? model.group_port[g] : -1;
   endfunction
 
+  function bit outvoted_member(int c);
+    int g;
+    g = model.core_group[c];
+    return model.member[c] && g >= 0 && !model.released[c] && !model.group_live[g][c];
+  endfunction
+
   function bit voted_member(int c);
     int g;
     g = model.core_group[c];
@@ -571,6 +577,12 @@ class pdl_scoreboard;
       tb_error($sformatf("core %0d: request taken after the drain completed", c));
     p = drives_port(c);
     voted = voted_member(c);
+
+    // An outvoted member, or one of a group that diverged, runs on until its warm reset, and
+    // what it hands over in the meantime follows inputs that no longer match its own requests
+    if (outvoted_member(c) || (model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
+                               diverged[model.core_group[c]] && drives_port(c) < 0))
+      return;
 
     if (req.ar_valid && rsp.ar_ready) begin
       core_read_t item;
@@ -1119,7 +1131,8 @@ class pdl_scoreboard;
     if (model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
         model.exit_success[model.core_group[c]])
       primary = 0;
-    loose_member = model.member[c] && model.core_group[c] >= 0 && diverged[model.core_group[c]];
+    loose_member = model.member[c] && model.core_group[c] >= 0 &&
+        (diverged[model.core_group[c]] || outvoted_member(c));
 
     // Member-0 view of a voted port sees beats at once
     if (primary && model.port_voted(p) && rsp.r_valid && deliver_r[p].size() > 0 &&

@@ -26,8 +26,10 @@ typedef enum int {
 
 localparam int unsigned NUM_RANDOM_EVENTS = 21;
 
-// Event kinds drawn unless +EVENTS gives another mask, one bit per kind
-localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 21'h1C_3FFF;
+// Event kinds drawn unless +EVENTS gives another mask, one bit per kind. HEARTBEAT writes are
+// drawn only by top_random_heartbeat, because the frame does not restart the heartbeat count
+// on a write.
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 21'h1D_FFFF;
 
 // One event, drawn once per event
 class pdl_random_event;
@@ -381,6 +383,7 @@ task automatic random_event(pdl_random_event ev);
       logic [31:0] window;
       window = (ev.variant < 6) ? 32'h0 : (ev.variant < 9) ? 32'(ev.value % 64) :
           32'(64 + ev.value % 3000);
+      tb_info($sformatf("random: heartbeat %0d", window));
       reg_write(REG_HEARTBEAT, window);
     end
     EV_BACKPRESSURE: begin
@@ -407,12 +410,13 @@ task automatic random_event(pdl_random_event ev);
   generator.done[ev.kind]++;
 endtask
 
-task automatic test_random_regroup();
+task automatic test_random_regroup(bit heartbeat);
   int unsigned seed_value;
   pdl_random_event ev;
   if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
-  if (!$value$plusargs("CYCLES=%d", random_length)) random_length = 6000;
+  if (!$value$plusargs("CYCLES=%d", random_length)) random_length = 8000;
   generator = new(model, seed_value);
+  generator.enabled[EV_HEARTBEAT] = heartbeat;
   void'($value$plusargs("EVENTS=%h", generator.enabled));
   random_program();
   u_irq.set_random('0, '1, '0);
@@ -444,7 +448,8 @@ endtask
 task automatic random_tests(string name, output bit found);
   found = 1;
   case (name)
-    "top_random_regroup": test_random_regroup();
+    "top_random_regroup": test_random_regroup(0);
+    "top_random_heartbeat": test_random_regroup(1);
     default: found = 0;
   endcase
 endtask
