@@ -48,7 +48,7 @@ class pdl_random_event;
       EV_JOIN_REQUEST := 8,
       EV_JOIN_TRIGGER := 6,
       EV_JOIN_TOGETHER := 3,
-      EV_EXIT := 14,
+      EV_EXIT := 20,
       EV_LONE_JOIN := 3,
       EV_STRAY_EXIT := 3,
       EV_DIVERGE := 5,
@@ -124,8 +124,10 @@ class pdl_random_generator;
     return mask;
   endfunction
 
+  // A command left over from before the core's last warm reset is never taken
   function bit mail_pending(int c, op_e kind);
-    return (mailbox_valid[c] && mailbox_op[c].kind == kind) ||
+    return (mailbox_valid[c] && mailbox_op[c].kind == kind &&
+            mailbox_resets[c] == cores[c].resets_seen && !cores[c].reset_q) ||
         (cores[c].mail_active && cores[c].mail_op.kind == kind);
   endfunction
 
@@ -245,6 +247,15 @@ task automatic exit_keeper();
         u_irq.drive(0, p, 0, 0.37ns);
     end
   end
+endtask
+
+task automatic restore_timer(logic [11:0] addr, int unsigned delay);
+  fork
+    begin
+      cycles(delay);
+      reg_write(addr, 32'd1024);
+    end
+  join_none
 endtask
 
 task automatic pulse_reset(int unsigned core, int unsigned length);
@@ -375,9 +386,14 @@ task automatic random_event(pdl_random_event ev);
     EV_FW_COMMIT: reg_write(REG_FW_CTRL, 32'h1);
     EV_TIMER: begin
       logic [31:0] limit;
-      limit = (ev.variant < 5) ? 32'(ev.value % 40) : (ev.variant < 12) ? 32'(32 + ev.value % 400) :
+      logic [11:0] addr;
+      limit = (ev.variant < 5) ? 32'(ev.value % 40) : (ev.variant < 10) ? 32'(64 + ev.value % 600) :
           32'd1024;
-      reg_write(REG_TIMER_BARRIER + 12'(4 * (ev.pick % NUM_TIMERS)), limit);
+      addr = REG_TIMER_BARRIER + 12'(4 * (ev.pick % NUM_TIMERS));
+      reg_write(addr, limit);
+
+      // A short limit ends most joins or groups it meets, so it is put back after a while
+      if (limit != 1024) restore_timer(addr, 200 + ev.value % 1000);
     end
     EV_HEARTBEAT: begin
       logic [31:0] window;
@@ -414,7 +430,7 @@ task automatic test_random_regroup(bit heartbeat);
   int unsigned seed_value;
   pdl_random_event ev;
   if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
-  if (!$value$plusargs("CYCLES=%d", random_length)) random_length = 8000;
+  if (!$value$plusargs("CYCLES=%d", random_length)) random_length = 16000;
   generator = new(model, seed_value);
   generator.enabled[EV_HEARTBEAT] = heartbeat;
   void'($value$plusargs("EVENTS=%h", generator.enabled));
