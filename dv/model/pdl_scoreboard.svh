@@ -430,6 +430,20 @@ class pdl_scoreboard;
     return (port_core(model.group_port[g]) == c) ? model.group_port[g] : -1;
   endfunction
 
+  // A pair checker whose outputs differ from the leader's of two cycles before, seen here
+  // ahead of the comparison of the same cycle
+  function bit checker_diverging(int c, longint unsigned now);
+    int g;
+    int leader;
+    g = model.core_group[c];
+    if (!model.member[c] || g < 0 || model.released[c] || model.group_size[g] != 2 ||
+        model.core_slot[c] != 2 || !(model.group_state[g] inside {GROUP_LOCKED, GROUP_EXIT}))
+      return 0;
+    leader = port_core(model.group_port[g]);
+    if (leader == c || !running(c, now) || !running(leader, now - 2)) return 0;
+    return gated(c) != out_hist[leader][hist_index(now-2)];
+  endfunction
+
   function bit outvoted_member(int c);
     int g;
     g = model.core_group[c];
@@ -581,7 +595,8 @@ class pdl_scoreboard;
     // An outvoted member, or one of a group that diverged, runs on until its warm reset, and
     // what it hands over in the meantime follows inputs that no longer match its own requests
     if (outvoted_member(c) || (model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
-                               diverged[model.core_group[c]] && drives_port(c) < 0))
+                               diverged[model.core_group[c]] && drives_port(c) < 0) ||
+        checker_diverging(c, now))
       return;
 
     if (req.ar_valid && rsp.ar_ready) begin
