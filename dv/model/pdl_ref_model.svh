@@ -1139,6 +1139,10 @@ class pdl_ref_model;
     int g;
     g = core_group[c];
     if (g < 0 || !exit_success[g] || released[c]) return;
+
+    // A member that takes the SUCCESS answer in the cycle a group error arrives is released
+    // all the same, so its warm reset of the safe state is called off
+    if (group_state[g] == GROUP_SAFE) reset_pin[c].change(0, now, now);
     released[c] = 1;
     exit_released[g][c] = 1;
     exit_release_at[g] = now + 1;
@@ -1387,7 +1391,8 @@ class pdl_ref_model;
       decide_join(now);
       arrivals_now = 0;
     end
-    if (join_state == JOIN_BARRIER && now == join_open_at + timer_limit[TIMER_BARRIER]) begin
+    // A limit lowered below the time a state has already lasted ends it at once
+    if (join_state == JOIN_BARRIER && now >= join_open_at + timer_limit[TIMER_BARRIER]) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         if (join_arrived[c])
           sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
@@ -1410,7 +1415,7 @@ class pdl_ref_model;
           if (join_accepted[c] && sb.last_response[c] + 1 > done) done = sb.last_response[c] + 1;
         sb.note_drain(done, join_last_arrival);
         form_group(done);
-      end else if (now == join_drain_at + timer_limit[TIMER_DRAIN]) begin
+      end else if (now >= join_drain_at + timer_limit[TIMER_DRAIN]) begin
         for (int c = 0; c < NUM_CORES; c++)
           if (join_accepted[c])
             sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
@@ -1441,7 +1446,7 @@ class pdl_ref_model;
             reset_pin[c].change(0, now + RESET_CYCLES, now + RESET_CYCLES + 4);
         settle(now + RESET_CYCLES + 8);
       end
-      if (timer_running[g] && now == timer_start[g] + timer_limit[timer_kind[g]]) begin
+      if (timer_running[g] && now >= timer_start[g] + timer_limit[timer_kind[g]]) begin
         raise(err_src_e'(int'(ERR_TIMER_BARRIER) + timer_kind[g]), group_live[g], now - 1,
               now + 4);
         enter_safe(g, now, now + 7);

@@ -167,6 +167,7 @@ class pdl_scoreboard;
   bit resync[NUM_CORES];
   voted_aw_t voted_aw[NUM_CORES][$];
   int pending_w_beats[NUM_CORES];
+  int w_either[NUM_CORES];
 
   // History for replication and comparison
   localparam int HIST = 8;
@@ -242,6 +243,7 @@ class pdl_scoreboard;
       local_r[c].delete();
       local_b[c].delete();
       port_loose[c] = 0;
+      w_either[c] = 0;
       resync[c] = 0;
       recent_r[c].delete();
       recent_b[c].delete();
@@ -325,6 +327,7 @@ class pdl_scoreboard;
   endfunction
 
   function void flush_port(int p);
+    w_either[p] = 0;
     for (int i = 0; i < port_reads[p].size(); i++) port_reads[p][i].sink = 1;
     for (int i = 0; i < port_writes[p].size(); i++) port_writes[p][i].sink = 1;
     for (int i = 0; i < expect_aw[p].size(); i++) expect_aw[p][i].sink = 1;
@@ -625,7 +628,8 @@ class pdl_scoreboard;
       end
       if (voted) vote_fill(model.group_port[model.core_group[c]], 0, model.core_slot[c],
                            AX_BITS'(req.ar), now, c);
-      if (model.member[c] && model.core_group[c] >= 0 && diverged[model.core_group[c]])
+      if (model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
+          diverged[model.core_group[c]])
         item.kind = KIND_ANY;
       core_reads[c].push_back(item);
       transfers++;
@@ -738,8 +742,15 @@ class pdl_scoreboard;
       case (model.firewall(c, item.aw.addr, item.hs))
         pdl_ref_model::FW_REFUSE: core_writes[c][i].kind = KIND_REFUSED;
         pdl_ref_model::FW_EITHER: begin
+          // Either decision is right: the AW may show at the port or be answered locally
+          expect_ax_t e;
           core_writes[c][i].kind = KIND_ANY;
-          port_loose[c] = 1;
+          e = '0;
+          e.ax = item.aw;
+          e.hs = item.hs;
+          e.sink = 1;
+          expect_aw[c].push_back(e);
+          w_either[c] += int'(item.aw.len) + 1;
         end
         default: begin
           expect_ax_t e;
@@ -1024,7 +1035,8 @@ class pdl_scoreboard;
         if (port_loose[p]) ;
         else if (pending_w_beats[p] > 0) pending_w_beats[p]--;
         else voted_aw[p].push_back(entry);
-      end else if (port_loose[p] && aw_match(p, req.aw) > 0) begin
+      end else if ((port_loose[p] || expect_aw[p].size() > 0 && expect_aw[p][0].sink) &&
+                   aw_match(p, req.aw) > 0) begin
         int k;
         k = aw_match(p, req.aw);
         for (int i = 0; i < k; i++) void'(expect_aw[p].pop_front());
@@ -1054,6 +1066,8 @@ class pdl_scoreboard;
       end else if (expect_w[p].size() > 0 && expect_w[p][0].w == req.w) begin
         if (leader) targets.record("pair_leader_latency", longint'(now) - longint'(expect_w[p][0].hs));
         void'(expect_w[p].pop_front());
+      end else if (w_either[p] > 0 && !port_loose[p]) begin
+        w_either[p]--;
       end else if (port_loose[p]) begin
         if (req.w.strb != 0 && !stalled_copy_w(p))
           tb_error($sformatf("port %0d: W beat in a flush that is neither a copy nor empty", p));
@@ -1146,7 +1160,7 @@ class pdl_scoreboard;
     if (model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
         model.exit_success[model.core_group[c]])
       primary = 0;
-    loose_member = model.member[c] && model.core_group[c] >= 0 &&
+    loose_member = model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
         (diverged[model.core_group[c]] || outvoted_member(c));
 
     // Member-0 view of a voted port sees beats at once
@@ -1304,7 +1318,17 @@ class pdl_scoreboard;
       void'(deliver_b[p].pop_front());
       return;
     end
-    if (item.kind == KIND_ANY) return;
+    if (item.kind == KIND_ANY) begin
+      // Refused after all: its AW and W beats never reach the port
+      foreach (expect_aw[p][i])
+        if (expect_aw[p][i].sink && expect_aw[p][i].ax == item.aw) begin
+          expect_aw[p].delete(i);
+          w_either[p] -= int'(item.aw.len) + 1;
+          if (w_either[p] < 0) w_either[p] = 0;
+          break;
+        end
+      return;
+    end
     local_answers++;
     if (local_b[p].size() == 0) begin
       tb_error($sformatf("core %0d: local B id %0d resp %0d that was not due", c, b.id, b.resp));

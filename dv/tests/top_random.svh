@@ -466,6 +466,9 @@ task automatic random_tests(string name, output bit found);
   case (name)
     "top_random_regroup": test_random_regroup(0);
     "top_random_heartbeat": test_random_regroup(1);
+
+    // The same draws on seeds that meet a known fault of the frame
+    "top_random_fw_copy", "top_random_no_majority_core": test_random_regroup(0);
     default: found = 0;
   endcase
 endtask
