@@ -47,6 +47,8 @@ class pdl_ref_model;
   bit released[NUM_CORES];
   bit in_group_reset[NUM_CORES];
   longint unsigned free_since[NUM_CORES];
+  longint unsigned held_since[NUM_CORES];
+  longint unsigned held_until[NUM_CORES];
   longint unsigned group_free_since[NUM_GROUPS];
   core_mask_t selftest_pass;
   core_mask_t selftest_fail;
@@ -205,6 +207,8 @@ class pdl_ref_model;
       released[c] = 0;
       in_group_reset[c] = 0;
       free_since[c] = 0;
+      held_since[c] = 0;
+      held_until[c] = 0;
       platform_reset_q[c] = 0;
       reset_pin[c].set(1);
       call_pin[c].set(0);
@@ -762,9 +766,15 @@ class pdl_ref_model;
     core_mask_t mask;
     mask = 0;
     for (int c = 0; c < NUM_CORES; c++)
-      mask[c] = !member[c] && !isolated[c] && !untested[c] && !platform_held[c] &&
+      mask[c] = !member[c] && !isolated[c] && !untested[c] && !held_at(c, when) &&
           !cst_core(c) && eligible[c] && free_since[c] <= when;
     return mask;
+  endfunction
+
+  // Platform hold of core c in a given cycle, from the cycles its request was seen to change
+  function bit held_at(int c, longint unsigned when);
+    if (platform_held[c]) return held_since[c] <= when;
+    return held_until[c] > when;
   endfunction
 
   function bit cst_core(int c);
@@ -863,6 +873,9 @@ class pdl_ref_model;
 
   // A JOIN read decoded at the port of core c (one cycle after the core-side handshake)
   function void join_read(int c, axi_id_t id, longint unsigned arrival);
+    // A warm reset request seen with the handshake wins, and the read is dropped unanswered
+    if (platform_held[c]) return;
+
     // A join request still waiting in the queue may open the barrier before this arrival
     if (join_state == JOIN_IDLE && request_at.size() != 0) begin
       late_join_core.push_back(c);
@@ -1340,6 +1353,7 @@ class pdl_ref_model;
         return;
       end
       platform_held[c] = 1;
+      held_since[c] = now;
       if (join_accepted[c] && join_state == JOIN_DRAIN) begin
         abandon_join(c, now);
       end else if (join_state == JOIN_BARRIER && join_arrived[c]) begin
@@ -1352,6 +1366,7 @@ class pdl_ref_model;
     end else begin
       if (platform_held[c]) begin
         platform_held[c] = 0;
+        held_until[c] = now;
         if (!isolated[c]) begin
           longint unsigned release_at;
           release_at = frame_start + FRAME_RESET_CYCLES;

@@ -323,6 +323,9 @@ class pdl_scoreboard;
       return;
     end
     if (model.isolated[c]) return;
+
+    // After the SUCCESS answer the released owner's port is free and is not flushed
+    if (model.exit_released[g][model.group_port[g]]) return;
     flush_port(model.group_port[g]);
   endfunction
 

@@ -36,6 +36,7 @@ module pdl_axi_mem_bfm
   axi_rsp_t rsp_q;
   axi_rsp_t rsp_prev;
   logic rst_q;
+  longint unsigned aw_shown;
 
   // Accepted transfers, for the tests
   int unsigned aw_count;
@@ -88,17 +89,22 @@ module pdl_axi_mem_bfm
     return free_history == 4'hF;
   endfunction
 
-  function automatic void check_request(axi_ax_t ax, bit write);
+  // A free port's write is decided by the set in force when its core handed it over, and it
+  // can wait in the firewall stage behind a local answer for long after that. Within 1000
+  // cycles of a copy, or of one the model has announced for the next cycle, either set may
+  // have decided, so only a write both sets refuse is flagged here. The scoreboard checks
+  // each decision against its handover cycle.
+  function automatic void check_request(axi_ax_t ax, bit write, longint unsigned shown);
     bit window;
     bit region;
     window = ax.addr[AXI_ADDR_W-1:12] == win_base_view;
-    if (cycle - win_changed < 4) window &= ax.addr[AXI_ADDR_W-1:12] == win_base_previous;
+    if (cycle < win_changed + 4) window &= ax.addr[AXI_ADDR_W-1:12] == win_base_previous;
     if (window)
       tb_error($sformatf("port %0d: reserved-window %s reached the interconnect (addr %h)", PORT,
                          write ? "write" : "read", ax.addr));
     if (!write) return;
     region = region_hit(fw_active, ax.addr);
-    if (cycle - fw_changed < 4) region &= region_hit(fw_previous, ax.addr);
+    if (shown < fw_changed + 1000) region &= region_hit(fw_previous, ax.addr);
     if (region && port_unlocked())
       tb_error($sformatf("port %0d: safety-region write from an unlocked port (addr %h)", PORT,
                          ax.addr));
@@ -197,6 +203,7 @@ module pdl_axi_mem_bfm
       rst_q = 0;
 
       free_history = {free_history[2:0], (lock_i == phase_i) && (phase_i[1] != phase_i[0])};
+      if (req_i.aw_valid && !(req_q.aw_valid && !rsp_prev.aw_ready)) aw_shown = cycle;
 
       ar_done = req_i.ar_valid && rsp_q.ar_ready;
       aw_done = req_i.aw_valid && rsp_q.aw_ready;
@@ -205,7 +212,7 @@ module pdl_axi_mem_bfm
       b_done = rsp_q.b_valid && req_i.b_ready;
 
       if (aw_done) begin
-        check_request(req_i.aw, 1);
+        check_request(req_i.aw, 1, aw_shown);
         aw_list.push_back(req_i.aw);
         aw_count++;
       end
@@ -216,7 +223,7 @@ module pdl_axi_mem_bfm
       complete_writes();
       if (ar_done) begin
         read_t entry;
-        check_request(req_i.ar, 0);
+        check_request(req_i.ar, 0, cycle);
         entry.ax = req_i.ar;
         entry.due = due_cycle(req_i.ar.addr);
         entry.beat = 0;

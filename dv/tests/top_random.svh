@@ -21,15 +21,16 @@ typedef enum int {
   EV_HEARTBEAT,
   EV_BACKPRESSURE,
   EV_ELIGIBLE,
-  EV_READ_STATUS
+  EV_READ_STATUS,
+  EV_CST
 } random_event_e;
 
-localparam int unsigned NUM_RANDOM_EVENTS = 21;
+localparam int unsigned NUM_RANDOM_EVENTS = 22;
 
 // Event kinds drawn unless +EVENTS gives another mask, one bit per kind. HEARTBEAT writes are
 // drawn only by top_random_heartbeat, because the frame does not restart the heartbeat count
 // on a write.
-localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 21'h1D_FFFF;
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 22'h3D_FFFF;
 
 // One event, drawn once per event
 class pdl_random_event;
@@ -64,7 +65,8 @@ class pdl_random_event;
       EV_HEARTBEAT := 2,
       EV_BACKPRESSURE := 5,
       EV_ELIGIBLE := 2,
-      EV_READ_STATUS := 3
+      EV_READ_STATUS := 3,
+      EV_CST := 3
     };
   }
   constraint c_gap {gap dist {[2 : 10] := 2, [11 : 60] := 5, [61 : 200] := 3};}
@@ -144,10 +146,19 @@ class pdl_random_generator;
     return model.request_at.size() != 0 || model.join_state != JOIN_IDLE;
   endfunction
 
+  // The trigger's request lands two or three cycles after its edge, so a trigger is kept apart
+  // from a group that may dissolve and from warm reset pulses
+  function bit trigger_busy();
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (model.group_state[g] == GROUP_EXIT || model.exit_success[g]) return 1;
+    return cycle < pulse_until + 4 || u_irq.meip_o != 0;
+  endfunction
+
   function bit apart(random_event_e kind);
-    if (kind inside {EV_JOIN_APB, EV_JOIN_REQUEST, EV_JOIN_TRIGGER, EV_JOIN_TOGETHER})
-      return !selftest_busy();
+    if (kind inside {EV_JOIN_TRIGGER, EV_JOIN_TOGETHER}) return !selftest_busy() && !trigger_busy();
+    if (kind inside {EV_JOIN_APB, EV_JOIN_REQUEST}) return !selftest_busy();
     if (kind inside {EV_ISO_RELEASE, EV_SELFTEST}) return !request_busy() && !selftest_busy();
+    if (kind == EV_CST) return !request_busy() && !model.cst_busy;
     return 1;
   endfunction
 
@@ -218,6 +229,7 @@ function automatic void random_program();
 endfunction
 
 pdl_random_generator generator;
+longint unsigned pulse_until;
 int unsigned exit_wanted[NUM_CORES];
 int unsigned random_length;
 
@@ -249,6 +261,19 @@ task automatic exit_keeper();
   end
 endtask
 
+// The model learns the end of a comparator self-test from CST_STATUS reads
+task automatic poll_cst();
+  fork
+    begin
+      logic [31:0] data;
+      do begin
+        cycles(60);
+        reg_read(REG_CST_STATUS, data);
+      end while (data[0] && model.cst_busy);
+    end
+  join_none
+endtask
+
 task automatic restore_timer(logic [11:0] addr, int unsigned delay);
   fork
     begin
@@ -259,6 +284,7 @@ task automatic restore_timer(logic [11:0] addr, int unsigned delay);
 endtask
 
 task automatic pulse_reset(int unsigned core, int unsigned length);
+  if (cycle + length + 2 > pulse_until) pulse_until = cycle + length + 2;
   fork
     begin
       plat_reset_req[core] <= 1;
@@ -414,6 +440,11 @@ task automatic random_event(pdl_random_event ev);
       port_config[p].max_latency = 2 + ev.length;
     end
     EV_ELIGIBLE: reg_write(REG_ELIGIBLE, (ev.variant < 10) ? 32'hF : 32'(ev.value[3:0]));
+    EV_CST: begin
+      // Entries 6 and 7 and entries with a member are refused, the others run to the end
+      reg_write(REG_CST_CTRL, 32'h100 | (ev.variant < 2 ? 6 + ev.variant : ev.pick % NUM_ENTRIES));
+      if (model.cst_busy) poll_cst();
+    end
     default: begin
       reg_read(REG_JOIN_STATUS, data);
       reg_read(REG_GROUP_STATUS, data);
