@@ -900,8 +900,18 @@ class pdl_ref_model;
     int ranked[$];
     int accepted_count;
     int last_accepted;
-    if (join_state != JOIN_BARRIER || $countones(join_arrived) < join_size) return;
-    for (int c = 0; c < NUM_CORES; c++) if (join_arrived[c]) ranked.push_back(c);
+    if (join_state != JOIN_BARRIER) return;
+
+    // Only reads that have arrived by this cycle count, and later ones are rejected at once
+    for (int c = 0; c < NUM_CORES; c++)
+      if (join_arrived[c] && join_arrive_at[c] <= now) ranked.push_back(c);
+    if (ranked.size() < join_size) return;
+    join_last_arrival = 0;
+    foreach (ranked[k])
+      if (join_arrive_at[ranked[k]] > join_last_arrival) join_last_arrival = join_arrive_at[ranked[k]];
+    for (int c = 0; c < NUM_CORES; c++)
+      if (join_arrived[c] && join_arrive_at[c] > now)
+        sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
     ranked.sort() with (join_arrive_at[item] * 8 + ((item - join_pointer + NUM_CORES) % NUM_CORES));
     accepted_count = 0;
     last_accepted = 0;
@@ -1306,7 +1316,8 @@ class pdl_ref_model;
     end
     first = entry_first(cst_entry);
     second = entry_second(cst_entry);
-    refuse = cst_busy || member[first] || member[second] ||
+    // An outvoted member has left the member mask, so its entry can be tested
+    refuse = cst_busy || in_member_mask(first) || in_member_mask(second) ||
         ((join_state != JOIN_IDLE) && (join_snapshot[first] || join_snapshot[second] ||
                                        join_accepted[first] || join_accepted[second]));
     if (refuse) begin
@@ -1402,10 +1413,9 @@ class pdl_ref_model;
     end
 
     // Join
-    if (arrivals_now != 0) begin
-      decide_join(now);
-      arrivals_now = 0;
-    end
+    // Decided in the arrival cycle, in which a warm reset request can still withdraw a read
+    if (join_state == JOIN_BARRIER) decide_join(now);
+    arrivals_now = 0;
     // A limit lowered below the time a state has already lasted ends it at once
     if (join_state == JOIN_BARRIER && now >= join_open_at + timer_limit[TIMER_BARRIER]) begin
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -1414,6 +1424,9 @@ class pdl_ref_model;
         if (join_call[c]) call_pin[c].change(0, now - 1, now + 3);
       end
       raise(ERR_TIMER_BARRIER, join_call, now - 1, now + 4);
+
+      // A request already queued may call again before the model decides it
+      if (request_at.size() != 0) for (int c = 0; c < NUM_CORES; c++) call_pin[c].free();
       join_state = JOIN_IDLE;
       join_call = 0;
       join_arrived = 0;
