@@ -112,6 +112,7 @@ class pdl_ref_model;
   int serial_next = 1;
   logic [2:0] request_result[int];
   int late_join_core[$];
+  int late_join_serial[$];
   axi_id_t late_join_id[$];
   longint unsigned late_join_at[$];
 
@@ -243,6 +244,7 @@ class pdl_ref_model;
     request_serial.delete();
     request_result.delete();
     late_join_core.delete();
+    late_join_serial.delete();
     late_join_id.delete();
     late_join_at.delete();
     sticky = 0;
@@ -871,16 +873,35 @@ class pdl_ref_model;
     if (request_at.size() != 0) sb.local_r[p][sb.local_r[p].size()-1].either = 1;
   endfunction
 
+  // A JOIN read that met a queued request: if it counts as an arrival, its rejection is taken
+  // back, unless the frame has already given it
+  function void late_join_read(int c, axi_id_t id, longint unsigned arrival, int serial);
+    int k;
+    k = -1;
+    foreach (sb.local_r[c][i]) if (sb.local_r[c][i].serial == serial) k = i;
+    if (k < 0) return;
+    if (!(join_state == JOIN_BARRIER && join_call[c] && !join_arrived[c] && arrival >= join_open_at &&
+          !platform_held[c]))
+      return;
+    sb.local_r[c].delete(k);
+    join_read(c, id, arrival);
+  endfunction
+
   // A JOIN read decoded at the port of core c (one cycle after the core-side handshake)
   function void join_read(int c, axi_id_t id, longint unsigned arrival);
     // A warm reset request seen with the handshake wins, and the read is dropped unanswered
     if (platform_held[c]) return;
 
-    // A join request still waiting in the queue may open the barrier before this arrival
+    // A join request still waiting in the queue may open the barrier before this arrival. The
+    // rejection is expected at once all the same, and taken back if the read counts.
     if (join_state == JOIN_IDLE && request_at.size() != 0) begin
+      sb.push_local_r(c, id, {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
+      sb.local_r[c][sb.local_r[c].size()-1].serial = -serial_next;
       late_join_core.push_back(c);
       late_join_id.push_back(id);
       late_join_at.push_back(arrival);
+      late_join_serial.push_back(-serial_next);
+      serial_next++;
       return;
     end
     if (join_state == JOIN_BARRIER && join_call[c] && !join_arrived[c] && arrival >= join_open_at) begin
@@ -1341,6 +1362,10 @@ class pdl_ref_model;
   function void platform_reset(int c, logic level, longint unsigned now);
     int g;
     g = core_group[c];
+    if (level && member[c] && g >= 0 && join_group == g && group_state[g] == GROUP_RESET &&
+        !group_rewarm[g] && !reset_step_begun(g))
+      unform_group(g, c, now);
+    g = core_group[c];
     if (level) begin
       if (member[c] && g >= 0 && !released[c]) begin
         if (group_port[g] == c && group_state[g] inside {GROUP_LOCKED, GROUP_EXIT}) begin
@@ -1389,6 +1414,33 @@ class pdl_ref_model;
     end
   endfunction
 
+  // The model forms a group when the drain completes, but the frame takes it as formed only
+  // from the first cycle of the reset step, in which the members' warm reset rises
+  function bit reset_step_begun(int g);
+    if (group_reset_seen[g] != 0) return 1;
+    for (int m = 0; m < NUM_CORES; m++) if (group_members[g][m] && sb.obs.core_reset[m] === 1'b1) return 1;
+    return 0;
+  endfunction
+
+  // A warm reset request of an accepted core before the reset step abandons the join
+  function void unform_group(int g, int c, longint unsigned now);
+    core_mask_t accepted;
+    accepted = group_members[g];
+    for (int m = 0; m < NUM_CORES; m++) begin
+      if (!accepted[m]) continue;
+      member[m] = 0;
+      core_group[m] = -1;
+      reset_pin[m].change(0, now, now);
+      lock_pin[m].change(0, now, now);
+      sb.hold_from[m] = '1;
+      if (m != c) sb.push_local_r(m, join_id[m], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
+    end
+    clear_group(g);
+    join_group = -1;
+    raise(ERR_JOIN_ABANDON, accepted, now, now + 4);
+    tb_info($sformatf("model: join of %b abandoned before its reset step", accepted));
+  endfunction
+
   function void abandon_join(int c, longint unsigned now);
     for (int m = 0; m < NUM_CORES; m++)
       if (join_accepted[m] && m != c)
@@ -1406,7 +1458,8 @@ class pdl_ref_model;
   function void tick(longint unsigned now);
     process_requests(now);
     while (request_at.size() == 0 && late_join_core.size() != 0) begin
-      join_read(late_join_core[0], late_join_id[0], late_join_at[0]);
+      late_join_read(late_join_core[0], late_join_id[0], late_join_at[0], late_join_serial[0]);
+      void'(late_join_serial.pop_front());
       void'(late_join_core.pop_front());
       void'(late_join_id.pop_front());
       void'(late_join_at.pop_front());

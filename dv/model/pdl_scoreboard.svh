@@ -168,6 +168,7 @@ class pdl_scoreboard;
   voted_aw_t voted_aw[NUM_CORES][$];
   int pending_w_beats[NUM_CORES];
   int w_either[NUM_CORES];
+  axi_ax_t either_aw[NUM_CORES][$];
 
   // History for replication and comparison
   localparam int HIST = 8;
@@ -244,6 +245,7 @@ class pdl_scoreboard;
       local_b[c].delete();
       port_loose[c] = 0;
       w_either[c] = 0;
+      either_aw[c].delete();
       resync[c] = 0;
       recent_r[c].delete();
       recent_b[c].delete();
@@ -331,6 +333,7 @@ class pdl_scoreboard;
 
   function void flush_port(int p);
     w_either[p] = 0;
+    either_aw[p].delete();
     for (int i = 0; i < port_reads[p].size(); i++) port_reads[p][i].sink = 1;
     for (int i = 0; i < port_writes[p].size(); i++) port_writes[p][i].sink = 1;
     for (int i = 0; i < expect_aw[p].size(); i++) expect_aw[p][i].sink = 1;
@@ -753,6 +756,7 @@ class pdl_scoreboard;
           e.hs = item.hs;
           e.sink = 1;
           expect_aw[c].push_back(e);
+          either_aw[c].push_back(item.aw);
           w_either[c] += int'(item.aw.len) + 1;
         end
         default: begin
@@ -1053,6 +1057,14 @@ class pdl_scoreboard;
           tb_error($sformatf("port %0d: free-core AW shown %0d cycles after its handshake", p,
                              latency));
         item.sink = expect_aw[p][0].sink;
+
+        // A write the firewall let pass after all answers its core from the port
+        foreach (either_aw[p][i])
+          if (item.sink && either_aw[p][i] == req.aw) begin
+            item.sink = 0;
+            either_aw[p].delete(i);
+            break;
+          end
         void'(expect_aw[p].pop_front());
       end else if (stalled_copy_aw(p) || port_loose[p]) begin
         item.sink = 1;
@@ -1239,6 +1251,15 @@ class pdl_scoreboard;
         tb_error($sformatf("core %0d: R id %0d that the port did not deliver", c, r.id));
         return;
       end
+
+      // A member that became the reference by an outvote may have taken beats in its own
+      // time that the old reference had not taken yet
+      if (resync[p] && deliver_r[p][0].r != r)
+        for (int k = 1; k < deliver_r[p].size() && k < 4; k++)
+          if (deliver_r[p][k].r == r) begin
+            for (int i = 0; i < k; i++) void'(deliver_r[p].pop_front());
+            break;
+          end
       if (deliver_r[p][0].r != r)
         tb_error($sformatf("core %0d: R id %0d differs from the port's beat (id %0d)", c, r.id,
                            deliver_r[p][0].r.id));
@@ -1312,6 +1333,12 @@ class pdl_scoreboard;
         tb_error($sformatf("core %0d: B id %0d that the port did not deliver", c, b.id));
         return;
       end
+      if (resync[p] && deliver_b[p][0].b != b)
+        for (int k = 1; k < deliver_b[p].size() && k < 4; k++)
+          if (deliver_b[p][k].b == b) begin
+            for (int i = 0; i < k; i++) void'(deliver_b[p].pop_front());
+            break;
+          end
       if (deliver_b[p][0].b != b)
         tb_error($sformatf("core %0d: B id %0d differs from the port's", c, b.id));
       if (model.port_is_group(p) && !model.port_voted(p))
@@ -1328,6 +1355,10 @@ class pdl_scoreboard;
           expect_aw[p].delete(i);
           w_either[p] -= int'(item.aw.len) + 1;
           if (w_either[p] < 0) w_either[p] = 0;
+          foreach (either_aw[p][k]) if (either_aw[p][k] == item.aw) begin
+            either_aw[p].delete(k);
+            break;
+          end
           break;
         end
       return;

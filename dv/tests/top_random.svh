@@ -159,6 +159,10 @@ class pdl_random_generator;
     if (kind inside {EV_JOIN_APB, EV_JOIN_REQUEST}) return !selftest_busy();
     if (kind inside {EV_ISO_RELEASE, EV_SELFTEST}) return !request_busy() && !selftest_busy();
     if (kind == EV_CST) return !request_busy() && !model.cst_busy;
+
+    // The cycle in which a new group takes the lower free number is left open, so a
+    // SAFE_RELEASE is kept apart from a join that may form a group
+    if (kind == EV_SAFE_RELEASE) return model.join_state == JOIN_IDLE && model.join_group < 0;
     return 1;
   endfunction
 
@@ -499,7 +503,9 @@ task automatic random_tests(string name, output bit found);
     "top_random_heartbeat": test_random_regroup(1);
 
     // The same draws on seeds that meet a known fault of the frame
-    "top_random_fw_copy", "top_random_no_majority_core": test_random_regroup(0);
+    "top_random_fw_copy", "top_random_fw_stage", "top_random_no_majority_core",
+        "top_random_exit_error":
+    test_random_regroup(0);
     default: found = 0;
   endcase
 endtask
