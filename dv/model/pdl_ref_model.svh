@@ -55,12 +55,18 @@ class pdl_ref_model;
   bit released[NUM_CORES];
   bit in_group_reset[NUM_CORES];
   bit reaction_pending[NUM_CORES];
+  longint unsigned free_since[NUM_CORES];
+  longint unsigned held_since[NUM_CORES];
+  longint unsigned held_until[NUM_CORES];
+  longint unsigned group_free_since[NUM_GROUPS];
   core_mask_t selftest_pass;
   core_mask_t selftest_fail;
 
   // Per group
   group_state_e group_state[NUM_GROUPS];
   core_mask_t group_members[NUM_GROUPS];
+  // Members at formation, whose ports a group error lights even after one left by ISO_RELEASE
+  core_mask_t group_formed[NUM_GROUPS];
   core_mask_t group_live[NUM_GROUPS];
   int group_size[NUM_GROUPS];
   int group_port[NUM_GROUPS];
@@ -115,6 +121,10 @@ class pdl_ref_model;
   int request_serial[$];
   int serial_next = 1;
   logic [2:0] request_result[int];
+  int late_join_core[$];
+  int late_join_serial[$];
+  axi_id_t late_join_id[$];
+  longint unsigned late_join_at[$];
 
   // Errors
   logic [NUM_ERR_SRC-1:0] sticky;
@@ -127,6 +137,15 @@ class pdl_ref_model;
   longint unsigned first_high;
   bit errors_loose;
   core_mask_t pins_loose;
+
+  // A clear that meets an error whose window is still open may land on either side of it
+  longint unsigned raise_latest;
+  longint unsigned clear_status_at;
+  longint unsigned clear_port_at;
+  longint unsigned clear_first_at;
+  bit status_unsure;
+  bit port_unsure;
+  bit first_unsure;
   core_mask_t first_pins;
   bit first_avail;
   bit first_stamp_known;
@@ -205,6 +224,9 @@ class pdl_ref_model;
       released[c] = 0;
       in_group_reset[c] = 0;
       reaction_pending[c] = 0;
+      free_since[c] = 0;
+      held_since[c] = 0;
+      held_until[c] = 0;
       platform_reset_q[c] = 0;
       reset_pin[c].set(1);
       call_pin[c].set(0);
@@ -214,7 +236,10 @@ class pdl_ref_model;
     end
     selftest_pass = 0;
     selftest_fail = 0;
-    for (int g = 0; g < NUM_GROUPS; g++) clear_group(g);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      clear_group(g);
+      group_free_since[g] = 0;
+    end
     join_state = JOIN_IDLE;
     join_size = 0;
     join_call = 0;
@@ -235,6 +260,10 @@ class pdl_ref_model;
     request_at.delete();
     request_serial.delete();
     request_result.delete();
+    late_join_core.delete();
+    late_join_serial.delete();
+    late_join_id.delete();
+    late_join_at.delete();
     sticky = 0;
     integrity = 0;
     availability = 0;
@@ -243,6 +272,13 @@ class pdl_ref_model;
     first_cores = 0;
     errors_loose = 0;
     pins_loose = 0;
+    raise_latest = 0;
+    clear_status_at = 0;
+    clear_port_at = 0;
+    clear_first_at = 0;
+    status_unsure = 0;
+    port_unsure = 0;
+    first_unsure = 0;
     cst_busy = 0;
     cst_pass = 0;
     cst_fail = 0;
@@ -255,6 +291,7 @@ class pdl_ref_model;
   function void clear_group(int g);
     group_state[g] = GROUP_NONE;
     group_members[g] = 0;
+    group_formed[g] = 0;
     group_live[g] = 0;
     group_size[g] = 0;
     group_port[g] = 0;
@@ -404,16 +441,20 @@ class pdl_ref_model;
     core_mask_t lit;
     avail = ERR_AVAILABILITY_MASK[source];
     sticky[source] = 1;
+    if (latest > raise_latest) raise_latest = latest;
+    if (clear_status_at != 0 && clear_status_at + 2 >= earliest) status_unsure = 1;
+    if (clear_first_at != 0 && clear_first_at + 2 >= earliest) first_unsure = 1;
+    if (clear_port_at != 0 && clear_port_at + 2 >= earliest) port_unsure = 1;
     lit = cores;
     for (int c = 0; c < NUM_CORES; c++)
       if (cores[c] && member[c] && core_group[c] >= 0 && !released[c])
-        lit |= group_members[core_group[c]];
+        lit |= group_formed[core_group[c]];
 
     // A core the exit has released is no longer a member, but the outputs were driven while it
     // was one, and the specification leaves open whether the other member ports light too
     for (int c = 0; c < NUM_CORES; c++)
       if (cores[c] && member[c] && core_group[c] >= 0 && released[c])
-        loose_pins(group_members[core_group[c]] & ~lit, avail);
+        loose_pins(group_formed[core_group[c]] & ~lit, avail);
     if (!first_valid) begin
       first_valid = 1;
       first_sources.delete();
@@ -433,9 +474,11 @@ class pdl_ref_model;
       if (avail) begin
         availability[p] = 1;
         availability_pin[p].change(1, earliest, latest);
+        if (clear_port_at != 0 && clear_port_at + 2 >= earliest) availability_pin[p].free();
       end else begin
         integrity[p] = 1;
         integrity_pin[p].change(1, earliest, latest);
+        if (clear_port_at != 0 && clear_port_at + 2 >= earliest) integrity_pin[p].free();
       end
     end
     tb_info($sformatf("model: error %s cores %b expected in [%0d,%0d]", source.name(), cores,
@@ -587,12 +630,12 @@ class pdl_ref_model;
       12'h060: begin
         p.value = {9'h0, sticky};
         p.value[0] = 0;
-        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+        if (!dynamic_settled(now) || errors_loose || status_unsure) p.mask = 0;
       end
       12'h064: begin
         p.value = {20'h0, availability, 4'h0, integrity};
         p.mask = ~{20'h0, pins_loose, 4'h0, pins_loose};
-        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+        if (!dynamic_settled(now) || errors_loose || port_unsure) p.mask = 0;
       end
       12'h068: begin
         p.value[31] = first_valid;
@@ -603,10 +646,11 @@ class pdl_ref_model;
           for (int c = NUM_CORES - 1; c >= 0; c--) if (first_cores[c]) p.value[9:8] = 2'(c);
           p.mask[9:8] = '1;
         end
-        if (!dynamic_settled(now) || errors_loose) p.mask = 0;
+        if (!dynamic_settled(now) || errors_loose || first_unsure) p.mask = 0;
       end
       12'h06C: begin
-        if (first_valid && first_stamp_known && !errors_loose) p.value = 32'(first_stamp);
+        if (first_valid && first_stamp_known && !errors_loose && !first_unsure)
+          p.value = 32'(first_stamp);
         else p.mask = 0;
       end
       12'h070: p.value = 0;
@@ -708,10 +752,35 @@ class pdl_ref_model;
       end
       12'h060: begin
         for (int s = 1; s < NUM_ERR_SRC; s++) if (data[s]) sticky[s] = 0;
+        clear_status_at = now;
+        status_unsure = now <= raise_latest;
         settle(now, 3);
       end
       12'h064: begin
+        clear_port_at = now;
+        port_unsure = now <= raise_latest;
         for (int p = 0; p < NUM_CORES; p++) begin
+          if (port_unsure) begin
+            if (data[p]) begin
+              integrity[p] = 0;
+              integrity_pin[p].free();
+            end
+            if (data[8+p]) begin
+              availability[p] = 0;
+              availability_pin[p].free();
+            end
+            continue;
+          end
+          if (data[p] && integrity_pin[p].loose) begin
+            integrity[p] = 0;
+            if (integrity_pin[p].value) integrity_pin[p].change(0, now + 1, now + 2);
+            else integrity_pin[p].set(0);
+          end
+          if (data[8+p] && availability_pin[p].loose) begin
+            availability[p] = 0;
+            if (availability_pin[p].value) availability_pin[p].change(0, now + 1, now + 2);
+            else availability_pin[p].set(0);
+          end
           if (data[p] && integrity[p]) begin
             integrity[p] = 0;
             integrity_pin[p].change(0, now + 1, now + 2);
@@ -725,6 +794,8 @@ class pdl_ref_model;
       end
       12'h068: if (data[31]) begin
         first_valid = 0;
+        clear_first_at = now;
+        first_unsure = now <= raise_latest;
         settle(now, 3);
       end
       12'h080: begin
@@ -791,24 +862,39 @@ class pdl_ref_model;
     settle(when + 6);
   endfunction
 
-  function core_mask_t eligible_now();
+  // Requests are decided two cycles late, so a core whose group dissolved after the request
+  // still counts as a member
+  function core_mask_t eligible_now(longint unsigned when = '1);
     core_mask_t mask;
     mask = 0;
     for (int c = 0; c < NUM_CORES; c++)
-      mask[c] = !member[c] && !isolated[c] && !untested[c] && !platform_held[c] &&
-          !cst_core(c) && eligible[c];
+      mask[c] = !member[c] && !isolated[c] && !untested[c] && !held_at(c, when) &&
+          !cst_core(c) && eligible[c] && free_since[c] <= when;
     return mask;
+  endfunction
+
+  // Platform hold of core c in a given cycle, from the cycles its request was seen to change
+  function bit held_at(int c, longint unsigned when);
+    if (platform_held[c]) return held_since[c] <= when;
+    return held_until[c] > when;
   endfunction
 
   function bit cst_core(int c);
     return cst_busy && (c == cst_first || c == cst_second);
   endfunction
 
-  function bit refuse_reason(int size, output string reason);
+  // JOIN_STATUS turns idle in the first cycle of the new group's reset step
+  function bit join_running(longint unsigned when);
+    if (join_state != JOIN_IDLE) return 1;
+    return join_group >= 0 &&
+        (group_reset_seen[join_group] == 0 || group_reset_seen[join_group] > when);
+  endfunction
+
+  function bit refuse_reason(int size, output string reason, input longint unsigned when = cycle);
     core_mask_t snapshot;
-    snapshot = eligible_now();
+    snapshot = eligible_now(when);
     reason = "";
-    if (join_state != JOIN_IDLE || join_group >= 0) reason = "a join is running";
+    if (join_running(when - 1)) reason = "a join is running";
     else if (size != 2 && size != 3) reason = "size not 2 or 3";
     else if (size > $countones(snapshot)) reason = "too few eligible cores";
     else if (size == 3 && group_exists()) reason = "a group exists";
@@ -833,7 +919,7 @@ class pdl_ref_model;
       string reason;
       bit refused;
       i = order[k];
-      refused = refuse_reason(request_size[i], reason);
+      refused = refuse_reason(request_size[i], reason, request_at[i] + 1);
       if (ambiguous && k > 0 && join_state == JOIN_BARRIER && !refused) refused = 1;
       if (refused) begin
         tb_info($sformatf("model: join request from %s refused (%s)",
@@ -866,7 +952,7 @@ class pdl_ref_model;
   endfunction
 
   function void open_join(int size, longint unsigned when, bit ambiguous, int slack);
-    join_snapshot = eligible_now();
+    join_snapshot = eligible_now(when + 1);
     join_call = join_snapshot;
     join_size = size;
     join_state = JOIN_BARRIER;
@@ -882,9 +968,44 @@ class pdl_ref_model;
     settle(when + 4);
   endfunction
 
+  // The call bit of a STATUS read may already show a join request the model has not decided
+  function void status_read(int p, axi_id_t id);
+    sb.push_local_r(p, id, {2{status_word(p)}}, AXI_RESP_OKAY, 1, TAG_STATUS);
+    if (request_at.size() != 0) sb.local_r[p][sb.local_r[p].size()-1].either = 1;
+  endfunction
+
+  // A JOIN read that met a queued request: if it counts as an arrival, its rejection is taken
+  // back, unless the frame has already given it
+  function void late_join_read(int c, axi_id_t id, longint unsigned arrival, int serial);
+    int k;
+    k = -1;
+    foreach (sb.local_r[c][i]) if (sb.local_r[c][i].serial == serial) k = i;
+    if (k < 0) return;
+    if (!(join_state == JOIN_BARRIER && join_call[c] && !join_arrived[c] && arrival >= join_open_at &&
+          !platform_held[c]))
+      return;
+    sb.local_r[c].delete(k);
+    join_read(c, id, arrival);
+  endfunction
+
   // A JOIN read decoded at the port of core c (one cycle after the core-side handshake)
   function void join_read(int c, axi_id_t id, longint unsigned arrival);
-    if (join_state == JOIN_BARRIER && join_call[c] && !join_arrived[c]) begin
+    // A warm reset request seen with the handshake wins, and the read is dropped unanswered
+    if (platform_held[c]) return;
+
+    // A join request still waiting in the queue may open the barrier before this arrival. The
+    // rejection is expected at once all the same, and taken back if the read counts.
+    if (join_state == JOIN_IDLE && request_at.size() != 0) begin
+      sb.push_local_r(c, id, {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
+      sb.local_r[c][sb.local_r[c].size()-1].serial = -serial_next;
+      late_join_core.push_back(c);
+      late_join_id.push_back(id);
+      late_join_at.push_back(arrival);
+      late_join_serial.push_back(-serial_next);
+      serial_next++;
+      return;
+    end
+    if (join_state == JOIN_BARRIER && join_call[c] && !join_arrived[c] && arrival >= join_open_at) begin
       join_arrived[c] = 1;
       join_arrive_at[c] = arrival;
       join_id[c] = id;
@@ -901,8 +1022,18 @@ class pdl_ref_model;
     int ranked[$];
     int accepted_count;
     int last_accepted;
-    if (join_state != JOIN_BARRIER || $countones(join_arrived) < join_size) return;
-    for (int c = 0; c < NUM_CORES; c++) if (join_arrived[c]) ranked.push_back(c);
+    if (join_state != JOIN_BARRIER) return;
+
+    // Only reads that have arrived by this cycle count, and later ones are rejected at once
+    for (int c = 0; c < NUM_CORES; c++)
+      if (join_arrived[c] && join_arrive_at[c] <= now) ranked.push_back(c);
+    if (ranked.size() < join_size) return;
+    join_last_arrival = 0;
+    foreach (ranked[k])
+      if (join_arrive_at[ranked[k]] > join_last_arrival) join_last_arrival = join_arrive_at[ranked[k]];
+    for (int c = 0; c < NUM_CORES; c++)
+      if (join_arrived[c] && join_arrive_at[c] > now)
+        sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
     ranked.sort() with (join_arrive_at[item] * 8 + ((item - join_pointer + NUM_CORES) % NUM_CORES));
     accepted_count = 0;
     last_accepted = 0;
@@ -947,6 +1078,7 @@ class pdl_ref_model;
     sb.diverged[g] = 0;
     group_state[g] = GROUP_RESET;
     group_members[g] = join_accepted;
+    group_formed[g] = join_accepted;
     group_live[g] = join_accepted;
     group_size[g] = join_size;
     group_reset_at[g] = now;
@@ -998,11 +1130,52 @@ class pdl_ref_model;
     settle(now + 4);
   endfunction
 
+  // The group number is taken in the reset step, so a group that dissolved after the drain
+  // completed leaves its lower number to the new one
+  function void relocate_group(int from, int to);
+    group_state[to] = group_state[from];
+    group_members[to] = group_members[from];
+    group_formed[to] = group_formed[from];
+    group_live[to] = group_live[from];
+    group_size[to] = group_size[from];
+    group_port[to] = group_port[from];
+    exit_arrived[to] = exit_arrived[from];
+    exit_first_at[to] = exit_first_at[from];
+    exit_last_at[to] = exit_last_at[from];
+    exit_deciding[to] = exit_deciding[from];
+    exit_idle_seen[to] = exit_idle_seen[from];
+    exit_busy_seen[to] = exit_busy_seen[from];
+    exit_success[to] = exit_success[from];
+    exit_released[to] = exit_released[from];
+    exit_release_at[to] = exit_release_at[from];
+    group_reset_at[to] = group_reset_at[from];
+    group_release_at[to] = group_release_at[from];
+    group_compare[to] = group_compare[from];
+    group_degraded[to] = group_degraded[from];
+    group_quiesce_wait[to] = group_quiesce_wait[from];
+    group_rewarm[to] = group_rewarm[from];
+    group_owner_vector[to] = group_owner_vector[from];
+    group_reset_seen[to] = group_reset_seen[from];
+    timer_start[to] = timer_start[from];
+    timer_kind[to] = timer_kind[from];
+    timer_running[to] = timer_running[from];
+    sb.diverged[to] = sb.diverged[from];
+    for (int c = 0; c < NUM_CORES; c++) if (group_members[to][c]) core_group[c] = to;
+    if (join_group == from) join_group = to;
+    clear_group(from);
+    tb_info($sformatf("model: group %0d takes number %0d at its reset step", from, to));
+  endfunction
+
   // A change of a core's warm reset pin that the model announced has landed
   function void reset_landed(int c, logic level, longint unsigned now);
     int g;
     g = core_group[c];
     if (!member[c] || g < 0) return;
+    if (level && group_state[g] == GROUP_RESET && !group_rewarm[g] && group_reset_seen[g] == 0 &&
+        g > 0 && group_state[0] == GROUP_NONE && group_free_since[0] <= now) begin
+      relocate_group(g, 0);
+      g = core_group[c];
+    end
     if (level && group_state[g] == GROUP_RESET && !group_rewarm[g]) begin
       if (group_reset_seen[g] == 0) group_reset_seen[g] = now;
       else if (group_reset_seen[g] != now)
@@ -1028,8 +1201,7 @@ class pdl_ref_model;
     if (!is_write) begin
       if (legal && offset == WIN_OFS_JOIN) join_read(p, ax.id, now + 1);
       else if (legal && offset == WIN_OFS_EXIT) exit_read(p, ax.id, now);
-      else if (legal && offset == WIN_OFS_STATUS)
-        sb.push_local_r(p, ax.id, {2{status_word(p)}}, AXI_RESP_OKAY, 1, TAG_STATUS);
+      else if (legal && offset == WIN_OFS_STATUS) status_read(p, ax.id);
       else sb.push_local_r(p, ax.id, 0, AXI_RESP_SLVERR, int'(ax.len) + 1, TAG_WINDOW);
     end else begin
       if (legal && offset == WIN_OFS_REQUEST) queue_request(SRC_REQUEST, lane[1:0], p, ax.id, now);
@@ -1113,6 +1285,10 @@ class pdl_ref_model;
     int g;
     g = core_group[c];
     if (g < 0 || !exit_success[g] || released[c]) return;
+
+    // A member that takes the SUCCESS answer in the cycle a group error arrives is released
+    // all the same, so its warm reset of the safe state is called off
+    if (group_state[g] == GROUP_SAFE) reset_pin[c].change(0, now, now);
     released[c] = 1;
     exit_released[g][c] = 1;
     exit_release_at[g] = now + 1;
@@ -1134,9 +1310,11 @@ class pdl_ref_model;
         member[c] = 0;
         core_group[c] = -1;
         released[c] = 0;
+        free_since[c] = now;
       end
     end
     clear_group(g);
+    group_free_since[g] = now;
     heartbeat_start = now;
     fw_commit(now);
     tb_info($sformatf("model: group %0d dissolved", g));
@@ -1184,6 +1362,10 @@ class pdl_ref_model;
       released[c] = 0;
     end
     clear_group(g);
+    group_free_since[g] = now + 1;
+
+    // A copy that waits for a boundary is made as soon as no group is left
+    if (!group_exists()) fw_commit(now + 1);
     settle(now + 4);
   endfunction
 
@@ -1194,6 +1376,13 @@ class pdl_ref_model;
     end
     for (int c = 0; c < NUM_CORES; c++) begin
       if (!mask[c]) continue;
+      // An outvoted member leaves its degraded triple for good
+      if (member[c] && core_group[c] >= 0) begin
+        group_members[core_group[c]][c] = 0;
+        member[c] = 0;
+        core_group[c] = -1;
+        free_since[c] = now;
+      end
       isolated[c] = 0;
       untested[c] = 1;
       selftest_pass[c] = 0;
@@ -1274,7 +1463,8 @@ class pdl_ref_model;
     end
     first = entry_first(cst_entry);
     second = entry_second(cst_entry);
-    refuse = cst_busy || member[first] || member[second] ||
+    // An outvoted member has left the member mask, so its entry can be tested
+    refuse = cst_busy || in_member_mask(first) || in_member_mask(second) ||
         ((join_state != JOIN_IDLE) && (join_snapshot[first] || join_snapshot[second] ||
                                        join_accepted[first] || join_accepted[second]));
     if (refuse) begin
@@ -1297,6 +1487,10 @@ class pdl_ref_model;
 
   function void platform_reset(int c, logic level, longint unsigned now);
     int g;
+    g = core_group[c];
+    if (level && member[c] && g >= 0 && join_group == g && group_state[g] == GROUP_RESET &&
+        !group_rewarm[g] && !reset_step_begun(g))
+      unform_group(g, c, now);
     g = core_group[c];
     if (level) begin
       if (member[c] && g >= 0 && !released[c]) begin
@@ -1321,6 +1515,7 @@ class pdl_ref_model;
         return;
       end
       platform_held[c] = 1;
+      held_since[c] = now;
       if (join_accepted[c] && join_state == JOIN_DRAIN) begin
         abandon_join(c, now);
       end else if (join_state == JOIN_BARRIER && join_arrived[c]) begin
@@ -1333,6 +1528,7 @@ class pdl_ref_model;
     end else begin
       if (platform_held[c]) begin
         platform_held[c] = 0;
+        held_until[c] = now;
         if (!isolated[c]) begin
           longint unsigned release_at;
           release_at = frame_start + FRAME_RESET_CYCLES;
@@ -1342,6 +1538,33 @@ class pdl_ref_model;
         settle(now, 4);
       end
     end
+  endfunction
+
+  // The model forms a group when the drain completes, but the frame takes it as formed only
+  // from the first cycle of the reset step, in which the members' warm reset rises
+  function bit reset_step_begun(int g);
+    if (group_reset_seen[g] != 0) return 1;
+    for (int m = 0; m < NUM_CORES; m++) if (group_members[g][m] && sb.obs.core_reset[m] === 1'b1) return 1;
+    return 0;
+  endfunction
+
+  // A warm reset request of an accepted core before the reset step abandons the join
+  function void unform_group(int g, int c, longint unsigned now);
+    core_mask_t accepted;
+    accepted = group_members[g];
+    for (int m = 0; m < NUM_CORES; m++) begin
+      if (!accepted[m]) continue;
+      member[m] = 0;
+      core_group[m] = -1;
+      reset_pin[m].change(0, now, now);
+      lock_pin[m].change(0, now, now);
+      sb.hold_from[m] = '1;
+      if (m != c) sb.push_local_r(m, join_id[m], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
+    end
+    clear_group(g);
+    join_group = -1;
+    raise(ERR_JOIN_ABANDON, accepted, now, now + 4);
+    tb_info($sformatf("model: join of %b abandoned before its reset step", accepted));
   endfunction
 
   function void abandon_join(int c, longint unsigned now);
@@ -1360,19 +1583,29 @@ class pdl_ref_model;
 
   function void tick(longint unsigned now);
     process_requests(now);
+    while (request_at.size() == 0 && late_join_core.size() != 0) begin
+      late_join_read(late_join_core[0], late_join_id[0], late_join_at[0], late_join_serial[0]);
+      void'(late_join_serial.pop_front());
+      void'(late_join_core.pop_front());
+      void'(late_join_id.pop_front());
+      void'(late_join_at.pop_front());
+    end
 
     // Join
-    if (arrivals_now != 0) begin
-      decide_join(now);
-      arrivals_now = 0;
-    end
-    if (join_state == JOIN_BARRIER && now == join_open_at + timer_limit[TIMER_BARRIER]) begin
+    // Decided in the arrival cycle, in which a warm reset request can still withdraw a read
+    if (join_state == JOIN_BARRIER) decide_join(now);
+    arrivals_now = 0;
+    // A limit lowered below the time a state has already lasted ends it at once
+    if (join_state == JOIN_BARRIER && now >= join_open_at + timer_limit[TIMER_BARRIER]) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         if (join_arrived[c])
           sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
         if (join_call[c]) call_pin[c].change(0, now - 1, now + 3);
       end
       raise(ERR_TIMER_BARRIER, join_call, now - 1, now + 4);
+
+      // A request already queued may call again before the model decides it
+      if (request_at.size() != 0) for (int c = 0; c < NUM_CORES; c++) call_pin[c].free();
       join_state = JOIN_IDLE;
       join_call = 0;
       join_arrived = 0;
@@ -1389,7 +1622,7 @@ class pdl_ref_model;
           if (join_accepted[c] && sb.last_response[c] + 1 > done) done = sb.last_response[c] + 1;
         sb.note_drain(done, join_last_arrival);
         form_group(done);
-      end else if (now == join_drain_at + timer_limit[TIMER_DRAIN]) begin
+      end else if (now >= join_drain_at + timer_limit[TIMER_DRAIN]) begin
         for (int c = 0; c < NUM_CORES; c++)
           if (join_accepted[c])
             sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
@@ -1420,7 +1653,7 @@ class pdl_ref_model;
             reset_pin[c].change(0, now + RESET_CYCLES, now + RESET_CYCLES + 4);
         settle(now + RESET_CYCLES + 8);
       end
-      if (timer_running[g] && now == timer_start[g] + timer_limit[timer_kind[g]]) begin
+      if (timer_running[g] && now >= timer_start[g] + timer_limit[timer_kind[g]]) begin
         raise(err_src_e'(int'(ERR_TIMER_BARRIER) + timer_kind[g]), group_live[g], now - 1,
               now + 4);
         enter_safe(g, now, now + 7);

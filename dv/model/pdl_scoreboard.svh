@@ -167,6 +167,8 @@ class pdl_scoreboard;
   bit resync[NUM_CORES];
   voted_aw_t voted_aw[NUM_CORES][$];
   int pending_w_beats[NUM_CORES];
+  int w_either[NUM_CORES];
+  axi_ax_t either_aw[NUM_CORES][$];
 
   // History for replication and comparison
   localparam int HIST = 8;
@@ -251,6 +253,8 @@ class pdl_scoreboard;
       local_r[c].delete();
       local_b[c].delete();
       port_loose[c] = 0;
+      w_either[c] = 0;
+      either_aw[c].delete();
       resync[c] = 0;
       recent_r[c].delete();
       recent_b[c].delete();
@@ -332,10 +336,15 @@ class pdl_scoreboard;
       return;
     end
     if (model.isolated[c]) return;
+
+    // After the SUCCESS answer the released owner's port is free and is not flushed
+    if (model.exit_released[g][model.group_port[g]]) return;
     flush_port(model.group_port[g]);
   endfunction
 
   function void flush_port(int p);
+    w_either[p] = 0;
+    either_aw[p].delete();
     for (int i = 0; i < port_reads[p].size(); i++) port_reads[p][i].sink = 1;
     for (int i = 0; i < port_writes[p].size(); i++) port_writes[p][i].sink = 1;
     for (int i = 0; i < expect_aw[p].size(); i++) expect_aw[p][i].sink = 1;
@@ -439,6 +448,26 @@ class pdl_scoreboard;
     if (g < 0) return c;
     if (model.group_size[g] == 3) return -1;
     return (port_core(model.group_port[g]) == c) ? model.group_port[g] : -1;
+  endfunction
+
+  // A pair checker whose outputs differ from the leader's of two cycles before, seen here
+  // ahead of the comparison of the same cycle
+  function bit checker_diverging(int c, longint unsigned now);
+    int g;
+    int leader;
+    g = model.core_group[c];
+    if (!model.member[c] || g < 0 || model.released[c] || model.group_size[g] != 2 ||
+        model.core_slot[c] != 2 || !(model.group_state[g] inside {GROUP_LOCKED, GROUP_EXIT}))
+      return 0;
+    leader = port_core(model.group_port[g]);
+    if (leader == c || !running(c, now) || !running(leader, now - 2)) return 0;
+    return gated(c) != out_hist[leader][hist_index(now-2)];
+  endfunction
+
+  function bit outvoted_member(int c);
+    int g;
+    g = model.core_group[c];
+    return model.member[c] && g >= 0 && !model.released[c] && !model.group_live[g][c];
   endfunction
 
   function bit voted_member(int c);
@@ -585,6 +614,13 @@ class pdl_scoreboard;
     p = drives_port(c);
     voted = voted_member(c);
 
+    // An outvoted member, or one of a group that diverged, runs on until its warm reset, and
+    // what it hands over in the meantime follows inputs that no longer match its own requests
+    if (outvoted_member(c) || (model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
+                               diverged[model.core_group[c]] && drives_port(c) < 0) ||
+        checker_diverging(c, now))
+      return;
+
     if (req.ar_valid && rsp.ar_ready) begin
       core_read_t item;
       item = '0;
@@ -611,7 +647,8 @@ class pdl_scoreboard;
       end
       if (voted) vote_fill(model.group_port[model.core_group[c]], 0, model.core_slot[c],
                            AX_BITS'(req.ar), now, c);
-      if (model.member[c] && model.core_group[c] >= 0 && diverged[model.core_group[c]])
+      if (model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
+          diverged[model.core_group[c]])
         item.kind = KIND_ANY;
       core_reads[c].push_back(item);
       transfers++;
@@ -724,8 +761,16 @@ class pdl_scoreboard;
       case (model.firewall(c, item.aw.addr, item.hs))
         pdl_ref_model::FW_REFUSE: core_writes[c][i].kind = KIND_REFUSED;
         pdl_ref_model::FW_EITHER: begin
+          // Either decision is right: the AW may show at the port or be answered locally
+          expect_ax_t e;
           core_writes[c][i].kind = KIND_ANY;
-          port_loose[c] = 1;
+          e = '0;
+          e.ax = item.aw;
+          e.hs = item.hs;
+          e.sink = 1;
+          expect_aw[c].push_back(e);
+          either_aw[c].push_back(item.aw);
+          w_either[c] += int'(item.aw.len) + 1;
         end
         default: begin
           expect_ax_t e;
@@ -890,10 +935,11 @@ class pdl_scoreboard;
             aw_at = 0;
           end
           if (aw_at > ready_at) ready_at = aw_at;
+
+          // Bursts are told apart by WLAST, and a burst that ends ahead of its AW is counted
           if (voted_aw[p].size() > 0) begin
-            voted_aw[p][0].beats--;
-            if (voted_aw[p][0].beats == 0) void'(voted_aw[p].pop_front());
-          end else pending_w_beats[p]++;
+            if (seen[0]) void'(voted_aw[p].pop_front());
+          end else if (seen[0]) pending_w_beats[p]++;
         end
         if (ch == 0 && handed <= local_r_done[p]) begin
           // Held behind a window read of the group, so the hold and not the voted path set the time
@@ -1004,10 +1050,13 @@ class pdl_scoreboard;
         vote_port(p, 1, AX_BITS'(req.aw), aw_shown[p], now);
         item.sink = port_loose[p];
         entry.at = aw_shown[p];
-        entry.beats = int'(req.aw.len) + 1 - pending_w_beats[p];
-        pending_w_beats[p] = 0;
-        if (entry.beats > 0) voted_aw[p].push_back(entry);
-      end else if (port_loose[p] && aw_match(p, req.aw) > 0) begin
+        entry.beats = int'(req.aw.len) + 1;
+        // A flush completes what the port had presented, and its bursts are not the members'
+        if (port_loose[p]) ;
+        else if (pending_w_beats[p] > 0) pending_w_beats[p]--;
+        else voted_aw[p].push_back(entry);
+      end else if ((port_loose[p] || expect_aw[p].size() > 0 && expect_aw[p][0].sink) &&
+                   aw_match(p, req.aw) > 0) begin
         int k;
         k = aw_match(p, req.aw);
         for (int i = 0; i < k; i++) void'(expect_aw[p].pop_front());
@@ -1021,6 +1070,14 @@ class pdl_scoreboard;
           tb_error($sformatf("port %0d: free-core AW shown %0d cycles after its handshake", p,
                              latency));
         item.sink = expect_aw[p][0].sink;
+
+        // A write the firewall let pass after all answers its core from the port
+        foreach (either_aw[p][i])
+          if (item.sink && either_aw[p][i] == req.aw) begin
+            item.sink = 0;
+            either_aw[p].delete(i);
+            break;
+          end
         void'(expect_aw[p].pop_front());
       end else if (stalled_copy_aw(p) || port_loose[p]) begin
         item.sink = 1;
@@ -1037,6 +1094,8 @@ class pdl_scoreboard;
       end else if (expect_w[p].size() > 0 && expect_w[p][0].w == req.w) begin
         if (leader) targets.record("pair_leader_latency", longint'(now) - longint'(expect_w[p][0].hs));
         void'(expect_w[p].pop_front());
+      end else if (w_either[p] > 0 && !port_loose[p]) begin
+        w_either[p]--;
       end else if (port_loose[p]) begin
         if (req.w.strb != 0 && !stalled_copy_w(p))
           tb_error($sformatf("port %0d: W beat in a flush that is neither a copy nor empty", p));
@@ -1129,7 +1188,8 @@ class pdl_scoreboard;
     if (model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
         model.exit_success[model.core_group[c]])
       primary = 0;
-    loose_member = model.member[c] && model.core_group[c] >= 0 && diverged[model.core_group[c]];
+    loose_member = model.member[c] && model.core_group[c] >= 0 && !model.released[c] &&
+        (diverged[model.core_group[c]] || outvoted_member(c));
 
     // Member-0 view of a voted port sees beats at once
     if (primary && model.port_voted(p) && rsp.r_valid && deliver_r[p].size() > 0 &&
@@ -1192,6 +1252,9 @@ class pdl_scoreboard;
     end
   endfunction
 
+  // STATUS read while a join request waits to be decided: the call bit may show either way
+  localparam logic [127:0] STATUS_CALL = {2{64'h200}};
+
   function void deliver_read(int c, int p, core_read_t item, axi_r_t r, int position,
                              longint unsigned now);
     if (item.kind == KIND_PORT && model.port_voted(p) && recent_r_match(p, r)) return;
@@ -1201,6 +1264,15 @@ class pdl_scoreboard;
         tb_error($sformatf("core %0d: R id %0d that the port did not deliver", c, r.id));
         return;
       end
+
+      // A member that became the reference by an outvote may have taken beats in its own
+      // time that the old reference had not taken yet
+      if (resync[p] && deliver_r[p][0].r != r)
+        for (int k = 1; k < deliver_r[p].size() && k < 4; k++)
+          if (deliver_r[p][k].r == r) begin
+            for (int i = 0; i < k; i++) void'(deliver_r[p].pop_front());
+            break;
+          end
       if (deliver_r[p][0].r != r)
         tb_error($sformatf("core %0d: R id %0d differs from the port's beat (id %0d)", c, r.id,
                            deliver_r[p][0].r.id));
@@ -1230,7 +1302,7 @@ class pdl_scoreboard;
       if (model.exit_answer_ok(local_r[p][0].group, r.data[63:0], now) &&
           r.data[63:0] == WIN_CODE_SUCCESS)
         model.exit_consumed(c, now);
-    end else if (r.data != local_r[p][0].data) begin
+    end else if ((r.data ^ local_r[p][0].data) & ~(local_r[p][0].either ? STATUS_CALL : 128'h0)) begin
       tb_error($sformatf("core %0d: window answer data %h, expected %h", c, r.data,
                          local_r[p][0].data));
     end
@@ -1274,6 +1346,12 @@ class pdl_scoreboard;
         tb_error($sformatf("core %0d: B id %0d that the port did not deliver", c, b.id));
         return;
       end
+      if (resync[p] && deliver_b[p][0].b != b)
+        for (int k = 1; k < deliver_b[p].size() && k < 4; k++)
+          if (deliver_b[p][k].b == b) begin
+            for (int i = 0; i < k; i++) void'(deliver_b[p].pop_front());
+            break;
+          end
       if (deliver_b[p][0].b != b)
         tb_error($sformatf("core %0d: B id %0d differs from the port's", c, b.id));
       if (model.port_is_group(p) && !model.port_voted(p))
@@ -1283,7 +1361,21 @@ class pdl_scoreboard;
       void'(deliver_b[p].pop_front());
       return;
     end
-    if (item.kind == KIND_ANY) return;
+    if (item.kind == KIND_ANY) begin
+      // Refused after all: its AW and W beats never reach the port
+      foreach (expect_aw[p][i])
+        if (expect_aw[p][i].sink && expect_aw[p][i].ax == item.aw) begin
+          expect_aw[p].delete(i);
+          w_either[p] -= int'(item.aw.len) + 1;
+          if (w_either[p] < 0) w_either[p] = 0;
+          foreach (either_aw[p][k]) if (either_aw[p][k] == item.aw) begin
+            either_aw[p].delete(k);
+            break;
+          end
+          break;
+        end
+      return;
+    end
     local_answers++;
     if (local_b[p].size() == 0) begin
       tb_error($sformatf("core %0d: local B id %0d resp %0d that was not due", c, b.id, b.resp));
@@ -1392,6 +1484,13 @@ class pdl_scoreboard;
       reference = port_core(model.group_port[g]);
       for (int c = 0; c < NUM_CORES; c++)
         if (model.group_members[g][c] && model.group_live[g][c]) live.push_back(c);
+
+      // A member whose outputs diverged consumes beats on its own, so its inputs are checked
+      // only while it is still compared clean
+      compare(g, live, now);
+      live.delete();
+      for (int c = 0; c < NUM_CORES; c++)
+        if (model.group_members[g][c] && model.group_live[g][c] && !diverged[g]) live.push_back(c);
       foreach (live[i]) begin
         int m;
         int d;
@@ -1408,7 +1507,6 @@ class pdl_scoreboard;
           tb_error($sformatf("core %0d interrupts differ from core %0d's of %0d cycles before", m,
                              reference, d));
       end
-      compare(g, live, now);
     end
     for (int g = 0; g < NUM_GROUPS; g++) if (tail_live[g] != 0) tail_compare(g, now);
   endfunction
