@@ -12,4 +12,6 @@ rtl/pdl_error_cst.sv
 rtl/pdl_error.sv
 formal/pdl_detect_harness.sv
 formal/sva/pdl_detect_sva.sv
+formal/sim/tb_formal_pkg.sv
+formal/sim/tb_formal_clock.sv
 formal/sim/tb_detect.sv

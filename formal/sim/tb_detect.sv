@@ -1,6 +1,7 @@
 // Random stimulus for the detection harness
 module tb;
   import pdl_pkg::*;
+  import tb_formal_pkg::*;
 
   localparam int unsigned CYCLES = 6000;
   localparam int unsigned EPISODE = 48;
@@ -35,25 +36,16 @@ module tb;
       .integrity_o  (integrity)
   );
 
-  initial clk = 1'b0;
+  logic reset;
 
-  always #5 clk = !clk;
-
-  // Watchdog
-  int unsigned cycle;
-
-  initial cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_detect: watchdog expired after %0d cycles", cycle);
-  end
-
-  function automatic core_out_t random_bundle();
-    logic [$bits(core_out_t)-1:0] bits;
-    for (int unsigned i = 0; i < $bits(core_out_t); i += 32) bits[i+:32] = $urandom();
-    return core_out_t'(bits);
-  endfunction
+  tb_formal_clock #(
+      .NAME           ("tb_detect"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .reset_i(reset),
+      .clk_o  (clk),
+      .rst_no (rst_n)
+  );
 
   // Stream shared by the members and the cores playing each slot
   core_out_t stream[3];
@@ -137,14 +129,9 @@ module tb;
     // A single flipped bit, which may sit under a low valid and then is no divergence
     if ($urandom_range(0, 15) == 0) begin
       int unsigned core;
-      int unsigned position;
-      logic [$bits(core_out_t)-1:0] bits;
 
       core = $urandom_range(0, NUM_CORES - 1);
-      position = $urandom_range(0, $bits(core_out_t) - 1);
-      bits = core_out[core];
-      bits[position] = !bits[position];
-      core_out[core] = core_out_t'(bits);
+      core_out[core] = flip_bit(core_out[core]);
       injected++;
     end
 
@@ -159,11 +146,8 @@ module tb;
     if ($urandom_range(0, 3) == 0) cmd.availability_clear = 4'($urandom());
   endtask
 
-  int unsigned passed;
-  int unsigned failed;
-
   initial begin
-    rst_n = 1'b0;
+    reset = 1'b0;
     core_out = '0;
     core_ctrl = '0;
     cmp_enable = '0;
@@ -180,39 +164,19 @@ module tb;
     injected = 0;
     for (int unsigned core = 0; core < NUM_CORES; core++) slot[core] = 2'd0;
 
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    wait (rst_n);
 
     for (int unsigned n = 0; n < CYCLES; n++) begin
       @(negedge clk);
       if (n % EPISODE == 0) new_episode();
       drive_cycle();
       // One reset in the middle of the traffic
-      rst_n = !(n >= CYCLES / 2 && n < CYCLES / 2 + 2);
+      reset = n >= CYCLES / 2 && n < CYCLES / 2 + 2;
     end
 
     // Each check must have been triggered and never failed
-    passed = 0;
-    failed = 0;
-    for (int unsigned i = 0; i < NUM_CHECKS; i++) begin
-      if (u_harness.u_detect_sva.hits[i] != 0 && u_harness.u_detect_sva.failures[i] == 0) begin
-        passed++;
-      end else begin
-        failed++;
-        $display("tb_detect: check %0d triggered %0d times, failed %0d times", i,
-                 u_harness.u_detect_sva.hits[i], u_harness.u_detect_sva.failures[i]);
-      end
-    end
-    if (u_harness.u_detect_sva.assumption_failures != 0) begin
-      failed++;
-      $display("tb_detect: stimulus left the proof's environment %0d times",
-               u_harness.u_detect_sva.assumption_failures);
-    end
-    $write("tb_detect: %0d bits flipped, checks triggered", injected);
-    for (int unsigned i = 0; i < NUM_CHECKS; i++) $write(" %0d", u_harness.u_detect_sva.hits[i]);
-    $display("");
-    $display("%0d passed, %0d failed", passed, failed);
+    report("tb_detect", $sformatf("%0d bits flipped", injected), u_harness.u_detect_sva.hits,
+           u_harness.u_detect_sva.failures, u_harness.u_detect_sva.assumption_failures);
     $finish;
   end
 

@@ -1,6 +1,7 @@
 // Random stimulus for the sequencer harness
 module tb;
   import pdl_pkg::*;
+  import tb_formal_pkg::*;
 
   localparam int unsigned CYCLES = 30000;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 100;
@@ -42,19 +43,16 @@ module tb;
       .stat_o      (stat)
   );
 
-  initial clk = 1'b0;
+  logic reset;
 
-  always #5 clk = !clk;
-
-  // Watchdog
-  int unsigned cycle;
-
-  initial cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_lock: watchdog expired after %0d cycles", cycle);
-  end
+  tb_formal_clock #(
+      .NAME           ("tb_lock"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .reset_i(reset),
+      .clk_o  (clk),
+      .rst_no (rst_n)
+  );
 
   // One faulty core picked per run: its window, exit and fire inputs are random every cycle
   int unsigned faulty;
@@ -162,12 +160,9 @@ module tb;
     repeat (20) @(negedge clk);
   endtask
 
-  int unsigned passed;
-  int unsigned failed;
-
   initial begin
     if (!$value$plusargs("faulty=%d", faulty)) faulty = $urandom_range(0, NUM_CORES - 1);
-    rst_n = 1'b0;
+    reset = 1'b0;
     port_win = '0;
     port_stat = '0;
     vote_busy = 1'b0;
@@ -183,9 +178,7 @@ module tb;
     err = '0;
     safe_pending = '0;
 
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    wait (rst_n);
 
     if ($test$plusargs("safe_at_last_release")) begin
       repeat (12) @(negedge clk);
@@ -197,21 +190,8 @@ module tb;
       end
     end
 
-    passed = 0;
-    failed = 0;
-    for (int unsigned i = 0; i < NUM_CHECKS; i++) begin
-      if (u_harness.u_lock_sva.hits[i] != 0 && u_harness.u_lock_sva.failures[i] == 0) begin
-        passed++;
-      end else begin
-        failed++;
-        $display("tb_lock: check %0d triggered %0d times, failed %0d times", i,
-                 u_harness.u_lock_sva.hits[i], u_harness.u_lock_sva.failures[i]);
-      end
-    end
-    $write("tb_lock: faulty core %0d, checks triggered", faulty);
-    for (int unsigned i = 0; i < NUM_CHECKS; i++) $write(" %0d", u_harness.u_lock_sva.hits[i]);
-    $display("");
-    $display("%0d passed, %0d failed", passed, failed);
+    report("tb_lock", $sformatf("faulty core %0d", faulty), u_harness.u_lock_sva.hits,
+           u_harness.u_lock_sva.failures, 0);
     $finish;
   end
 

@@ -1,6 +1,7 @@
 // Random stimulus for the port harness
 module tb;
   import pdl_pkg::*;
+  import tb_formal_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 100;
@@ -51,19 +52,16 @@ module tb;
       .stat_o         (stat)
   );
 
-  initial clk = 1'b0;
+  logic reset;
 
-  always #5 clk = !clk;
-
-  // Watchdog
-  int unsigned cycle;
-
-  initial cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_port: watchdog expired after %0d cycles", cycle);
-  end
+  tb_formal_clock #(
+      .NAME           ("tb_port"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .reset_i(reset),
+      .clk_o  (clk),
+      .rst_no (rst_n)
+  );
 
   // AXI manager that keeps the handshake rules; W bursts follow the AW order
   class axi_source;
@@ -211,11 +209,10 @@ module tb;
   endfunction
 
   // Mode plan: a switch between sources waits for an idle port or goes through a flush
-  port_mode_e target;
+  port_mode_e  target;
   int unsigned flush_left;
   int unsigned dwell;
   int unsigned lock_flips;
-  logic bypass_faults;
 
   function automatic logic same_source(port_mode_e a, port_mode_e b);
     if ((a == PORT_FREE || a == PORT_PAIR) && (b == PORT_FREE || b == PORT_PAIR)) return 1'b1;
@@ -228,14 +225,9 @@ module tb;
 
   task automatic drive_controls();
     logic idle;
-    logic bypass_pinned;
 
     idle = !stat.busy && !stat.read_hold && !stat.write_hold;
 
-    // An AW copy taken in bypass must see the bypass stay on, unless we are after the known
-    // fault on purpose
-    bypass_pinned = !bypass_faults && u_harness.u_port.aw_copy_valid_q &&
-        u_harness.u_port.aw_copy_owned_q;
     ctrl.hold = $urandom_range(0, 9) == 0;
     ctrl.clear = $urandom_range(0, 99) == 0;
     ctrl.flush = flush_left != 0;
@@ -251,7 +243,7 @@ module tb;
       end
     end
 
-    if (target != ctrl.mode && !(bypass_pinned && !bypass_mode(target))) begin
+    if (target != ctrl.mode) begin
       if (same_source(target, ctrl.mode) || ctrl.flush) begin
         ctrl.mode = target;
         dwell = $urandom_range(50, 400);
@@ -266,7 +258,7 @@ module tb;
     end
 
     lock = bypass_mode(ctrl.mode) ? 2'b10 : 2'b01;
-    if (!bypass_pinned && $urandom_range(0, 499) == 0) begin
+    if ($urandom_range(0, 499) == 0) begin
       lock = 2'($urandom());
       lock_flips++;
     end
@@ -295,9 +287,6 @@ module tb;
   logic aw_taken;
   logic w_taken;
   axi_req_t noc_req_edge;
-  int unsigned passed;
-  int unsigned failed;
-
   // Handshakes at the edge, seen from the active source
   always @(posedge clk) begin
     ar_taken <= u_harness.source_req.ar_valid && source_rsp.ar_ready;
@@ -310,8 +299,7 @@ module tb;
     core_source = new();
     vote_source = new();
     noc = new();
-    bypass_faults = $test$plusargs("bypass_faults");
-    rst_n = 1'b0;
+    reset = 1'b0;
     core_req = '0;
     vote_req = '0;
     core_par = '0;
@@ -340,9 +328,7 @@ module tb;
     w_taken = 1'b0;
     noc_req_edge = '0;
 
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    wait (rst_n);
 
     for (int unsigned n = 0; n < CYCLES; n++) begin
       @(negedge clk);
@@ -358,26 +344,8 @@ module tb;
       drive_answers();
     end
 
-    passed = 0;
-    failed = 0;
-    for (int unsigned i = 0; i < NUM_CHECKS; i++) begin
-      if (u_harness.u_port_sva.hits[i] != 0 && u_harness.u_port_sva.failures[i] == 0) begin
-        passed++;
-      end else begin
-        failed++;
-        $display("tb_port: check %0d triggered %0d times, failed %0d times", i,
-                 u_harness.u_port_sva.hits[i], u_harness.u_port_sva.failures[i]);
-      end
-    end
-    if (u_harness.u_port_sva.assumption_failures != 0) begin
-      failed++;
-      $display("tb_port: stimulus left the proof's environment %0d times",
-               u_harness.u_port_sva.assumption_failures);
-    end
-    $write("tb_port: %0d lock rail faults, checks triggered", lock_flips);
-    for (int unsigned i = 0; i < NUM_CHECKS; i++) $write(" %0d", u_harness.u_port_sva.hits[i]);
-    $display("");
-    $display("%0d passed, %0d failed", passed, failed);
+    report("tb_port", $sformatf("%0d lock rail faults", lock_flips), u_harness.u_port_sva.hits,
+           u_harness.u_port_sva.failures, u_harness.u_port_sva.assumption_failures);
     $finish;
   end
 

@@ -1,6 +1,7 @@
 // Random stimulus for the vote harness
 module tb;
   import pdl_pkg::*;
+  import tb_formal_pkg::*;
 
   localparam int unsigned CYCLES = 6000;
   localparam int unsigned EPISODE = 120;
@@ -37,25 +38,16 @@ module tb;
       .vote_par_o    (vote_par)
   );
 
-  initial clk = 1'b0;
+  logic reset;
 
-  always #5 clk = !clk;
-
-  // Watchdog
-  int unsigned cycle;
-
-  initial cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_vote: watchdog expired after %0d cycles", cycle);
-  end
-
-  function automatic core_out_t random_bundle();
-    logic [$bits(core_out_t)-1:0] bits;
-    for (int unsigned i = 0; i < $bits(core_out_t); i += 32) bits[i+:32] = $urandom();
-    return core_out_t'(bits);
-  endfunction
+  tb_formal_clock #(
+      .NAME           ("tb_vote"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .reset_i(reset),
+      .clk_o  (clk),
+      .rst_no (rst_n)
+  );
 
   // Deskewed bundle as the deskew makes it: gated payloads and their parity
   function automatic core_cmp_t protect(core_out_t value);
@@ -63,15 +55,6 @@ module tb;
     bundle.bundle = gate_payload(value);
     bundle.par = core_out_parity(bundle.bundle);
     return bundle;
-  endfunction
-
-  function automatic core_out_t flip(core_out_t value);
-    logic [$bits(core_out_t)-1:0] bits;
-    int unsigned position;
-    bits = value;
-    position = $urandom_range(0, $bits(core_out_t) - 1);
-    bits[position] = !bits[position];
-    return core_out_t'(bits);
   endfunction
 
   // Episode: a new triple on port 0 or 1, active for most of the episode
@@ -128,12 +111,12 @@ module tb;
     common.req.ar_valid = $urandom_range(0, 3) != 0;
     for (int unsigned core = 0; core < NUM_CORES; core++) desk_cmp[core] = protect(common);
     if ($urandom_range(0, 19) == 0) begin
-      desk_cmp[vote_ctrl.member[$urandom_range(0, MAX_SLOTS-1)]] = protect(flip(common));
+      desk_cmp[vote_ctrl.member[$urandom_range(0, MAX_SLOTS-1)]] = protect(flip_bit(common));
       divergences++;
     end
     if ($urandom_range(0, 79) == 0) begin
-      desk_cmp[vote_ctrl.member[0]] = protect(flip(common));
-      desk_cmp[vote_ctrl.member[1]] = protect(flip(common));
+      desk_cmp[vote_ctrl.member[0]] = protect(flip_bit(common));
+      desk_cmp[vote_ctrl.member[1]] = protect(flip_bit(common));
       divergences++;
     end
 
@@ -156,11 +139,8 @@ module tb;
     episode_cycle++;
   endtask
 
-  int unsigned passed;
-  int unsigned failed;
-
   initial begin
-    rst_n = 1'b0;
+    reset = 1'b0;
     desk_cmp = '0;
     cmp_enable = '0;
     test_active = 1'b0;
@@ -174,37 +154,17 @@ module tb;
     episode_cycle = 0;
     active_cycles = 0;
 
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    wait (rst_n);
 
     for (int unsigned n = 0; n < CYCLES; n++) begin
       @(negedge clk);
       if (n % EPISODE == 0) new_episode();
       drive_cycle();
-      rst_n = !(n >= CYCLES / 2 && n < CYCLES / 2 + 2);
+      reset = n >= CYCLES / 2 && n < CYCLES / 2 + 2;
     end
 
-    passed = 0;
-    failed = 0;
-    for (int unsigned i = 0; i < NUM_CHECKS; i++) begin
-      if (u_harness.u_vote_sva.hits[i] != 0 && u_harness.u_vote_sva.failures[i] == 0) begin
-        passed++;
-      end else begin
-        failed++;
-        $display("tb_vote: check %0d triggered %0d times, failed %0d times", i,
-                 u_harness.u_vote_sva.hits[i], u_harness.u_vote_sva.failures[i]);
-      end
-    end
-    if (u_harness.u_vote_sva.assumption_failures != 0) begin
-      failed++;
-      $display("tb_vote: stimulus left the proof's environment %0d times",
-               u_harness.u_vote_sva.assumption_failures);
-    end
-    $write("tb_vote: %0d divergences, checks triggered", divergences);
-    for (int unsigned i = 0; i < NUM_CHECKS; i++) $write(" %0d", u_harness.u_vote_sva.hits[i]);
-    $display("");
-    $display("%0d passed, %0d failed", passed, failed);
+    report("tb_vote", $sformatf("%0d divergences", divergences), u_harness.u_vote_sva.hits,
+           u_harness.u_vote_sva.failures, u_harness.u_vote_sva.assumption_failures);
     $finish;
   end
 

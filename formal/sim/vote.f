@@ -6,4 +6,6 @@ rtl/pdl_compare_matrix.sv
 -f rtl/pdl_vote.f
 formal/pdl_vote_harness.sv
 formal/sva/pdl_vote_sva.sv
+formal/sim/tb_formal_pkg.sv
+formal/sim/tb_formal_clock.sv
 formal/sim/tb_vote.sv

@@ -1,0 +1,37 @@
+// Clock, power-on reset and cycle watchdog of a formal simulation testbench
+module tb_formal_clock #(
+    parameter string       NAME            = "tb",
+    parameter int unsigned WATCHDOG_CYCLES = 1000
+) (
+    input  logic reset_i,
+    output logic clk_o,
+    output logic rst_no
+);
+
+  logic power_on_n;
+
+  initial clk_o = 1'b0;
+
+  always #5 clk_o = !clk_o;
+
+  // Power-on reset for three edges, released between edges
+  initial begin
+    power_on_n = 1'b0;
+    repeat (3) @(posedge clk_o);
+    @(negedge clk_o);
+    power_on_n = 1'b1;
+  end
+
+  assign rst_no = power_on_n && !reset_i;
+
+  // Watchdog
+  int unsigned cycle;
+
+  initial cycle = 0;
+
+  always @(posedge clk_o) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "%s: watchdog expired after %0d cycles", NAME, cycle);
+  end
+
+endmodule
