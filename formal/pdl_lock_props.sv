@@ -65,11 +65,16 @@ module pdl_lock_props
   core_mask_t released_q;
   core_mask_t busy_answer;
 
+  // A port isolated out of the group stays in the group's set, but may have locked with
+  // another group since. The BUSY answer reaches it only if it still counts the group's port
+  // among its own.
   always_comb begin
     busy_answer = '0;
     for (int unsigned q = 0; q < NUM_CORES; q++) begin
       if (answer_i[q].valid && answer_i[q].data == WIN_CODE_BUSY) begin
-        busy_answer = busy_answer | together_q[q];
+        for (int unsigned p = 0; p < NUM_CORES; p++) begin
+          if (together_q[q][p] && together_q[p][q]) busy_answer[p] = 1'b1;
+        end
       end
     end
   end

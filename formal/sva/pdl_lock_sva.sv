@@ -49,10 +49,15 @@ module pdl_lock_sva
   core_mask_t released;
   core_mask_t busy_answer;
 
+  // A port isolated out of the group may have locked with another group since
   always_comb begin
     busy_answer = '0;
     for (int unsigned q = 0; q < NUM_CORES; q++) begin
-      if (answer_i[q].valid && answer_i[q].data == WIN_CODE_BUSY) busy_answer |= together[q];
+      if (answer_i[q].valid && answer_i[q].data == WIN_CODE_BUSY) begin
+        for (int unsigned p = 0; p < NUM_CORES; p++) begin
+          if (together[q][p] && together[p][q]) busy_answer[p] = 1'b1;
+        end
+      end
     end
   end
 
