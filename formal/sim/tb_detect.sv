@@ -36,15 +36,13 @@ module tb;
       .integrity_o  (integrity)
   );
 
-  logic reset;
-
   tb_formal_clock #(
       .NAME           ("tb_detect"),
-      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES),
+      .RESET_AT       (CYCLES / 2)
   ) u_clock (
-      .reset_i(reset),
-      .clk_o  (clk),
-      .rst_no (rst_n)
+      .clk_o (clk),
+      .rst_no(rst_n)
   );
 
   // Stream shared by the members and the cores playing each slot
@@ -147,7 +145,6 @@ module tb;
   endtask
 
   initial begin
-    reset = 1'b0;
     core_out = '0;
     core_ctrl = '0;
     cmp_enable = '0;
@@ -170,8 +167,6 @@ module tb;
       @(negedge clk);
       if (n % EPISODE == 0) new_episode();
       drive_cycle();
-      // One reset in the middle of the traffic
-      reset = n >= CYCLES / 2 && n < CYCLES / 2 + 2;
     end
 
     // Each check must have been triggered and never failed

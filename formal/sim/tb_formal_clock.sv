@@ -1,9 +1,10 @@
 // Clock, power-on reset and cycle watchdog of a formal simulation testbench
 module tb_formal_clock #(
     parameter string       NAME            = "tb",
-    parameter int unsigned WATCHDOG_CYCLES = 1000
+    parameter int unsigned WATCHDOG_CYCLES = 1000,
+    // First cycle of a two-cycle reset in mid-run, counted from the power-on release, or 0
+    parameter int unsigned RESET_AT        = 0
 ) (
-    input  logic reset_i,
     output logic clk_o,
     output logic rst_no
 );
@@ -22,7 +23,22 @@ module tb_formal_clock #(
     power_on_n = 1'b1;
   end
 
-  assign rst_no = power_on_n && !reset_i;
+  // Reset in mid-run, changed between edges like the stimulus
+  int unsigned run_cycle;
+  logic mid_reset;
+
+  initial begin
+    mid_reset = 1'b0;
+    run_cycle = 0;
+    wait (power_on_n);
+    forever begin
+      @(negedge clk_o);
+      mid_reset = RESET_AT != 0 && run_cycle >= RESET_AT && run_cycle < RESET_AT + 2;
+      run_cycle++;
+    end
+  end
+
+  assign rst_no = power_on_n && !mid_reset;
 
   // Watchdog
   int unsigned cycle;

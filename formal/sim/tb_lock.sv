@@ -43,15 +43,12 @@ module tb;
       .stat_o      (stat)
   );
 
-  logic reset;
-
   tb_formal_clock #(
       .NAME           ("tb_lock"),
       .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
   ) u_clock (
-      .reset_i(reset),
-      .clk_o  (clk),
-      .rst_no (rst_n)
+      .clk_o (clk),
+      .rst_no(rst_n)
   );
 
   // One faulty core picked per run: its window, exit and fire inputs are random every cycle
@@ -162,7 +159,6 @@ module tb;
 
   initial begin
     if (!$value$plusargs("faulty=%d", faulty)) faulty = $urandom_range(0, NUM_CORES - 1);
-    reset = 1'b0;
     port_win = '0;
     port_stat = '0;
     vote_busy = 1'b0;

@@ -52,15 +52,12 @@ module tb;
       .stat_o         (stat)
   );
 
-  logic reset;
-
   tb_formal_clock #(
       .NAME           ("tb_port"),
       .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
   ) u_clock (
-      .reset_i(reset),
-      .clk_o  (clk),
-      .rst_no (rst_n)
+      .clk_o (clk),
+      .rst_no(rst_n)
   );
 
   // AXI manager that keeps the handshake rules; W bursts follow the AW order
@@ -299,7 +296,6 @@ module tb;
     core_source = new();
     vote_source = new();
     noc = new();
-    reset = 1'b0;
     core_req = '0;
     vote_req = '0;
     core_par = '0;

@@ -38,15 +38,13 @@ module tb;
       .vote_par_o    (vote_par)
   );
 
-  logic reset;
-
   tb_formal_clock #(
       .NAME           ("tb_vote"),
-      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES),
+      .RESET_AT       (CYCLES / 2)
   ) u_clock (
-      .reset_i(reset),
-      .clk_o  (clk),
-      .rst_no (rst_n)
+      .clk_o (clk),
+      .rst_no(rst_n)
   );
 
   // Deskewed bundle as the deskew makes it: gated payloads and their parity
@@ -140,7 +138,6 @@ module tb;
   endtask
 
   initial begin
-    reset = 1'b0;
     desk_cmp = '0;
     cmp_enable = '0;
     test_active = 1'b0;
@@ -160,7 +157,6 @@ module tb;
       @(negedge clk);
       if (n % EPISODE == 0) new_episode();
       drive_cycle();
-      reset = n >= CYCLES / 2 && n < CYCLES / 2 + 2;
     end
 
     report("tb_vote", $sformatf("%0d divergences", divergences), u_harness.u_vote_sva.hits,
