@@ -1,23 +1,28 @@
 # The lock indicators change only when the join, exit and reaction protocol says so
 [tasks]
+copies
 prove
 bounded
 cover
 
 [options]
+copies: mode prove
+copies: depth 2
 prove: mode prove
 bounded: mode bmc
-bounded: depth 30
+bounded: depth 88
 cover: mode cover
 cover: depth 40
 cover: vcd off
 
 [engines]
+copies: smtbmc bitwuzla
 prove: abc pdr
-bounded: smtbmc bitwuzla
+bounded: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
+copies: read_slang -DFORMAL -DLOCK_COPIES pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 prove: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 bounded: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 cover: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness

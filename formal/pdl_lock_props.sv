@@ -109,9 +109,27 @@ module pdl_lock_props
     end
   end
 
+  // Both copies of the sequencer state hold the same value, copy B inverted
+  logic copies_same;
+
+  assign copies_same = stored_b_i == ~stored_a_i && stored_ctrl_b_i == ~stored_ctrl_a_i &&
+      stored_ctrl_a_i == seq_decode(
+      state_a_i
+  );
+
+`ifdef LOCK_COPIES
+  copies_match :
+  assert property (@(posedge clk_i) !rst_ni || copies_same);
+
   // Both rails always agree
   rails_agree :
   assert property (@(posedge clk_i) !rst_ni || (locked | free) == '1);
+`else
+  // Proved on its own by the copies task, which assumes nothing of the protocol. Taking it
+  // as given here lets the prover treat copy B as a function of copy A.
+  always_comb begin
+    if (rst_ni) assume (copies_same);
+  end
 
   for (genvar p = 0; p < NUM_CORES; p++) begin : g_port
     // A port locks only at the reset step of a join that took N JOIN reads, its own among them
@@ -135,12 +153,6 @@ module pdl_lock_props
 
   unlock_reached :
   cover property (@(posedge clk_i) rst_ni && fall != '0);
-
-  // Both copies of the sequencer state hold the same value, copy B inverted
-  copies_match :
-  assert property (@(posedge clk_i) !rst_ni || (stored_b_i == ~stored_a_i &&
-      stored_ctrl_b_i == ~stored_ctrl_a_i && stored_ctrl_a_i == seq_decode(
-      state_a_i
-  )));
+`endif
 
 endmodule

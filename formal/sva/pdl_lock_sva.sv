@@ -1,6 +1,7 @@
 // Lock indicator changes as concurrent assertions, bound to the sequencer harness
 module pdl_lock_sva
   import pdl_pkg::*;
+  import pdl_seq_pkg::*;
 (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -10,10 +11,15 @@ module pdl_lock_sva
     input core_mask_t                       exit_i,
     input core_mask_t                       isolate_i,
     input logic       [NUM_GROUPS-1:0]      release_i,
-    input seq_stat_t                        stat_i
+    input seq_stat_t                        stat_i,
+    input seq_state_t                       state_a_i,
+    input seq_state_t                       stored_a_i,
+    input seq_state_t                       stored_b_i,
+    input seq_ctrl_t                        stored_ctrl_a_i,
+    input seq_ctrl_t                        stored_ctrl_b_i
 );
 
-  localparam int unsigned NUM_CHECKS = 3;
+  localparam int unsigned NUM_CHECKS = 4;
 
   int unsigned hits[NUM_CHECKS] = '{default: 0};
   int unsigned failures[NUM_CHECKS] = '{default: 0};
@@ -94,6 +100,7 @@ module pdl_lock_sva
       hits[0]++;
       if (rise != '0) hits[1]++;
       if (fall != '0) hits[2]++;
+      hits[3]++;
     end
   end
 
@@ -125,16 +132,31 @@ module pdl_lock_sva
     end
   end
 
+  copies_match :
+  assert property (disable iff (!rst_ni) stored_b_i == ~stored_a_i &&
+      stored_ctrl_b_i == ~stored_ctrl_a_i && stored_ctrl_a_i == seq_decode(
+      state_a_i
+  ))
+  else begin
+    failures[3]++;
+    $error("sequencer copies differ");
+  end
+
 endmodule
 
 bind pdl_lock_harness pdl_lock_sva u_lock_sva (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .lock_i   (lock_o),
-    .win_i    (port_win_i),
-    .answer_i (win_o),
-    .exit_i   (core_exit_i),
-    .isolate_i(err_i.isolate),
-    .release_i(err_i.safe_release),
-    .stat_i   (stat_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lock_i         (lock_o),
+    .win_i          (port_win_i),
+    .answer_i       (win_o),
+    .exit_i         (core_exit_i),
+    .isolate_i      (err_i.isolate),
+    .release_i      (err_i.safe_release),
+    .stat_i         (stat_o),
+    .state_a_i      (u_sequencer.state_a),
+    .stored_a_i     (u_sequencer.stored_a),
+    .stored_b_i     (u_sequencer.stored_b),
+    .stored_ctrl_a_i(u_sequencer.stored_ctrl_a),
+    .stored_ctrl_b_i(u_sequencer.stored_ctrl_b)
 );
