@@ -118,18 +118,16 @@ module pdl_port_harness
     if (u_port.w_consume && !u_port.sinking) assume (source_req.w.last == u_port.route_last);
   end
 
-`ifdef PORT_BYPASS_HELD
-  // Leaves the bypass on while an AW copy taken in bypass still waits at the interconnect
-  always_comb begin
-    if (u_port.aw_copy_valid_q && u_port.aw_copy_owned_q) assume (u_port.bypass);
-  end
-`endif
-
   // W routing record as the properties need it: entries per kind
   localparam int unsigned RECORD_DEPTH = MAX_OUTSTANDING + 1;
 
   logic [4:0] record_noc;
   logic [4:0] record_local;
+  logic [RECORD_DEPTH-1:0][9:0] record_entries;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RECORD_DEPTH; i++) record_entries[i] = u_port.u_record.entry_q[i];
+  end
 
   always_comb begin
     record_noc   = '0;
@@ -149,6 +147,7 @@ module pdl_port_harness
         end
       end
     end
+
   end
 
   pdl_port_props u_props (
@@ -194,7 +193,8 @@ module pdl_port_harness
       .record_beat_i(u_port.record_beat_q),
       .record_head_len_i(u_port.record_head.len),
       .record_noc_i(record_noc),
-      .record_local_i(record_local)
+      .record_local_i(record_local),
+      .record_entries_i(record_entries)
   );
 `endif
 

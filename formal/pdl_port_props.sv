@@ -2,52 +2,52 @@
 module pdl_port_props
   import pdl_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input axi_req_t                     source_req_i,
-    input axi_rsp_t                     source_rsp_i,
-    input axi_req_t                     noc_req_i,
-    input axi_rsp_t                     noc_rsp_i,
-    input logic                         flush_i,
-    input logic                         clear_i,
-    input logic     [OUTSTANDING_W-1:0] read_count_i,
-    input logic     [OUTSTANDING_W-1:0] write_count_i,
-    input logic                         ar_copy_i,
-    input logic                         aw_copy_i,
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input axi_req_t                          source_req_i,
+    input axi_rsp_t                          source_rsp_i,
+    input axi_req_t                          noc_req_i,
+    input axi_rsp_t                          noc_rsp_i,
+    input logic                              flush_i,
+    input logic                              clear_i,
+    input logic     [OUTSTANDING_W-1:0]      read_count_i,
+    input logic     [OUTSTANDING_W-1:0]      write_count_i,
+    input logic                              ar_copy_i,
+    input logic                              aw_copy_i,
     // Port state, for the inductive step only
-    input logic                         sinking_i,
-    input logic                         sink_q_i,
-    input logic                         ar_copy_owned_i,
-    input logic                         aw_copy_owned_i,
-    input logic                         w_copy_owned_i,
-    input logic                         source_ar_wait_i,
-    input logic                         source_aw_wait_i,
-    input logic                         source_w_wait_i,
-    input logic                         w_copy_i,
-    input logic                         w_copy_last_i,
-    input logic                         local_read_i,
-    input logic                         local_read_select_i,
-    input logic                         local_write_i,
-    input logic                         local_write_done_i,
-    input logic                         local_write_answered_i,
-    input logic                         local_write_select_i,
-    input logic                         local_read_answered_i,
-    input logic     [              1:0] fw_stage_count_i,
-    input logic     [OUTSTANDING_W-1:0] reads_open_i,
-    input logic     [OUTSTANDING_W-1:0] writes_open_i,
-    input logic                         read_room_i,
-    input logic                         write_room_i,
-    input logic     [              4:0] record_count_i,
-    input logic     [              4:0] record_read_i,
-    input logic     [              4:0] record_write_i,
-    input logic     [              7:0] record_beat_i,
-    input logic     [              7:0] record_head_len_i,
-    input logic     [              4:0] record_noc_i,
-    input logic     [              4:0] record_local_i
+    input logic                              sinking_i,
+    input logic                              sink_q_i,
+    input logic                              ar_copy_owned_i,
+    input logic                              aw_copy_owned_i,
+    input logic                              w_copy_owned_i,
+    input logic                              source_ar_wait_i,
+    input logic                              source_aw_wait_i,
+    input logic                              source_w_wait_i,
+    input logic                              w_copy_i,
+    input logic                              w_copy_last_i,
+    input logic                              local_read_i,
+    input logic                              local_read_select_i,
+    input logic                              local_write_i,
+    input logic                              local_write_done_i,
+    input logic                              local_write_answered_i,
+    input logic                              local_write_select_i,
+    input logic                              local_read_answered_i,
+    input logic     [              1:0]      fw_stage_count_i,
+    input logic     [OUTSTANDING_W-1:0]      reads_open_i,
+    input logic     [OUTSTANDING_W-1:0]      writes_open_i,
+    input logic                              read_room_i,
+    input logic                              write_room_i,
+    input logic     [              4:0]      record_count_i,
+    input logic     [              4:0]      record_read_i,
+    input logic     [              4:0]      record_write_i,
+    input logic     [              7:0]      record_beat_i,
+    input logic     [              7:0]      record_head_len_i,
+    input logic     [              4:0]      record_noc_i,
+    input logic     [              4:0]      record_local_i,
+    input logic     [MAX_OUTSTANDING:0][9:0] record_entries_i
 );
 
   localparam int unsigned LEDGER_W = 6;
-  localparam int unsigned OWED_W = 14;
 
   typedef logic [LEDGER_W-1:0] ledger_t;
 
@@ -196,9 +196,7 @@ module pdl_port_props
   write_completion_single :
   assert property (@(posedge clk_i) !rst_ni || !source_b || source_writes_q != '0);
 
-`ifndef PORT_ACCOUNTING
-  // W beats follow a known AW: each first presentation of an AW opens a burst, and at beat
-  // level owes AxLEN+1 beats
+  // W bursts follow a known AW, each first presentation of an AW opens a burst
   logic aw_new;
   logic w_new;
   ledger_t bursts_q;
@@ -217,21 +215,53 @@ module pdl_port_props
   w_burst_after_aw :
   assert property (@(posedge clk_i) !rst_ni || !w_new || bursts_q != '0 || aw_new);
 
-`ifndef PORT_BURSTS_ONLY
-  logic [OWED_W-1:0] owed_q;
+  // One burst is picked at random when its AW is first shown, and its WLAST must come with
+  // beat AxLEN+1 and on no other beat. Any burst can be the picked one, so with the burst
+  // count above this holds for every beat. Bursts ahead of the picked one are counted by
+  // their WLAST.
+  (* anyseq *) logic track_pick;
+  logic track_q;
+  ledger_t ahead_q;
+  logic [7:0] track_len_q;
+  logic [7:0] track_beat_q;
+  logic [4:0] track_slot_q;
+  logic track_start;
+  logic track_now;
+  logic track_done;
+  logic [7:0] now_len;
+  logic [7:0] now_beat;
+
+  assign track_start = aw_new && track_pick && !track_q;
+  assign track_now = track_q ? ahead_q == '0 : (track_start && bursts_q == '0);
+  assign track_done = track_now && w_new && noc_req_i.w.last;
+  assign now_len = track_q ? track_len_q : noc_req_i.aw.len;
+  assign now_beat = track_q ? track_beat_q : 8'd0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      owed_q <= owed_q + (aw_new ? OWED_W'(noc_req_i.aw.len) + OWED_W'(1) : '0) - OWED_W'(w_new);
+      track_q <= 1'b0;
+      ahead_q <= '0;
+      track_len_q <= '0;
+      track_beat_q <= '0;
+      track_slot_q <= '0;
+    end else if (track_q || track_start) begin
+      if (track_start) begin
+        track_len_q  <= noc_req_i.aw.len;
+        track_slot_q <= record_write_i;
+      end
+      track_q <= !track_done;
+      ahead_q <= (track_start ? bursts_q : ahead_q) -
+          ledger_t'(!track_now && w_new && noc_req_i.w.last);
+      track_beat_q <= now_beat + 8'(track_now && w_new);
     end
   end
 
-  w_after_aw :
-  assert property (@(posedge clk_i) !rst_ni || !w_new || owed_q != '0 || aw_new);
-`endif
-`endif
+  w_last_on_beat :
+  assert property (@(posedge clk_i) !rst_ni || !(track_now && w_new) ||
+      noc_req_i.w.last == (now_beat == now_len));
+
+  picked_burst_reached :
+  cover property (@(posedge clk_i) rst_ni && track_q && track_done && now_len != '0);
 
   // Reachability of the checks above
   stalled_beats_reached :
@@ -243,7 +273,7 @@ module pdl_port_props
   flushed_completion_reached :
   cover property (@(posedge clk_i) rst_ni && sink_q_i && noc_r_last && noc_b);
 
-  // Invariants for the inductive step, which hold only with the bypass held
+  // Invariants for the inductive step
 `ifdef PORT_INVARIANTS
   localparam int unsigned RECORD_DEPTH = MAX_OUTSTANDING + 1;
 
@@ -293,7 +323,6 @@ module pdl_port_props
       (!local_write_answered_i || local_write_done_i) &&
       (!local_read_select_i || (local_read_i && local_read_answered_i))));
 
-`ifndef PORT_ACCOUNTING
   record_pointers :
   assert property (@(posedge clk_i) !rst_ni || (
       record_count_i <= 5'(RECORD_DEPTH) && record_read_i < 5'(RECORD_DEPTH) &&
@@ -312,7 +341,32 @@ module pdl_port_props
 
   done_in_range :
   assert property (@(posedge clk_i) !rst_ni || noc_done_q <= ledger_t'(MAX_OUTSTANDING));
-`endif
+
+  // The picked burst sits in the W routing record behind as many interconnect bursts as it
+  // counts ahead, and shares its beat count while it is the head
+  logic [4:0] track_offset;
+  logic [4:0] track_ahead_record;
+
+  always_comb begin
+    track_offset = (track_slot_q >= record_read_i) ? track_slot_q - record_read_i :
+        track_slot_q + 5'(RECORD_DEPTH) - record_read_i;
+    track_ahead_record = '0;
+    for (int unsigned i = 0; i < RECORD_DEPTH; i++) begin
+      logic [4:0] offset;
+      offset = (5'(i) >= record_read_i) ? 5'(i) - record_read_i :
+          5'(i) + 5'(RECORD_DEPTH) - record_read_i;
+      if (offset < track_offset && record_entries_i[i][9:8] == 2'd0) begin
+        track_ahead_record = track_ahead_record + 5'd1;
+      end
+    end
+  end
+
+  track_in_record :
+  assert property (@(posedge clk_i) !rst_ni || !track_q || (
+      track_slot_q < 5'(RECORD_DEPTH) && track_offset < record_count_i &&
+      record_entries_i[track_slot_q] == {2'd0, track_len_q} &&
+      ahead_q == ledger_t'(track_ahead_record) &&
+      track_beat_q == (track_offset == '0 ? record_beat_i : 8'd0)));
 `endif
 
 endmodule

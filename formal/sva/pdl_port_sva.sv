@@ -58,7 +58,6 @@ module pdl_port_sva
   int   noc_done;
   int   source_reads;
   int   source_writes;
-  int   owed;
   int   bursts;
   logic read_dropped;
   logic aw_new;
@@ -88,13 +87,11 @@ module pdl_port_sva
       noc_done <= 0;
       source_reads <= 0;
       source_writes <= 0;
-      owed <= 0;
       bursts <= 0;
     end else begin
       noc_reads <= noc_reads + int'(noc_ar) - int'(noc_r_last);
       noc_writes <= noc_writes + int'(noc_aw) - int'(noc_b);
       noc_done <= noc_done + int'(noc_w && noc_req_i.w.last) - int'(noc_b);
-      owed <= owed + (aw_new ? int'(noc_req_i.aw.len) + 1 : 0) - int'(w_new);
       bursts <= bursts + int'(aw_new) - int'(w_new && noc_req_i.w.last);
       if (ctrl_i.flush) begin
         source_reads  <= 0;
@@ -182,12 +179,38 @@ module pdl_port_sva
     $error("B handed to the source with no write open");
   end
 
-  // W beats follow a known AW
-  w_after_aw :
-  assert property (disable iff (!rst_ni) w_new |-> owed > 0 || aw_new)
+  // WLAST comes with beat AxLEN+1 of every burst. The simulator follows all of them, the
+  // proof one picked at random.
+  int unsigned burst_len[$];
+  int unsigned burst_beat;
+  logic w_on_beat;
+
+  always_comb begin
+    int unsigned length;
+    length = (burst_len.size() != 0) ? burst_len[0] : int'(noc_req_i.aw.len);
+    w_on_beat = noc_req_i.w.last == (burst_beat == length);
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_len.delete();
+      burst_beat = 0;
+    end else begin
+      if (aw_new) burst_len.push_back(int'(noc_req_i.aw.len));
+      if (w_new && noc_req_i.w.last) begin
+        if (burst_len.size() != 0) void'(burst_len.pop_front());
+        burst_beat = 0;
+      end else if (w_new) begin
+        burst_beat++;
+      end
+    end
+  end
+
+  w_last_on_beat :
+  assert property (disable iff (!rst_ni) w_new |-> w_on_beat)
   else begin
     failures[7]++;
-    $error("W beat at the interconnect before its AW");
+    $error("WLAST at the interconnect off beat AxLEN+1 of its burst");
   end
 
   w_burst_after_aw :
