@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: mutants-equiv coverage formal
+.PHONY: mutants-equiv coverage formal formal-ci
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
@@ -36,6 +36,9 @@ mutants:
 
 formal:
 	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal detect vote port lock sim
+
+formal-ci:
+	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal ci sim
 
 coverage:
 	python3 dv/coverage.py --sim $(VERILATOR_SIM) --build $(BUILD)/coverage --jobs $(JOBS)

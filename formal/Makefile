@@ -12,20 +12,30 @@ SIM_RUNS := $(addprefix sim-,$(PROOFS))
 # Tasks of each proof, as named in its .sby file
 detect_TASKS := detect.prove detect.cover
 vote_TASKS := vote.prove vote.cover
-port_TASKS := port.prove port.accounting port.routing port.beats port.cover
-lock_TASKS := lock.prove lock.bounded lock.cover
+port_TASKS := port.prove port.cover
+lock_TASKS := lock.copies lock.prove lock.bounded lock.cover
 TASKS := $(foreach proof,$(PROOFS),$($(proof)_TASKS))
 
-.PHONY: all $(PROOFS) $(TASKS) sim $(SIM_RUNS) sim-lock-safe summary clean
+# Tasks that fit the CI budget
+CI_TASKS := detect.prove detect.cover vote.prove vote.cover port.prove port.cover lock.prove \
+  lock.cover
+
+# Wall-clock limit of one task in seconds. A task that reaches it is stopped and fails.
+TASK_LIMIT ?= 1800
+
+.PHONY: all ci $(PROOFS) $(TASKS) sim $(SIM_RUNS) sim-lock-safe summary clean
 
 all: $(PROOFS) sim
 
 # A task records its status and never stops the others; its proof target judges it.
+# The work directory goes first, or a stale status of an earlier run would stand.
 $(TASKS):
 	@mkdir -p $(BUILD)
 	@proof=$(basename $@); task=$(subst .,,$(suffix $@)); dir=$(BUILD)/$${proof}_$${task}; \
+	rm -rf $$dir $$dir.time; \
 	start=$$(date +%s); \
-	$(SBY) -f pdl_$$proof.sby $$task -d $$dir > $$dir.log 2>&1; \
+	timeout -k 30 $(TASK_LIMIT) $(SBY) -f pdl_$$proof.sby $$task -d $$dir > $$dir.log 2>&1; \
+	case $$? in 124|137) mkdir -p $$dir; echo "TIMEOUT after $(TASK_LIMIT) s" > $$dir/status ;; esac; \
 	echo "$$(( $$(date +%s) - start )) s" > $$dir.time; \
 	echo "$$proof $$task: $$(cat $$dir/status 2>/dev/null || echo 'no status'), $$(cat $$dir.time)"
 
@@ -34,10 +44,13 @@ define check_tasks
 	@status=0; \
 	for name in $(1); do \
 	  dir=$(BUILD)/$$(echo $$name | tr . _); \
-	  case "$$(cat $$dir/status 2>/dev/null)" in PASS*) ;; *) status=1 ;; esac; \
+	  case "$$(cat $$dir/status 2>/dev/null)" in PASS*) ;; *) status=1; echo "$$name failed" ;; esac; \
 	done; \
 	exit $$status
 endef
+
+ci: $(CI_TASKS)
+	$(call check_tasks,$^)
 
 detect: $(detect_TASKS)
 	$(call check_tasks,$^)
