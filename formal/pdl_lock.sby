@@ -18,7 +18,7 @@ cover: vcd off
 [engines]
 copies: smtbmc bitwuzla
 prove: abc pdr
-bounded: abc bmc3
+bounded: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

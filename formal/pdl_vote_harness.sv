@@ -99,11 +99,12 @@ module pdl_vote_harness
 
   logic [2:0] port_ready;
 
+  // The path takes no ready from a port the owner has left
   assign port_ready = {
     port_rsp_i[vote_ctrl_i.port].aw_ready,
     port_rsp_i[vote_ctrl_i.port].w_ready,
     port_rsp_i[vote_ctrl_i.port].ar_ready
-  };
+  } & {3{!vote_ctrl_i.port_free}};
 
   pdl_vote_props u_props (
       .clk_i        (clk_i),

@@ -97,6 +97,9 @@ module tb;
     vote_ctrl.hold_write = $urandom_range(0, 15) == 0;
     vote_ctrl.hold_read = $urandom_range(0, 15) == 0;
 
+    // The owner may leave its port in an exit tail, for the rest of the episode
+    if (vote_ctrl.active && $urandom_range(0, 299) == 0) vote_ctrl.port_free = 1'b1;
+
     // A live member may leave while active, never come back
     if (vote_ctrl.active && $urandom_range(0, 199) == 0) begin
       vote_ctrl.live[$urandom_range(0, MAX_SLOTS-1)] = 1'b0;

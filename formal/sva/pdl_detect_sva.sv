@@ -60,16 +60,20 @@ module pdl_detect_sva
   logic [1:0] age_q;
   core_out_t [NUM_CORES-1:0] out_1_q;
   core_out_t [NUM_CORES-1:0] out_2_q;
+  slot_t [NUM_CORES-1:0] slot_q;
+  slot_t [NUM_CORES-1:0] tap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q   <= '0;
       out_1_q <= '0;
       out_2_q <= '0;
+      slot_q  <= '0;
     end else begin
       if (age_q != 2'd2) age_q <= age_q + 2'd1;
       out_1_q <= core_out_i;
       out_2_q <= out_1_q;
+      for (int unsigned core = 0; core < NUM_CORES; core++) slot_q[core] <= core_ctrl_i[core].slot;
     end
   end
 
@@ -81,7 +85,10 @@ module pdl_detect_sva
 
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      case (core_ctrl_i[core].slot)
+      // A core moving from slot 1 to slot 0 is read at its slot-1 tap for one more cycle
+      tap[core] = core_ctrl_i[core].slot;
+      if (slot_q[core] == 2'd1 && core_ctrl_i[core].slot == 2'd0) tap[core] = 2'd1;
+      case (tap[core])
         2'd0: aligned[core] = out_2_q[core];
         2'd1: aligned[core] = out_1_q[core];
         default: aligned[core] = core_out_i[core];

@@ -215,5 +215,5 @@ bind pdl_vote_harness pdl_vote_sva u_vote_sva (
       port_rsp_i[vote_ctrl_i.port].ar_ready,
       port_rsp_i[vote_ctrl_i.port].w_ready,
       port_rsp_i[vote_ctrl_i.port].aw_ready
-    })
+    } & {3{!vote_ctrl_i.port_free}})
 );
