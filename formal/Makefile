@@ -13,7 +13,7 @@ SIM_RUNS := $(addprefix sim-,$(PROOFS))
 detect_TASKS := detect.prove detect.cover
 vote_TASKS := vote.prove vote.cover
 port_TASKS := port.prove port.cover
-lock_TASKS := lock.copies lock.prove lock.bounded lock.cover
+lock_TASKS := lock.copies lock.join lock.exit lock.bounded lock.cover
 TASKS := $(foreach proof,$(PROOFS),$($(proof)_TASKS))
 
 # Tasks that fit the CI budget

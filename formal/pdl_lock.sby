@@ -1,14 +1,16 @@
 # The lock indicators change only when the join, exit and reaction protocol says so
 [tasks]
 copies
-prove
+join
+exit
 bounded
 cover
 
 [options]
 copies: mode prove
 copies: depth 2
-prove: mode prove
+join: mode prove
+exit: mode prove
 bounded: mode bmc
 bounded: depth 88
 cover: mode cover
@@ -17,13 +19,15 @@ cover: vcd off
 
 [engines]
 copies: smtbmc bitwuzla
-prove: abc pdr
+join: abc pdr
+exit: abc pdr
 bounded: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
 copies: read_slang -DFORMAL -DLOCK_COPIES pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
-prove: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+join: read_slang -DFORMAL -DLOCK_JOIN_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+exit: read_slang -DFORMAL -DLOCK_EXIT_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 bounded: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 cover: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 prep -top pdl_lock_harness

@@ -131,7 +131,10 @@ module pdl_lock_props
     if (rst_ni) assume (copies_same);
   end
 
+  // The exit task leaves out the lock rule and the join task the unlock rule, so that the
+  // prover can work on each alone
   for (genvar p = 0; p < NUM_CORES; p++) begin : g_port
+`ifndef LOCK_EXIT_ONLY
     // A port locks only at the reset step of a join that took N JOIN reads, its own among them
     lock_after_join :
     assert property (@(posedge clk_i) !rst_ni || !rise[p] || (join_seen_q[p] && count_of(
@@ -139,12 +142,15 @@ module pdl_lock_props
     ) >= {1'b0, stat_i.join_size} && count_of(
         rise
     ) == {1'b0, stat_i.join_size}));
+`endif
 
+`ifndef LOCK_JOIN_ONLY
     // A port unlocks only when every core that locked with it has read EXIT or was isolated,
     // when its own core is isolated, or at a safe release
     unlock_after_exit :
     assert property (@(posedge clk_i) !rst_ni || !fall[p] || isolated_q[p][p] || released_q[p] ||
         (together_q[p] & ~(exited_q[p] | isolated_q[p])) == '0);
+`endif
   end
 
   // Reachability of the checks above
