@@ -17,7 +17,7 @@ lock_TASKS := lock.copies lock.join lock.exit lock.bounded lock.cover
 TASKS := $(foreach proof,$(PROOFS),$($(proof)_TASKS))
 
 # Tasks that fit the CI budget
-CI_TASKS := detect.prove detect.cover vote.prove vote.cover port.prove port.cover lock.prove \
+CI_TASKS := detect.prove detect.cover vote.prove vote.cover port.prove port.cover lock.copies \
   lock.cover
 
 # Wall-clock limit of one task in seconds. A task that reaches it is stopped and fails.

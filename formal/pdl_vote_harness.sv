@@ -78,8 +78,9 @@ module pdl_vote_harness
 
   always_comb assume (rst_ni == formal_started_q);
 
-  // Sequencer contract: members fixed and distinct while the path is active, and a member
-  // only ever leaves. The self-test never selects an enabled entry.
+  // Sequencer contract: members fixed and distinct while the path is active, a member only
+  // ever leaves, and so does the owner from its port. The self-test never selects an enabled
+  // entry.
   vote_ctrl_t ctrl_q;
 
   always_ff @(posedge clk_i) ctrl_q <= vote_ctrl_i;
@@ -93,6 +94,7 @@ module pdl_vote_harness
     if (formal_started_q && vote_ctrl_i.active && ctrl_q.active) begin
       assume (vote_ctrl_i.member == ctrl_q.member);
       assume ((vote_ctrl_i.live & ~ctrl_q.live) == '0);
+      assume (!ctrl_q.port_free || vote_ctrl_i.port_free);
     end
     assume (!(test_active_i && test_entry_i < 3'(NUM_ENTRIES) && cmp_enable_i[test_entry_i]));
   end

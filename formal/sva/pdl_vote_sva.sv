@@ -171,7 +171,7 @@ module pdl_vote_sva
   assume property (disable iff (!rst_ni) !ctrl_i.active || (
       ctrl_i.member[0] != ctrl_i.member[1] && ctrl_i.member[0] != ctrl_i.member[2] &&
       ctrl_i.member[1] != ctrl_i.member[2] && (!active_q || (ctrl_i.member == ctrl_q.member &&
-      (ctrl_i.live & ~ctrl_q.live) == '0))))
+      (ctrl_i.live & ~ctrl_q.live) == '0 && (!ctrl_q.port_free || ctrl_i.port_free)))))
   else begin
     assumption_failures++;
     $error("members changed while the vote is active");
