@@ -93,6 +93,7 @@ summary:
 	@for name in $(TASKS); do \
 	  dir=$(BUILD)/$$(echo $$name | tr . _); \
 	  if [ -f $$dir/status ]; then echo "$$name: $$(cat $$dir/status), $$(cat $$dir.time)"; \
+	  elif [ -e $$dir ]; then echo "$$name: no status"; \
 	  else echo "$$name: not run"; fi; \
 	done
 
