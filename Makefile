@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 include tools/pnr.mk
 
-.PHONY: mutants-equiv coverage formal pnr gatesim
+.PHONY: mutants-equiv coverage formal formal-ci pnr gatesim
 .PHONY: all lint lint-verilator lint-slang lint-tb test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
@@ -41,6 +41,9 @@ mutants:
 
 formal:
 	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal detect vote port lock sim
+
+formal-ci:
+	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal ci sim
 
 coverage:
 	python3 dv/coverage.py --sim $(VERILATOR_SIM) --build $(BUILD)/coverage --jobs $(JOBS)

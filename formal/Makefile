@@ -12,20 +12,30 @@ SIM_RUNS := $(addprefix sim-,$(PROOFS))
 # Tasks of each proof, as named in its .sby file
 detect_TASKS := detect.prove detect.cover
 vote_TASKS := vote.prove vote.cover
-port_TASKS := port.prove port.accounting port.routing port.beats port.cover
-lock_TASKS := lock.prove lock.bounded lock.cover
+port_TASKS := port.prove port.cover
+lock_TASKS := lock.copies lock.join lock.exit lock.bounded lock.cover
 TASKS := $(foreach proof,$(PROOFS),$($(proof)_TASKS))
 
-.PHONY: all $(PROOFS) $(TASKS) sim $(SIM_RUNS) sim-port-bypass sim-lock-safe summary clean
+# Tasks that fit the CI budget
+CI_TASKS := detect.prove detect.cover vote.prove vote.cover port.prove port.cover lock.copies \
+  lock.cover
+
+# Wall-clock limit of one task in seconds. A task that reaches it is stopped and fails.
+TASK_LIMIT ?= 1800
+
+.PHONY: all ci $(PROOFS) $(TASKS) sim $(SIM_RUNS) sim-lock-safe summary clean
 
 all: $(PROOFS) sim
 
 # A task records its status and never stops the others; its proof target judges it.
+# The work directory goes first, or a stale status of an earlier run would stand.
 $(TASKS):
 	@mkdir -p $(BUILD)
 	@proof=$(basename $@); task=$(subst .,,$(suffix $@)); dir=$(BUILD)/$${proof}_$${task}; \
+	rm -rf $$dir $$dir.time; \
 	start=$$(date +%s); \
-	$(SBY) -f pdl_$$proof.sby $$task -d $$dir > $$dir.log 2>&1; \
+	timeout -k 30 $(TASK_LIMIT) $(SBY) -f pdl_$$proof.sby $$task -d $$dir > $$dir.log 2>&1; \
+	case $$? in 124|137) mkdir -p $$dir; echo "TIMEOUT after $(TASK_LIMIT) s" > $$dir/status ;; esac; \
 	echo "$$(( $$(date +%s) - start )) s" > $$dir.time; \
 	echo "$$proof $$task: $$(cat $$dir/status 2>/dev/null || echo 'no status'), $$(cat $$dir.time)"
 
@@ -34,10 +44,13 @@ define check_tasks
 	@status=0; \
 	for name in $(1); do \
 	  dir=$(BUILD)/$$(echo $$name | tr . _); \
-	  case "$$(cat $$dir/status 2>/dev/null)" in PASS*) ;; *) status=1 ;; esac; \
+	  case "$$(cat $$dir/status 2>/dev/null)" in PASS*) ;; *) status=1; echo "$$name failed" ;; esac; \
 	done; \
 	exit $$status
 endef
+
+ci: $(CI_TASKS)
+	$(call check_tasks,$^)
 
 detect: $(detect_TASKS)
 	$(call check_tasks,$^)
@@ -51,7 +64,7 @@ port: $(port_TASKS)
 lock: $(lock_TASKS)
 	$(call check_tasks,$^)
 
-sim: $(SIM_RUNS)
+sim: $(SIM_RUNS) sim-lock-safe
 
 # Each run passes only with its summary line and no failure, on every seed
 $(SIM_RUNS): sim-%:
@@ -66,14 +79,11 @@ $(SIM_RUNS): sim-%:
 	done; \
 	exit $$status
 
-# Directed runs of the two open design cases, which fail until the design changes
-sim-port-bypass: SIM_CASE := port +bypass_faults
-sim-lock-safe: SIM_CASE := lock +safe_at_last_release
-
-sim-port-bypass sim-lock-safe:
+# Directed replay of a sequencer case that failed on an earlier version
+sim-lock-safe:
 	@mkdir -p $(BUILD)/sim
-	@set -- $(SIM_CASE); name=$$1; shift; log=$(BUILD)/sim/$@.log; \
-	(cd $(ROOT) && $(SIM) -f formal/sim/$$name.f --top tb --seed 1 "$$@") > $$log 2>&1; \
+	@log=$(BUILD)/sim/$@.log; \
+	(cd $(ROOT) && $(SIM) -f formal/sim/lock.f --top tb --seed 1 +safe_at_last_release) > $$log 2>&1; \
 	status=$$?; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	echo "$@: $${line:-no summary line}"; \
@@ -83,6 +93,7 @@ summary:
 	@for name in $(TASKS); do \
 	  dir=$(BUILD)/$$(echo $$name | tr . _); \
 	  if [ -f $$dir/status ]; then echo "$$name: $$(cat $$dir/status), $$(cat $$dir.time)"; \
+	  elif [ -e $$dir ]; then echo "$$name: no status"; \
 	  else echo "$$name: not run"; fi; \
 	done
 

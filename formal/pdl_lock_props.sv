@@ -65,11 +65,16 @@ module pdl_lock_props
   core_mask_t released_q;
   core_mask_t busy_answer;
 
+  // A port isolated out of the group stays in the group's set, but may have locked with
+  // another group since. The BUSY answer reaches it only if it still counts the group's port
+  // among its own.
   always_comb begin
     busy_answer = '0;
     for (int unsigned q = 0; q < NUM_CORES; q++) begin
       if (answer_i[q].valid && answer_i[q].data == WIN_CODE_BUSY) begin
-        busy_answer = busy_answer | together_q[q];
+        for (int unsigned p = 0; p < NUM_CORES; p++) begin
+          if (together_q[q][p] && together_q[p][q]) busy_answer[p] = 1'b1;
+        end
       end
     end
   end
@@ -104,11 +109,32 @@ module pdl_lock_props
     end
   end
 
+  // Both copies of the sequencer state hold the same value, copy B inverted
+  logic copies_same;
+
+  assign copies_same = stored_b_i == ~stored_a_i && stored_ctrl_b_i == ~stored_ctrl_a_i &&
+      stored_ctrl_a_i == seq_decode(
+      state_a_i
+  );
+
+`ifdef LOCK_COPIES
+  copies_match :
+  assert property (@(posedge clk_i) !rst_ni || copies_same);
+
   // Both rails always agree
   rails_agree :
   assert property (@(posedge clk_i) !rst_ni || (locked | free) == '1);
+`else
+  // Proved on its own by the copies task, which assumes nothing of the protocol. Taking it
+  // as given here lets the prover treat copy B as a function of copy A.
+  always_comb begin
+    if (rst_ni) assume (copies_same);
+  end
 
+  // The exit task leaves out the lock rule and the join task the unlock rule, so that the
+  // prover can work on each alone
   for (genvar p = 0; p < NUM_CORES; p++) begin : g_port
+`ifndef LOCK_EXIT_ONLY
     // A port locks only at the reset step of a join that took N JOIN reads, its own among them
     lock_after_join :
     assert property (@(posedge clk_i) !rst_ni || !rise[p] || (join_seen_q[p] && count_of(
@@ -116,12 +142,15 @@ module pdl_lock_props
     ) >= {1'b0, stat_i.join_size} && count_of(
         rise
     ) == {1'b0, stat_i.join_size}));
+`endif
 
+`ifndef LOCK_JOIN_ONLY
     // A port unlocks only when every core that locked with it has read EXIT or was isolated,
     // when its own core is isolated, or at a safe release
     unlock_after_exit :
     assert property (@(posedge clk_i) !rst_ni || !fall[p] || isolated_q[p][p] || released_q[p] ||
         (together_q[p] & ~(exited_q[p] | isolated_q[p])) == '0);
+`endif
   end
 
   // Reachability of the checks above
@@ -130,12 +159,6 @@ module pdl_lock_props
 
   unlock_reached :
   cover property (@(posedge clk_i) rst_ni && fall != '0);
-
-  // Both copies of the sequencer state hold the same value, copy B inverted
-  copies_match :
-  assert property (@(posedge clk_i) !rst_ni || (stored_b_i == ~stored_a_i &&
-      stored_ctrl_b_i == ~stored_ctrl_a_i && stored_ctrl_a_i == seq_decode(
-      state_a_i
-  )));
+`endif
 
 endmodule
