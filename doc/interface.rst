@@ -905,33 +905,31 @@ A named member is left out of the vote from the cycle after it is named, so a se
 diverging within the detection window of the first meets a degraded triple and ends in
 the safe state. A voted request leaves only when two live members agree on it.
 Disagreements in a triple are reported only as ERR_OUTVOTE or ERR_NO_MAJORITY, never as
-ERR_MISMATCH, with the one exception of the exit tail below.
+ERR_MISMATCH, also in the exit tail below.
 
 Exit tail
 ---------
 
-A member stops voting at its release, but its outputs up to the cycle in which it takes
-the EXIT answer are still compared (see `Leaving a group`_). A disagreement is judged in
-the cycle after the compare. If by then both cores of the disagreeing entry have been
-released, or the group has dissolved, there is no member left to outvote and no group to
-stop, so the vote cannot apply. Such a disagreement is reported as ERR_MISMATCH instead.
+A member stops voting at its release, but its outputs up to and including the cycle in
+which it takes the EXIT answer are still compared (see `Leaving a group`_). The voter
+judges the outputs of slot k with the live members as they stood when those outputs were
+driven, 4-k cycles before the judgment, so a member released in the meantime still counts.
+An exit-tail disagreement is therefore reported as in a locked triple, in t+5: ERR_OUTVOTE
+naming the disagreeing member of a full triple, and ERR_NO_MAJORITY naming both members
+of a degraded one. The pins light on the ports of every core the group had in the cycle
+before the judgment.
 
-- It names both cores of the entry.
-- The integrity pins show it two cycles after the compare, so an output that slot k
-  drives in cycle u shows in u-k+4, the same bound as in a pair. They light the ports of
-  the named cores and, while the group still exists, the ports of every core it was formed
-  with.
-- There is no further reaction. The named cores are free, so they are neither held in warm
-  reset nor isolated, and a member that has not been released yet finishes its exit.
+The reaction applies only to cores that are still members. A released core runs free and
+is neither held in warm reset nor isolated. A member that takes its answer between the
+judgment and the reaction can be released or held; the first-error record and
+GROUP_STATUS tell which.
 
-For example, if the slot-0 member of a full triple takes the answer in cycle t, the
-outputs of the three answer cycles (t, t+1 and t+2) meet at the compare in t+2 and are
-judged in t+3, after the group has dissolved. A divergence of any one member in its answer
-cycle makes two entries disagree, so all three cores are named, and their three integrity
-pins show the error in t+4. In a degraded triple of slots 0 and 1 the same outputs meet in
-the cycle after the dissolve, and a divergence there names the two members and lights their
-two ports. A disagreement judged while a core of the entry is still a member is voted as
-described above.
+For example, if the slot-0 member of a full triple takes the answer in cycle t, the three
+members' answer-cycle outputs (t, t+1 and t+2) meet at the compare in t+2. A divergence of
+one of them is voted in t+4, after the group has dissolved, and shows as ERR_OUTVOTE on the
+integrity pins in t+5. In a triple degraded to slots 0 and 1 the same outputs meet at the
+compare in the cycle after the group dissolves. The two members' entry stays enabled for
+that one cycle, and a divergence there shows as ERR_NO_MAJORITY.
 
 Firewall
 ========
@@ -1039,9 +1037,8 @@ dissolves. In the table, members means the members of the group concerned.
      - ERR_MISMATCH
      - integrity
      - The two members of a pair differ in any compared bit (AW, W, AR, RREADY, BREADY,
-       halt and WFI status, payload parity), or two cores of a triple differ after both
-       have left it (see `Exit tail`_).
-     - both cores compared
+       halt and WFI status, payload parity).
+     - both members
      - t+4 (see below)
    * - 2
      - ERR_OUTVOTE
