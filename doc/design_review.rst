@@ -2,8 +2,10 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, and each row below is a case that broke
-it, with the fix and the test or run that covers it.
+The plan was reviewed twice before design work (rows DR and R2), and the finished frame
+was reviewed once more against its code and tests (rows R3). Each row is a case that broke
+the design, with the fix and the test or run that covers it. Rows R3-6 to R3-10 were
+found by the tests that the R3 review asked for.
 
 .. list-table::
    :header-rows: 1
@@ -209,3 +211,102 @@ it, with the fix and the test or run that covers it.
        completions. Each member's handshake bits travel with its bundle through the
        compare pipeline, and a masked member's bits are ignored.
      - top_sr5_outvote_member0_exit, unit_vote_path
+   * - R3-1
+     - A triple exits and its port owner is released first, while members 1 and 2 stay
+       live for one and two more cycles. The free owner issues a read or write at once and
+       the interconnect answers with zero latency. The voted R and B buffers took every
+       beat of that port until the group dissolved, so the free core's beats became voted
+       entries, kept the voted path busy and could reach a live member's view.
+     - serious
+     - The sequencer's voted-path controls carry ``port_free``, decoded with the port mode
+       and patched with the same cycle's releases. From the owner's release cycle the voted
+       path takes no R or B beat and no ready from that port. No latency is added.
+     - unit_vote_path (released_port_lag0, released_port_lag4), assertion
+       a_response_from_group_port, top_r1_release_read_port0/1,
+       top_r1_release_write_port0/1 (these pass with and without the fix, because the stray
+       entries do not reach the pins with the sequencer's own release timing)
+   * - R3-2
+     - Every top-level test was directed, so orderings that no test author thought of were
+       never run.
+     - serious
+     - top_random_regroup draws joins from APB, REQUEST and the trigger, exits, lone and
+       stray window reads, divergences, isolation and rejoin, safe states, warm resets,
+       firewall and timer settings and backpressure from the model's state, on fixed
+       seeds of about 16,500 cycles each. It found R3-10.
+     - top_random_regroup (seeds 1 to 8)
+   * - R3-3
+     - Timer expiries of the exit, reset and release steps, same-cycle join requests,
+       FIXED and WRAP bursts and the integrity errors that need an internal fault had no
+       top-level test.
+     - serious
+     - Top-level tests added. The integrity errors are raised by forcing one internal net
+       from the testbench, as in the fault injection of "A Reconfigurable Generic Dual-Core
+       Architecture" (section on fault injection), with the bound checkers turned off while
+       the fault is forced. The exit timer test found R3-6.
+     - top_r3_timer_exit, top_r3_timer_reset, top_r3_timer_release,
+       top_r3_join_contention, top_r3_bursts, top_r3_fault_*
+   * - R3-4
+     - Corner-case tests drove stimulus meant to land on one cycle without checking that it
+       did, and the second divergence was tested only in a full triple.
+     - minor
+     - Each corner-case test fails unless its event is seen at the pins, sweeping the offset
+       where one cycle is hard to hit. A second divergence in a triple already degraded to
+       two voting members is added.
+     - top_fw_dissolve_write, top_pair_release_interrupt, top_pair_drain_backpressure,
+       top_dr11_second_divergence, top_pair_lone_join, top_pair_stray_exit,
+       top_r4_degraded_second_divergence
+   * - R3-5
+     - The sequencer unit testbenches, the APB tasks of the register, firewall, error and
+       observer testbenches and the formal simulation harnesses repeated each other.
+     - minor
+     - Shared harness includes in ``dv/unit/common/`` and a shared clock module and package
+       in ``formal/sim/``.
+     - make test, make -C formal sim
+   * - R3-6
+     - A pair's EXIT reads wait behind a slow read. The sequencer decided BUSY at the last
+       EXIT handshake and returned the group to LOCKED at once, while the answer left the
+       port only after the slow read, so the exit timer never ran.
+     - serious
+     - A waiting bit per group, held in both sequencer copies, keeps the group in EXIT with
+       its timer running until the answer has left the port.
+     - top_r3_timer_exit, unit_sequencer_cases (test_busy_answer_waits)
+   * - R3-7
+     - A triple member's outputs in the last cycles before its release were judged by the
+       voter with the live members of the judging cycle, after the member had been
+       released, so they were not voted, and the error unit reported what the compare found
+       as ERR_MISMATCH. In a triple degraded to slots 0 and 1 the answer-cycle outputs met at
+       the compare after the group had dissolved and were not compared at all.
+     - serious
+     - The voter judges slot k with its live bit, core and activity delayed 4-k cycles, in
+       both selection copies. The error unit classifies an entry by the group members of the
+       compared cycle. The sequencer keeps the entry of a degraded triple of slots 0 and 1
+       enabled for one cycle after the dissolve.
+     - top_tail_pair, top_tail_triple_port0/1, top_tail_degraded_slots12,
+       top_tail_degraded_slots01, unit_vote_path (tail cases), unit_error,
+       unit_sequencer_cases (test_degraded_exit_compare)
+   * - R3-8
+     - In a triple's exit tail the slot-1 member's output of the cycle it took the EXIT
+       answer reached the compare in its release cycle, when its deskew tap had already
+       moved, so that output was compared with nobody.
+     - serious
+     - The deskew keeps a core's slot-1 tap for the one cycle it moves to slot 0, and the
+       sequencer enables the member's entries in that cycle.
+     - top_tail_triple_port0/1, unit_sequencer (test_triple_exit)
+   * - R3-9
+     - Synthesis showed -183 ps from the platform warm reset request through the
+       sequencer's window answers into the port units.
+     - minor
+     - The request is registered at the frame boundary, so a warm reset starts one cycle
+       later (specified under Resets). Later timing work split the sequencer's late
+       handshakes from its decode.
+     - make synth, top_reset_warm, top_dr06_group_warm_reset, top_dr07_barrier_reset
+   * - R3-10
+     - The random test found five faults: a HEARTBEAT write did not restart the heartbeat
+       count; ERR_FIRST of a no-majority named the outvoted port owner; a free core's write
+       handed over in the cycle of a firewall copy was decided by the old set, and one held
+       in a stalled firewall stage by the new set; a pair's SUCCESS exit answer was given in
+       the cycle after a mismatch and released the leader.
+     - serious
+     - See the README's known issues for those not fixed.
+     - top_random_heartbeat, top_random_no_majority_core, top_random_fw_copy,
+       top_random_fw_stage, top_random_exit_error
