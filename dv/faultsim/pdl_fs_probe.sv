@@ -2,9 +2,11 @@
 //
 // With +FS_RECORD=DIR every rising clock edge writes one line to DIR/<instance path>.txt: the
 // unit's inputs and then its outputs in hex, as the unit's own flops see them at that edge.
+// +FS_RECORD_ONLY=PATH keeps the unit recorders other than PATH quiet, frame ports always record.
 module pdl_fs_probe #(
     parameter int unsigned IN_W  = 1,
-    parameter int unsigned OUT_W = 1
+    parameter int unsigned OUT_W = 1,
+    parameter bit          PORTS = 1'b0
 ) (
     input logic             clk_i,
     input logic [ IN_W-1:0] in_i,
@@ -13,10 +15,13 @@ module pdl_fs_probe #(
 
   int file;
   string folder;
+  string only;
 
   initial begin
     file = 0;
-    if ($value$plusargs("FS_RECORD=%s", folder)) begin
+    if (!PORTS && $value$plusargs("FS_RECORD_ONLY=%s", only) && only != $sformatf("%m")) begin
+      folder = "";
+    end else if ($value$plusargs("FS_RECORD=%s", folder)) begin
       file = $fopen($sformatf("%s/%m.txt", folder), "w");
       if (file == 0) $fatal(1, "cannot open the boundary record of %m in %s", folder);
       $fwrite(file, "# in %0d out %0d\n", IN_W, OUT_W);

@@ -1,0 +1,4 @@
+dv/faultsim/pdl_fs_probe.sv
+dv/faultsim/pdl_fs_bind.sv
+dv/faultsim/pdl_fs_replay.sv
+dv/faultsim/pdl_fs_replay_bind.sv

@@ -1,0 +1,613 @@
+#!/usr/bin/env python3
+"""Stuck-at fault simulation of the compare matrix, voter, sequencer and firewall netlists."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import json
+import math
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import liberty_cells  # noqa: E402
+from kernel import FaultSim  # noqa: E402
+from netlist import Netlist  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+TARGET = 0.99
+
+# Lock-mode workload: test, seed, detection bound in cycles (pair 4, triple 5)
+TESTS = [
+    ("top_pair_traffic", 1, 4),
+    ("top_triple_join", 1, 5),
+    ("top_pair_diverge_payload_leader", 1, 4),
+    ("top_pair_diverge_valid_checker", 1, 4),
+    ("top_triple_outvote_slot1", 1, 5),
+    ("top_fw_refuse", 1, 4),
+    ("top_dr16_exit_latency", 3, 5),
+]
+
+# Unit, netlist top and its instances: (replay name, instance path below the testbench)
+UNITS = {
+    "compare_matrix": ("pdl_compare_matrix", [("compare_matrix", "u_frame.u_compare_matrix")]),
+    "voter": ("pdl_voter", [("voter", "u_frame.u_voter")]),
+    "sequencer": ("pdl_sequencer", [("sequencer", "u_frame.u_sequencer")]),
+    "firewall": ("pdl_firewall", [("firewall", "u_frame.u_firewall")]),
+    "fw_stage": ("pdl_fw_stage", [(f"fw_stage{port}", f"u_frame.gen_port[{port}].u_port.u_fw_stage")
+                                  for port in range(4)]),
+}
+
+CLASSES = [
+    "not activated",
+    "detected without effect",
+    "detected before effect",
+    "detected during or after effect",
+    "not detected without effect",
+    "not detected with effect",
+]
+GOOD = {"detected without effect", "detected before effect", "detected during or after effect",
+        "not detected without effect"}
+
+NIBBLE = np.full(256, 255, dtype=np.uint8)
+for digit in range(16):
+    NIBBLE[ord(f"{digit:x}")] = digit
+    NIBBLE[ord(f"{digit:X}")] = digit
+for unknown in "xXzZ":
+    NIBBLE[ord(unknown)] = 16
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def fail(message):
+    print(f"FAULTSIM FAILED: {message}", flush=True)
+    sys.exit(1)
+
+
+# Records
+
+def read_record(path):
+    """One recorder file: input bits, output bits and output X flags per cycle, LSB first."""
+    lines = path.read_text().splitlines()
+    if not lines or not lines[0].startswith("# in "):
+        fail(f"{path}: no recorder header")
+    words = lines[0].split()
+    in_width, out_width = int(words[2]), int(words[4])
+    fields = [line.split() for line in lines[1:]]
+    if any(len(field) != 2 for field in fields):
+        fail(f"{path}: a line without exactly two fields")
+
+    def bits(column, width):
+        text = np.array([field[column] for field in fields])
+        digits = len(text[0]) if len(text) else 0
+        if any(len(value) != digits for value in text) or digits * 4 < width:
+            fail(f"{path}: field widths differ from the header")
+        raw = np.frombuffer("".join(text).encode(), dtype=np.uint8).reshape(len(text), digits)
+        nibbles = NIBBLE[raw]
+        if (nibbles == 255).any():
+            fail(f"{path}: a character that is not a hex digit")
+        unknown = np.repeat(nibbles == 16, 4, axis=1)[:, ::-1][:, :width]
+        nibbles = np.where(nibbles == 16, 0, nibbles)
+        value = np.unpackbits(nibbles[:, :, None], axis=2)[:, :, 4:].reshape(len(text), -1)
+        return value[:, ::-1][:, :width].copy(), unknown.copy()
+
+    inputs, input_x = bits(0, in_width)
+    outputs, output_x = bits(1, out_width)
+    return {"in": inputs, "in_x": input_x, "out": outputs, "out_x": output_x,
+            "in_width": in_width, "out_width": out_width}
+
+
+def test_words(test, seed):
+    plusargs = []
+    for line in (ROOT / "dv" / "tests" / "tests.list").read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words and words[0] == test:
+            if "randinit" in words:
+                fail(f"{test} starts from a random state, which a replay cannot repeat")
+            plusargs = [word for word in words[1:] if word.startswith("+")]
+    return ["--seed", str(seed), f"+TEST={test}", f"+SEED={seed}"] + plusargs
+
+
+def simulate(args, folder, words, log_name):
+    folder.mkdir(parents=True, exist_ok=True)
+    command = [args.sim, "-f", "rtl/pdl_frame.f", "-f", "dv/tb.f"] + words
+    command += ["--top", "pdl_frame_tb", f"+FS_RECORD={folder}"]
+    try:
+        with open(folder / log_name, "w") as output:
+            result = subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return None, "time-out"
+    text = (folder / log_name).read_text(errors="replace")
+    return result.returncode, text
+
+
+def record_tests(args):
+    """Good runs of the workload with every unit boundary and the frame ports recorded."""
+    def one(entry):
+        test, seed, _ = entry
+        folder = args.build / "record" / f"{test}_s{seed}"
+        if (folder / "done").exists():
+            return test, None
+        shutil.rmtree(folder, ignore_errors=True)
+        code, text = simulate(args, folder, ["-f", "dv/faultsim/record.f"] + test_words(test, seed),
+                              "sim.log")
+        if code is None:
+            return test, "time-out"
+        if f"TEST PASSED {test}" not in text or code != 0:
+            return test, f"the recording run did not pass (exit code {code}), see {folder}/sim.log"
+        (folder / "done").write_text("")
+        return test, None
+
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for test, problem in pool.map(one, TESTS):
+            if problem:
+                fail(f"recording {test}: {problem}")
+    log(f"recorded {len(TESTS)} tests")
+
+
+def probe_path(folder, instance):
+    return folder / f"pdl_frame_tb.{instance}.u_fs_probe.txt"
+
+
+def port_paths(folder):
+    return {name: folder / f"pdl_frame_tb.u_frame.u_fs_{name}.txt"
+            for name in ("port_req", "core_rsp", "sm_pins")}
+
+
+# Netlists in Kyupy
+
+class Unit:
+    def __init__(self, args, name):
+        self.name = name
+        self.module, self.instances = UNITS[name]
+        path = args.build / "netlist" / f"{self.module}.v"
+        if not path.exists():
+            fail(f"no netlist {path}")
+        libraries = (args.build / "netlist" / "liberty.txt").read_text().split()
+        self.netlist = Netlist(path, lambda used: liberty_cells.load_library(libraries, used))
+        inputs = [port for direction, port, _ in self.netlist.ports
+                  if direction == "input" and port != "clk_i"]
+        outputs = [port for direction, port, _ in self.netlist.ports if direction == "output"]
+        self.in_width = sum(width for _, port, width in self.netlist.ports if port in inputs)
+        self.out_width = sum(width for _, port, width in self.netlist.ports if port in outputs)
+        self.pi_pos, self.pi_bits = self.netlist.bit_map("input", inputs)
+        self.po_pos, self.po_bits = self.netlist.bit_map("output", outputs)
+        self.reset_bit = self.in_width - 1
+
+        # Sites without a simulated line (clock pins, unread outputs) carry no fault
+        probe = FaultSim(self.netlist.circuit, 64)
+        self.sites = []
+        self.excluded = []
+        for site in self.netlist.sites:
+            if site.line.circuit is not None and probe.c_locs[site.line.index] >= 0:
+                self.sites.append(site)
+            else:
+                self.excluded.append(site)
+        driven = probe.c_locs[probe.ppo_offset + self.po_pos] >= 0
+        self.undriven = [self.netlist.circuit.io_nodes[pos].name for pos in self.po_pos[~driven]]
+        self.faults = [(unit_instance, index, value) for unit_instance in range(len(self.instances))
+                       for index in range(len(self.sites)) for value in (0, 1)]
+
+    def describe(self, fault):
+        instance, index, value = fault
+        site = self.sites[index]
+        label = self.instances[instance][0]
+        where = f"net {site.net} ({site.cell}/{site.pin})" if site.kind == "net" \
+            else f"pin {site.cell}/{site.pin} (net {site.net})"
+        return label, where, f"stuck-at-{value}"
+
+
+def run_unit(unit, record, faults, traces=False, slots=4096):
+    """Simulates the faults on one record. Returns the first cycle at which each fault changes
+    a unit output (-1 for none), and with traces the output bits per cycle for each fault."""
+    inputs, outputs, output_x = record["in"], record["out"], record["out_x"]
+    cycles = len(inputs)
+    reset = inputs[:, unit.reset_bit] == 0
+    if not reset.any():
+        fail(f"{unit.name}: the record shows no reset")
+    start = int(np.argmax(reset))
+    expected_all = outputs[:, unit.po_bits]
+    unknown_all = output_x[:, unit.po_bits]
+    stimulus = inputs[:, unit.pi_bits]
+    first = np.full(len(faults), -1, dtype=np.int64)
+    trace_list = [None] * len(faults) if traces else None
+    per_batch = slots - 1
+    for begin in range(0, max(1, len(faults)), per_batch):
+        batch = faults[begin:begin + per_batch]
+        sim = FaultSim(unit.netlist.circuit, len(batch) + 1)
+        sim.set_faults([(unit.sites[index].line.index, value) for _, index, value in batch])
+        sim.s[0, :, 0, :] = 0
+        nbytes = sim.s.shape[-1]
+        deviated = np.full(sim.sims, -1, dtype=np.int64)
+        captured = np.zeros((cycles, len(unit.po_pos), nbytes), dtype=np.uint8) if traces else None
+        for cycle in range(start, cycles):
+            sim.s[0, unit.pi_pos, 0, :] = (stimulus[cycle] * 255)[:, None]
+            sim.s_to_c()
+            sim.c_prop()
+            sim.c_to_s()
+            if reset[cycle]:
+                sim.s_ppo_to_ppi()
+                sim.s_to_c()
+                sim.c_prop()
+                sim.c_to_s()
+            values = sim.s[1, unit.po_pos, 0, :]
+            if traces:
+                captured[cycle] = values
+            sim.s_ppo_to_ppi()
+            known = ~unknown_all[cycle]
+            difference = (values ^ (expected_all[cycle] * 255)[:, None])[known]
+            if difference.size:
+                bits = np.unpackbits(np.bitwise_or.reduce(difference, axis=0), bitorder="little")
+                if bits[0]:
+                    row = int(np.argmax(difference[:, 0] & 1 != 0))
+                    name = unit.netlist.circuit.io_nodes[unit.po_pos[known][row]].name
+                    raise GoodMachineError(f"{unit.name}: the fault-free netlist differs from the "
+                                           f"RTL at cycle {cycle}, output {name}")
+                new = (bits[:sim.sims] == 1) & (deviated < 0)
+                deviated[new] = cycle
+            if not traces and (deviated[1:len(batch) + 1] >= 0).all():
+                break
+        first[begin:begin + len(batch)] = deviated[1:len(batch) + 1]
+        if traces:
+            for slot in range(1, len(batch) + 1):
+                column = np.unpackbits(captured[:, :, (slot) // 8], axis=2, bitorder="little")
+                trace_list[begin + slot - 1] = column[:, :, slot % 8]
+    return first, trace_list, start
+
+
+class GoodMachineError(Exception):
+    pass
+
+
+# Replay into the frame
+
+def faulty_vectors(unit, record, trace, first):
+    """Hex lines of the unit's outputs from the first deviating cycle on, in the recorder's
+    order. Outputs the netlist does not drive keep their recorded values."""
+    outputs = record["out"][first:].copy()
+    outputs[:, unit.po_bits] = trace[first:]
+    digits = (record["out_width"] + 3) // 4
+    padded = np.zeros((len(outputs), digits * 4), dtype=np.uint8)
+    padded[:, :outputs.shape[1]] = outputs
+    nibbles = np.packbits(padded[:, ::-1].reshape(len(outputs), digits, 4), axis=2,
+                          bitorder="big")[:, :, 0] >> 4
+    table = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+    text = table[nibbles].tobytes().decode()
+    return [text[row * digits:(row + 1) * digits] for row in range(len(outputs))]
+
+
+def read_ports(folder):
+    paths = port_paths(folder)
+    for path in paths.values():
+        if not path.exists():
+            return None
+    return {name: read_record(path) for name, path in paths.items()}
+
+
+def classify(golden, faulty, first, bound, ended_early):
+    """Effect and detection at the frame ports from the first deviating cycle on."""
+    cycles = min(len(golden["sm_pins"]["out"]), len(faulty["sm_pins"]["out"]))
+    ports = 4
+    effect = None
+    detection = None
+
+    def pin(record, cycle, group):
+        # sm_pins: {phase[1:0], lock[3:0][1:0], integrity[3:0][1:0], availability[3:0][1:0]}
+        bits = record["sm_pins"]["out"][cycle]
+        base = {"availability": 0, "integrity": 8, "lock": 16}[group]
+        return [(int(bits[base + 2 * port + 1]), int(bits[base + 2 * port])) for port in range(ports)]
+
+    def phase(record, cycle):
+        bits = record["sm_pins"]["out"][cycle]
+        return int(bits[25]), int(bits[24])
+
+    for cycle in range(first, cycles):
+        if effect is None:
+            reached = []
+            for name, label in (("port_req", "AXI request"), ("core_rsp", "AXI response")):
+                good = golden[name]["out"][cycle]
+                bad = faulty[name]["out"][cycle]
+                width = len(good) // ports
+                for port in range(ports):
+                    if not np.array_equal(good[port * width:(port + 1) * width],
+                                          bad[port * width:(port + 1) * width]):
+                        reached.append(f"{label} port {port}")
+            good_lock, bad_lock = pin(golden, cycle, "lock"), pin(faulty, cycle, "lock")
+            reached += [f"lock pins port {port}" for port in range(ports)
+                        if good_lock[port] != bad_lock[port]]
+            good_phase, bad_phase = phase(golden, cycle), phase(faulty, cycle)
+            for group in ("integrity", "availability"):
+                good_pair, bad_pair = pin(golden, cycle, group), pin(faulty, cycle, group)
+                reached += [f"{group} error lost port {port}" for port in range(ports)
+                            if good_pair[port] != good_phase and bad_pair[port] == bad_phase]
+            if reached:
+                effect = (cycle, reached)
+        if detection is None:
+            good_phase, bad_phase = phase(golden, cycle), phase(faulty, cycle)
+            for group in ("integrity", "availability"):
+                good_pair, bad_pair = pin(golden, cycle, group), pin(faulty, cycle, group)
+                for port in range(ports):
+                    if bad_pair[port] != bad_phase and good_pair[port] == good_phase:
+                        detection = (cycle, f"{group} port {port}")
+                        break
+                if detection:
+                    break
+        if effect is not None and detection is not None:
+            break
+    if effect is None and ended_early:
+        effect = (cycles, ["testbench stopped the run"])
+
+    in_time = detection is not None and detection[0] - first <= bound
+    if in_time:
+        if effect is None:
+            kind = "detected without effect"
+        elif detection[0] < effect[0]:
+            kind = "detected before effect"
+        else:
+            kind = "detected during or after effect"
+    else:
+        kind = "not detected without effect" if effect is None else "not detected with effect"
+    return kind, effect, detection
+
+
+def replay_one(args, job):
+    folder = job["folder"]
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    replay_file = folder / "replay.txt"
+    replay_file.write_text(f"{job['first']}\n" + "\n".join(job["lines"]) + "\n")
+    words = ["-f", "dv/faultsim/replay.f"] + test_words(job["test"], job["seed"])
+    words += [f"+FS_REPLAY={replay_file}", f"+FS_UNIT={job['unit']}",
+              f"+FS_RECORD_ONLY=pdl_frame_tb.{job['instance']}.u_fs_probe"]
+    started = time.monotonic()
+    code, text = simulate(args, folder, words, "sim.log")
+    if code is None:
+        return job, None, "time-out"
+    if "FS_REPLAY" not in text:
+        return job, None, "the replay file was not read"
+    ports = read_ports(folder)
+    if ports is None:
+        return job, None, "no port record"
+    horizon = None
+    unit_record = probe_path(folder, job["instance"])
+    if unit_record.exists():
+        seen = read_record(unit_record)["in"]
+        good = job["record"]["in"]
+        rows = min(len(seen), len(good))
+        differ = np.flatnonzero((seen[:rows] != good[:rows]).any(axis=1))
+        horizon = int(differ[0]) if len(differ) else None
+    replay_file.unlink()
+    for path in folder.glob("*u_fs_probe.txt"):
+        path.unlink()
+    return job, {"ports": ports, "horizon": horizon, "seconds": time.monotonic() - started,
+                 "passed": f"TEST PASSED {job['test']}" in text}, None
+
+
+def wilson(successes, count, z=1.96):
+    if count == 0:
+        return 0.0, 1.0
+    p = successes / count
+    centre = (p + z * z / (2 * count)) / (1 + z * z / count)
+    half = z * math.sqrt(p * (1 - p) / count + z * z / (4 * count * count)) / (1 + z * z / count)
+    return max(0.0, centre - half), min(1.0, centre + half)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", default=str(ROOT / "tools" / "sim.sh"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "faultsim"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--fault-limit", type=int, default=16000,
+                        help="collapsed faults simulated per unit, a random sample beyond it")
+    parser.add_argument("--replay-limit", type=int, default=120,
+                        help="activated faults replayed into the frame per unit, sampled beyond it")
+    parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--stage", choices=["record", "good", "activate", "all"], default="all")
+    args = parser.parse_args()
+    args.build = Path(args.build).resolve()
+    args.sim = str(Path(args.sim).resolve()) if "/" in args.sim else args.sim
+    started = time.monotonic()
+
+    record_tests(args)
+    if args.stage == "record":
+        return
+    records = {}
+    report = {"tests": [f"{test} seed {seed} bound {bound}" for test, seed, bound in TESTS],
+              "seed": args.seed, "fault_limit": args.fault_limit,
+              "replay_limit": args.replay_limit, "units": {}}
+
+    units = [Unit(args, name) for name in args.units.split(",")]
+    for unit in units:
+        log(f"{unit.name}: {unit.netlist.cells} cells, {len(unit.sites)} fault sites "
+            f"({unit.netlist.uncollapsed} faults before collapsing, "
+            f"{len(unit.excluded)} sites without a simulated line)")
+        if unit.undriven:
+            log(f"{unit.name}: outputs not driven in the netlist: {', '.join(unit.undriven[:8])}")
+        for label, instance in unit.instances:
+            for test, seed, _ in TESTS:
+                folder = args.build / "record" / f"{test}_s{seed}"
+                record = read_record(probe_path(folder, instance))
+                if record["in_width"] != unit.in_width or record["out_width"] != unit.out_width:
+                    fail(f"{label}: record widths {record['in_width']}/{record['out_width']} "
+                         f"against netlist {unit.in_width}/{unit.out_width}")
+                records[(label, test)] = record
+
+    # Good machine first
+    for unit in units:
+        for label, _ in unit.instances:
+            for test, seed, _ in TESTS:
+                try:
+                    run_unit(unit, records[(label, test)], [], slots=64)
+                except GoodMachineError as error:
+                    fail(f"good-machine check on {test}: {error}")
+        log(f"{unit.name}: the fault-free netlist reproduces the RTL outputs in every test")
+    if args.stage == "good":
+        return
+
+    # Activation at the unit boundary
+    rng = random.Random(args.seed)
+    activation = {}
+    for unit in units:
+        faults = unit.faults
+        sampled = len(faults) > args.fault_limit
+        if sampled:
+            faults = sorted(rng.sample(faults, args.fault_limit))
+        first = np.full((len(faults), len(TESTS)), -1, dtype=np.int64)
+        for column, (test, seed, _) in enumerate(TESTS):
+            for instance_index, (label, _) in enumerate(unit.instances):
+                rows = [row for row, fault in enumerate(faults) if fault[0] == instance_index]
+                if not rows:
+                    continue
+                tick = time.monotonic()
+                try:
+                    found, _, _ = run_unit(unit, records[(label, test)], [faults[row] for row in rows])
+                except GoodMachineError as error:
+                    fail(f"fault simulation on {test}: {error}")
+                first[rows, column] = found
+                log(f"{label} {test}: {int((found >= 0).sum())} of {len(rows)} faults activated "
+                    f"({time.monotonic() - tick:.0f} s)")
+        activation[unit.name] = (faults, first, sampled)
+    if args.stage == "activate":
+        return
+
+    # Replay of activated faults, in the first test that activates each
+    jobs = []
+    chosen = {}
+    for unit in units:
+        faults, first, sampled = activation[unit.name]
+        active = [row for row in range(len(faults)) if (first[row] >= 0).any()]
+        replay_sampled = len(active) > args.replay_limit
+        picked = sorted(rng.sample(active, args.replay_limit)) if replay_sampled else active
+        chosen[unit.name] = (picked, replay_sampled)
+        groups = {}
+        for row in picked:
+            column = int(np.flatnonzero(first[row] >= 0)[0])
+            groups.setdefault(column, []).append(row)
+        for column, rows in groups.items():
+            test, seed, bound = TESTS[column]
+            by_instance = {}
+            for row in rows:
+                by_instance.setdefault(faults[row][0], []).append(row)
+            for instance_index, instance_rows in by_instance.items():
+                label, instance = unit.instances[instance_index]
+                record = records[(label, test)]
+                _, traces, _ = run_unit(unit, record, [faults[row] for row in instance_rows],
+                                        traces=True, slots=64)
+                for row, trace in zip(instance_rows, traces):
+                    start = int(first[row, column])
+                    lines = faulty_vectors(unit, record, trace, start)
+                    key = hashlib.sha1((label + test + str(start) + "".join(lines)).encode())
+                    jobs.append({"unit": label, "instance": instance, "test": test, "seed": seed,
+                                 "bound": bound, "first": start, "lines": lines, "row": row,
+                                 "unit_name": unit.name, "key": key.hexdigest(),
+                                 "record": record})
+
+    # Identical faulty output streams give identical replays, so one run serves them all
+    distinct = {}
+    for job in jobs:
+        distinct.setdefault(job["key"], job)
+    log(f"replaying {len(distinct)} distinct output streams for {len(jobs)} activated faults")
+    golden_ports = {}
+    for test, seed, _ in TESTS:
+        golden_ports[test] = read_ports(args.build / "record" / f"{test}_s{seed}")
+        if golden_ports[test] is None:
+            fail(f"no port record of {test}")
+    outcomes = {}
+    for index, job in enumerate(distinct.values()):
+        job["folder"] = args.build / "replay" / f"{index:05d}"
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(replay_one, args, job) for job in distinct.values()]
+        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            job, result, problem = future.result()
+            if problem:
+                fail(f"replay of {job['unit']} in {job['test']} from cycle {job['first']}: "
+                     f"{problem} ({job['folder']})")
+            golden = golden_ports[job["test"]]
+            ended_early = len(result["ports"]["sm_pins"]["out"]) < len(golden["sm_pins"]["out"])
+            outcomes[job["key"]] = classify(golden, result["ports"], job["first"], job["bound"],
+                                            ended_early) + (result["horizon"],)
+            if done % 20 == 0:
+                log(f"replayed {done} of {len(distinct)}")
+
+    # Classes and figures
+    lines = []
+    escapes = []
+    total_good = total_active = 0
+    for unit in units:
+        faults, first, sampled = activation[unit.name]
+        picked, replay_sampled = chosen[unit.name]
+        counts = {name: 0 for name in CLASSES}
+        counts["not activated"] = int(sum(1 for row in range(len(faults))
+                                          if not (first[row] >= 0).any()))
+        horizons = []
+        for job in jobs:
+            if job["unit_name"] != unit.name:
+                continue
+            kind, effect, detection, horizon = outcomes[job["key"]]
+            counts[kind] += 1
+            if horizon is not None:
+                horizons.append(horizon - job["first"])
+            if kind == "not detected with effect":
+                label, where, polarity = unit.describe(faults[job["row"]])
+                escapes.append(f"{label}: {where} {polarity}, first unit deviation cycle "
+                               f"{job['first']} in {job['test']}, effect cycle {effect[0]} at "
+                               f"{', '.join(effect[1][:3])}"
+                               + (f", detected cycle {detection[0]} ({detection[1]})"
+                                  if detection else ", not detected"))
+        replayed = sum(counts[name] for name in CLASSES[1:])
+        good = sum(counts[name] for name in GOOD)
+        total_good += good
+        total_active += replayed
+        low, high = wilson(good, replayed)
+        report["units"][unit.name] = {
+            "cells": unit.netlist.cells, "instances": len(unit.instances),
+            "faults_uncollapsed": unit.netlist.uncollapsed * len(unit.instances),
+            "faults_collapsed": len(unit.faults), "faults_simulated": len(faults),
+            "fault_sample": sampled, "activated": len(
+                [row for row in range(len(faults)) if (first[row] >= 0).any()]),
+            "replayed": replayed, "replay_sample": replay_sampled, "classes": counts,
+            "figure": good / replayed if replayed else None, "interval": [low, high],
+            "replay_horizon_min": min(horizons) if horizons else None}
+        lines.append(f"{unit.name}: " + ", ".join(f"{name} {counts[name]}" for name in CLASSES))
+        if replayed:
+            lines.append(f"{unit.name}: {100 * good / replayed:.1f} percent of {replayed} "
+                         f"replayed activated faults detected in time or without effect"
+                         + (f" (sample, 95 percent interval {100 * low:.1f} to {100 * high:.1f})"
+                            if sampled or replay_sampled else ""))
+    report["escapes"] = escapes
+    report["seconds"] = time.monotonic() - started
+    (args.build / "report.json").write_text(json.dumps(report, indent=1))
+    log("")
+    for line in lines:
+        log(line)
+    log("")
+    log("Faults not detected but with an effect:")
+    for line in escapes:
+        log(f"  {line}")
+    if total_active == 0:
+        fail("no activated fault was replayed")
+    figure = total_good / total_active
+    low, high = wilson(total_good, total_active)
+    log(f"\ntotal: {100 * figure:.1f} percent of {total_active} replayed activated faults "
+        f"(95 percent interval {100 * low:.1f} to {100 * high:.1f}), target {100 * TARGET:.0f}")
+    if figure < TARGET:
+        log("FAULTSIM TARGET MISSED")
+        sys.exit(1)
+    log("FAULTSIM TARGET MET")
+
+
+if __name__ == "__main__":
+    main()
