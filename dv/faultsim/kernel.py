@@ -25,40 +25,54 @@ def propagate(ops, c_locs, c, line_row, and_mask, or_mask):
         b = c_locs[ops[k, 3]]
         d = c_locs[ops[k, 4]]
         e = c_locs[ops[k, 5]]
-        for w in range(words):
-            if op == BUF1:
-                v = c[a, w]
-            elif op == INV1:
-                v = ~c[a, w]
-            elif op == AND2:
-                v = c[a, w] & c[b, w]
-            elif op == AND3:
-                v = c[a, w] & c[b, w] & c[d, w]
-            elif op == AND4:
-                v = c[a, w] & c[b, w] & c[d, w] & c[e, w]
-            elif op == NAND2:
-                v = ~(c[a, w] & c[b, w])
-            elif op == NAND3:
-                v = ~(c[a, w] & c[b, w] & c[d, w])
-            elif op == NAND4:
-                v = ~(c[a, w] & c[b, w] & c[d, w] & c[e, w])
-            elif op == OR2:
-                v = c[a, w] | c[b, w]
-            elif op == OR3:
-                v = c[a, w] | c[b, w] | c[d, w]
-            elif op == OR4:
-                v = c[a, w] | c[b, w] | c[d, w] | c[e, w]
-            elif op == NOR2:
-                v = ~(c[a, w] | c[b, w])
-            elif op == NOR3:
-                v = ~(c[a, w] | c[b, w] | c[d, w])
-            elif op == NOR4:
-                v = ~(c[a, w] | c[b, w] | c[d, w] | c[e, w])
-            elif op == XOR2:
-                v = c[a, w] ^ c[b, w]
-            else:
-                v = ~(c[a, w] ^ c[b, w])
-            c[o, w] = v
+        if op == BUF1:
+            for w in range(words):
+                c[o, w] = c[a, w]
+        elif op == INV1:
+            for w in range(words):
+                c[o, w] = ~c[a, w]
+        elif op == AND2:
+            for w in range(words):
+                c[o, w] = c[a, w] & c[b, w]
+        elif op == OR2:
+            for w in range(words):
+                c[o, w] = c[a, w] | c[b, w]
+        elif op == XOR2:
+            for w in range(words):
+                c[o, w] = c[a, w] ^ c[b, w]
+        elif op == AND3:
+            for w in range(words):
+                c[o, w] = c[a, w] & c[b, w] & c[d, w]
+        elif op == AND4:
+            for w in range(words):
+                c[o, w] = c[a, w] & c[b, w] & c[d, w] & c[e, w]
+        elif op == NAND2:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] & c[b, w])
+        elif op == NAND3:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] & c[b, w] & c[d, w])
+        elif op == NAND4:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] & c[b, w] & c[d, w] & c[e, w])
+        elif op == OR3:
+            for w in range(words):
+                c[o, w] = c[a, w] | c[b, w] | c[d, w]
+        elif op == OR4:
+            for w in range(words):
+                c[o, w] = c[a, w] | c[b, w] | c[d, w] | c[e, w]
+        elif op == NOR2:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] | c[b, w])
+        elif op == NOR3:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] | c[b, w] | c[d, w])
+        elif op == NOR4:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] | c[b, w] | c[d, w] | c[e, w])
+        else:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] ^ c[b, w])
         row = line_row[line]
         if row >= 0:
             for w in range(words):
@@ -74,7 +88,7 @@ class FaultSim(LogicSim):
 
     def __init__(self, circuit, slots):
         slots = max(64, (slots + 63) // 64 * 64)
-        super().__init__(circuit, sims=slots, m=2)
+        super().__init__(circuit, sims=slots, m=2, c_reuse=True)
         unknown = set(int(op) for op in self.ops[:, 0]) - KNOWN
         if unknown:
             raise ValueError(f"primitives without a kernel case: {sorted(unknown)}")

@@ -4,7 +4,8 @@
 // values in FILE from its first cycle on. FILE holds that cycle in decimal and then one hex
 // value per cycle, all output ports concatenated in the recorder's order. Cycles count rising
 // clock edges as the recorder does: the value of cycle k holds between edges k-1 and k. The
-// force is never released, so the unit's own RTL plays no further part.
+// force is never released, so the unit's own RTL plays no further part. The run ends after
+// the last cycle of FILE, since a faulty frame can wait far longer than the good one.
 module pdl_fs_replay;
 
   localparam int unsigned MAX_W = 1024;
@@ -39,6 +40,7 @@ module pdl_fs_replay;
   always @(posedge pdl_frame_tb.clk) edge_index <= edge_index + 1;
 
   always @(edge_index) begin
+    if (count > 0 && edge_index >= first + count) $finish;
     if (count > 0 && edge_index >= first && edge_index < first + count) begin
       value = values[edge_index-first];
       if (!active) begin

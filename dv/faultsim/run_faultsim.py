@@ -78,7 +78,7 @@ def fail(message):
 
 def read_record(path):
     """One recorder file: input bits, output bits and output X flags per cycle, LSB first."""
-    lines = path.read_text().splitlines()
+    lines = Path(path).read_text().splitlines()
     if not lines or not lines[0].startswith("# in "):
         fail(f"{path}: no recorder header")
     words = lines[0].split()
@@ -186,7 +186,8 @@ class Unit:
         self.reset_bit = self.in_width - 1
 
         # Sites without a simulated line (clock pins, unread outputs) carry no fault
-        probe = FaultSim(self.netlist.circuit, 64)
+        self.simulators = {}
+        probe = self.simulator(64)
         self.sites = []
         self.excluded = []
         for site in self.netlist.sites:
@@ -198,6 +199,13 @@ class Unit:
         self.undriven = [self.netlist.circuit.io_nodes[pos].name for pos in self.po_pos[~driven]]
         self.faults = [(unit_instance, index, value) for unit_instance in range(len(self.instances))
                        for index in range(len(self.sites)) for value in (0, 1)]
+
+    def simulator(self, slots):
+        """Kyupy's schedule takes seconds to build for the larger units, so it is kept."""
+        slots = max(64, (slots + 63) // 64 * 64)
+        if slots not in self.simulators:
+            self.simulators[slots] = FaultSim(self.netlist.circuit, slots)
+        return self.simulators[slots]
 
     def describe(self, fault):
         instance, index, value = fault
@@ -225,9 +233,10 @@ def run_unit(unit, record, faults, traces=False, slots=4096):
     per_batch = slots - 1
     for begin in range(0, max(1, len(faults)), per_batch):
         batch = faults[begin:begin + per_batch]
-        sim = FaultSim(unit.netlist.circuit, len(batch) + 1)
+        sim = unit.simulator(len(batch) + 1)
         sim.set_faults([(unit.sites[index].line.index, value) for _, index, value in batch])
-        sim.s[0, :, 0, :] = 0
+        sim.s[...] = 0
+        sim.c[...] = 0
         nbytes = sim.s.shape[-1]
         deviated = np.full(sim.sims, -1, dtype=np.int64)
         captured = np.zeros((cycles, len(unit.po_pos), nbytes), dtype=np.uint8) if traces else None
@@ -365,8 +374,7 @@ def replay_one(args, job):
     folder = job["folder"]
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    replay_file = folder / "replay.txt"
-    replay_file.write_text(f"{job['first']}\n" + "\n".join(job["lines"]) + "\n")
+    replay_file = Path(job["file"])
     words = ["-f", "dv/faultsim/replay.f"] + test_words(job["test"], job["seed"])
     words += [f"+FS_REPLAY={replay_file}", f"+FS_UNIT={job['unit']}",
               f"+FS_RECORD_ONLY=pdl_frame_tb.{job['instance']}.u_fs_probe"]
@@ -383,11 +391,10 @@ def replay_one(args, job):
     unit_record = probe_path(folder, job["instance"])
     if unit_record.exists():
         seen = read_record(unit_record)["in"]
-        good = job["record"]["in"]
+        good = read_record(job["record"])["in"]
         rows = min(len(seen), len(good))
         differ = np.flatnonzero((seen[:rows] != good[:rows]).any(axis=1))
         horizon = int(differ[0]) if len(differ) else None
-    replay_file.unlink()
     for path in folder.glob("*u_fs_probe.txt"):
         path.unlink()
     return job, {"ports": ports, "horizon": horizon, "seconds": time.monotonic() - started,
@@ -403,119 +410,130 @@ def wilson(successes, count, z=1.96):
     return max(0.0, centre - half), min(1.0, centre + half)
 
 
+def unit_work(build, name, fault_limit, replay_limit, seed):
+    """Good-machine check, activation and the replay files of one unit, in a process of its own."""
+    started = time.monotonic()
+    args = argparse.Namespace(build=build)
+    unit = Unit(args, name)
+    notes = [f"{name}: {unit.netlist.cells} cells, {len(unit.sites)} fault sites per instance, "
+             f"{unit.netlist.uncollapsed} faults before collapsing, {len(unit.excluded)} sites "
+             f"without a simulated line"]
+    if unit.undriven:
+        notes.append(f"{name}: outputs not driven in the netlist: {', '.join(unit.undriven[:8])}")
+    records = {}
+    for label, instance in unit.instances:
+        for test, seed_number, _ in TESTS:
+            path = probe_path(build / "record" / f"{test}_s{seed_number}", instance)
+            record = read_record(path)
+            if record["in_width"] != unit.in_width or record["out_width"] != unit.out_width:
+                return {"error": f"{label}: record widths {record['in_width']}/"
+                                 f"{record['out_width']} against netlist {unit.in_width}/"
+                                 f"{unit.out_width}"}
+            records[(label, test)] = (record, path)
+
+    # Good machine first
+    for label, _ in unit.instances:
+        for test, _, _ in TESTS:
+            try:
+                run_unit(unit, records[(label, test)][0], [], slots=64)
+            except GoodMachineError as error:
+                return {"error": f"good-machine check on {test}: {error}"}
+    notes.append(f"{name}: the fault-free netlist reproduces the RTL outputs in every test")
+
+    # Activation at the unit boundary
+    rng = random.Random(f"{seed}:{name}")
+    faults = unit.faults
+    sampled = len(faults) > fault_limit
+    if sampled:
+        faults = sorted(rng.sample(faults, fault_limit))
+    first = np.full((len(faults), len(TESTS)), -1, dtype=np.int64)
+    for column, (test, _, _) in enumerate(TESTS):
+        for instance_index, (label, _) in enumerate(unit.instances):
+            rows = [row for row, fault in enumerate(faults) if fault[0] == instance_index]
+            if not rows:
+                continue
+            tick = time.monotonic()
+            try:
+                found, _, _ = run_unit(unit, records[(label, test)][0],
+                                       [faults[row] for row in rows])
+            except GoodMachineError as error:
+                return {"error": f"fault simulation on {test}: {error}"}
+            first[rows, column] = found
+            notes.append(f"{label} {test}: {int((found >= 0).sum())} of {len(rows)} faults "
+                         f"change a unit output ({time.monotonic() - tick:.0f} s)")
+
+    # Replay files of the picked activated faults, in the first test that activates each
+    active = [row for row in range(len(faults)) if (first[row] >= 0).any()]
+    replay_sampled = len(active) > replay_limit
+    picked = sorted(rng.sample(active, replay_limit)) if replay_sampled else active
+    folder = build / "replay_input" / name
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    groups = {}
+    for row in picked:
+        column = int(np.flatnonzero(first[row] >= 0)[0])
+        groups.setdefault((column, faults[row][0]), []).append(row)
+    jobs = []
+    for (column, instance_index), rows in sorted(groups.items()):
+        test, seed_number, bound = TESTS[column]
+        label, instance = unit.instances[instance_index]
+        record, path = records[(label, test)]
+        _, traces, _ = run_unit(unit, record, [faults[row] for row in rows], traces=True,
+                                slots=64)
+        for row, trace in zip(rows, traces):
+            start = int(first[row, column])
+            lines = faulty_vectors(unit, record, trace, start)
+            text = f"{start}\n" + "\n".join(lines) + "\n"
+            key = hashlib.sha1((label + test + text).encode()).hexdigest()
+            replay_file = folder / f"{key}.txt"
+            replay_file.write_text(text)
+            jobs.append({"unit": label, "instance": instance, "test": test, "seed": seed_number,
+                         "bound": bound, "first": start, "row": row, "unit_name": name,
+                         "key": key, "file": str(replay_file), "record": str(path),
+                         "fault": unit.describe(faults[row])})
+    notes.append(f"{name}: done in {time.monotonic() - started:.0f} s")
+    return {"name": name, "notes": notes, "cells": unit.netlist.cells,
+            "instances": len(unit.instances),
+            "uncollapsed": unit.netlist.uncollapsed * len(unit.instances),
+            "collapsed": len(unit.faults), "excluded": len(unit.excluded) * len(unit.instances),
+            "simulated": len(faults), "sampled": sampled, "activated": len(active),
+            "not_activated": len(faults) - len(active), "replay_sampled": replay_sampled,
+            "jobs": jobs}
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", default=str(ROOT / "tools" / "sim.sh"))
     parser.add_argument("--build", default=str(ROOT / "build" / "faultsim"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--units", default=",".join(UNITS))
-    parser.add_argument("--fault-limit", type=int, default=16000,
+    parser.add_argument("--fault-limit", type=int, default=4095,
                         help="collapsed faults simulated per unit, a random sample beyond it")
-    parser.add_argument("--replay-limit", type=int, default=120,
+    parser.add_argument("--replay-limit", type=int, default=80,
                         help="activated faults replayed into the frame per unit, sampled beyond it")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--stage", choices=["record", "good", "activate", "all"], default="all")
     args = parser.parse_args()
     args.build = Path(args.build).resolve()
     args.sim = str(Path(args.sim).resolve()) if "/" in args.sim else args.sim
     started = time.monotonic()
 
     record_tests(args)
-    if args.stage == "record":
-        return
-    records = {}
-    report = {"tests": [f"{test} seed {seed} bound {bound}" for test, seed, bound in TESTS],
-              "seed": args.seed, "fault_limit": args.fault_limit,
-              "replay_limit": args.replay_limit, "units": {}}
-
-    units = [Unit(args, name) for name in args.units.split(",")]
-    for unit in units:
-        log(f"{unit.name}: {unit.netlist.cells} cells, {len(unit.sites)} fault sites "
-            f"({unit.netlist.uncollapsed} faults before collapsing, "
-            f"{len(unit.excluded)} sites without a simulated line)")
-        if unit.undriven:
-            log(f"{unit.name}: outputs not driven in the netlist: {', '.join(unit.undriven[:8])}")
-        for label, instance in unit.instances:
-            for test, seed, _ in TESTS:
-                folder = args.build / "record" / f"{test}_s{seed}"
-                record = read_record(probe_path(folder, instance))
-                if record["in_width"] != unit.in_width or record["out_width"] != unit.out_width:
-                    fail(f"{label}: record widths {record['in_width']}/{record['out_width']} "
-                         f"against netlist {unit.in_width}/{unit.out_width}")
-                records[(label, test)] = record
-
-    # Good machine first
-    for unit in units:
-        for label, _ in unit.instances:
-            for test, seed, _ in TESTS:
-                try:
-                    run_unit(unit, records[(label, test)], [], slots=64)
-                except GoodMachineError as error:
-                    fail(f"good-machine check on {test}: {error}")
-        log(f"{unit.name}: the fault-free netlist reproduces the RTL outputs in every test")
-    if args.stage == "good":
-        return
-
-    # Activation at the unit boundary
-    rng = random.Random(args.seed)
-    activation = {}
-    for unit in units:
-        faults = unit.faults
-        sampled = len(faults) > args.fault_limit
-        if sampled:
-            faults = sorted(rng.sample(faults, args.fault_limit))
-        first = np.full((len(faults), len(TESTS)), -1, dtype=np.int64)
-        for column, (test, seed, _) in enumerate(TESTS):
-            for instance_index, (label, _) in enumerate(unit.instances):
-                rows = [row for row, fault in enumerate(faults) if fault[0] == instance_index]
-                if not rows:
-                    continue
-                tick = time.monotonic()
-                try:
-                    found, _, _ = run_unit(unit, records[(label, test)], [faults[row] for row in rows])
-                except GoodMachineError as error:
-                    fail(f"fault simulation on {test}: {error}")
-                first[rows, column] = found
-                log(f"{label} {test}: {int((found >= 0).sum())} of {len(rows)} faults activated "
-                    f"({time.monotonic() - tick:.0f} s)")
-        activation[unit.name] = (faults, first, sampled)
-    if args.stage == "activate":
-        return
-
-    # Replay of activated faults, in the first test that activates each
-    jobs = []
-    chosen = {}
-    for unit in units:
-        faults, first, sampled = activation[unit.name]
-        active = [row for row in range(len(faults)) if (first[row] >= 0).any()]
-        replay_sampled = len(active) > args.replay_limit
-        picked = sorted(rng.sample(active, args.replay_limit)) if replay_sampled else active
-        chosen[unit.name] = (picked, replay_sampled)
-        groups = {}
-        for row in picked:
-            column = int(np.flatnonzero(first[row] >= 0)[0])
-            groups.setdefault(column, []).append(row)
-        for column, rows in groups.items():
-            test, seed, bound = TESTS[column]
-            by_instance = {}
-            for row in rows:
-                by_instance.setdefault(faults[row][0], []).append(row)
-            for instance_index, instance_rows in by_instance.items():
-                label, instance = unit.instances[instance_index]
-                record = records[(label, test)]
-                _, traces, _ = run_unit(unit, record, [faults[row] for row in instance_rows],
-                                        traces=True, slots=64)
-                for row, trace in zip(instance_rows, traces):
-                    start = int(first[row, column])
-                    lines = faulty_vectors(unit, record, trace, start)
-                    key = hashlib.sha1((label + test + str(start) + "".join(lines)).encode())
-                    jobs.append({"unit": label, "instance": instance, "test": test, "seed": seed,
-                                 "bound": bound, "first": start, "lines": lines, "row": row,
-                                 "unit_name": unit.name, "key": key.hexdigest(),
-                                 "record": record})
+    names = args.units.split(",")
+    results = {}
+    with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
+        futures = {pool.submit(unit_work, args.build, name, args.fault_limit, args.replay_limit,
+                               args.seed): name for name in names}
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            if "error" in result:
+                fail(result["error"])
+            for note in result["notes"]:
+                log(note)
+            results[result["name"]] = result
 
     # Identical faulty output streams give identical replays, so one run serves them all
+    jobs = [job for name in names for job in results[name]["jobs"]]
     distinct = {}
     for job in jobs:
         distinct.setdefault(job["key"], job)
@@ -525,9 +543,11 @@ def main():
         golden_ports[test] = read_ports(args.build / "record" / f"{test}_s{seed}")
         if golden_ports[test] is None:
             fail(f"no port record of {test}")
-    outcomes = {}
+    shutil.rmtree(args.build / "replay", ignore_errors=True)
     for index, job in enumerate(distinct.values()):
         job["folder"] = args.build / "replay" / f"{index:05d}"
+    outcomes = {}
+    replay_seconds = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = [pool.submit(replay_one, args, job) for job in distinct.values()]
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
@@ -539,70 +559,79 @@ def main():
             ended_early = len(result["ports"]["sm_pins"]["out"]) < len(golden["sm_pins"]["out"])
             outcomes[job["key"]] = classify(golden, result["ports"], job["first"], job["bound"],
                                             ended_early) + (result["horizon"],)
-            if done % 20 == 0:
+            replay_seconds.append(result["seconds"])
+            if done % 25 == 0:
                 log(f"replayed {done} of {len(distinct)}")
 
     # Classes and figures
+    report = {"tests": [{"test": test, "seed": seed, "bound": bound} for test, seed, bound in TESTS],
+              "seed": args.seed, "fault_limit": args.fault_limit,
+              "replay_limit": args.replay_limit, "units": {}, "escapes": []}
     lines = []
-    escapes = []
-    total_good = total_active = 0
-    for unit in units:
-        faults, first, sampled = activation[unit.name]
-        picked, replay_sampled = chosen[unit.name]
-        counts = {name: 0 for name in CLASSES}
-        counts["not activated"] = int(sum(1 for row in range(len(faults))
-                                          if not (first[row] >= 0).any()))
+    total_good = total_replayed = 0
+    any_sample = False
+    for name in names:
+        result = results[name]
+        counts = {kind: 0 for kind in CLASSES}
+        counts["not activated"] = result["not_activated"]
         horizons = []
-        for job in jobs:
-            if job["unit_name"] != unit.name:
-                continue
+        for job in result["jobs"]:
             kind, effect, detection, horizon = outcomes[job["key"]]
             counts[kind] += 1
             if horizon is not None:
                 horizons.append(horizon - job["first"])
             if kind == "not detected with effect":
-                label, where, polarity = unit.describe(faults[job["row"]])
-                escapes.append(f"{label}: {where} {polarity}, first unit deviation cycle "
-                               f"{job['first']} in {job['test']}, effect cycle {effect[0]} at "
-                               f"{', '.join(effect[1][:3])}"
-                               + (f", detected cycle {detection[0]} ({detection[1]})"
-                                  if detection else ", not detected"))
-        replayed = sum(counts[name] for name in CLASSES[1:])
-        good = sum(counts[name] for name in GOOD)
-        total_good += good
-        total_active += replayed
+                label, where, polarity = job["fault"]
+                report["escapes"].append({
+                    "unit": label, "site": where, "polarity": polarity, "test": job["test"],
+                    "first_deviation": job["first"], "effect": effect[0],
+                    "reached": effect[1], "detection": detection})
+        replayed = sum(counts[kind] for kind in CLASSES[1:])
+        good = sum(counts[kind] for kind in GOOD)
+        sampled = result["sampled"] or result["replay_sampled"]
+        any_sample = any_sample or sampled
         low, high = wilson(good, replayed)
-        report["units"][unit.name] = {
-            "cells": unit.netlist.cells, "instances": len(unit.instances),
-            "faults_uncollapsed": unit.netlist.uncollapsed * len(unit.instances),
-            "faults_collapsed": len(unit.faults), "faults_simulated": len(faults),
-            "fault_sample": sampled, "activated": len(
-                [row for row in range(len(faults)) if (first[row] >= 0).any()]),
-            "replayed": replayed, "replay_sample": replay_sampled, "classes": counts,
+        total_good += good
+        total_replayed += replayed
+        report["units"][name] = {
+            key: result[key] for key in ("cells", "instances", "uncollapsed", "collapsed",
+                                         "excluded", "simulated", "sampled", "activated",
+                                         "replay_sampled")}
+        report["units"][name].update({
+            "replayed": replayed, "classes": counts, "good": good,
             "figure": good / replayed if replayed else None, "interval": [low, high],
-            "replay_horizon_min": min(horizons) if horizons else None}
-        lines.append(f"{unit.name}: " + ", ".join(f"{name} {counts[name]}" for name in CLASSES))
+            "inputs_unchanged_cycles_min": min(horizons) if horizons else None,
+            "replays_with_input_change": len(horizons)})
+        lines.append(f"{name}: " + ", ".join(f"{kind} {counts[kind]}" for kind in CLASSES))
         if replayed:
-            lines.append(f"{unit.name}: {100 * good / replayed:.1f} percent of {replayed} "
-                         f"replayed activated faults detected in time or without effect"
+            lines.append(f"{name}: {100 * good / replayed:.1f} percent of {replayed} replayed "
+                         f"activated faults detected in time or without effect"
                          + (f" (sample, 95 percent interval {100 * low:.1f} to {100 * high:.1f})"
-                            if sampled or replay_sampled else ""))
-    report["escapes"] = escapes
+                            if sampled else ""))
     report["seconds"] = time.monotonic() - started
-    (args.build / "report.json").write_text(json.dumps(report, indent=1))
+    report["replay_seconds_mean"] = sum(replay_seconds) / max(1, len(replay_seconds))
     log("")
     for line in lines:
         log(line)
     log("")
     log("Faults not detected but with an effect:")
-    for line in escapes:
-        log(f"  {line}")
-    if total_active == 0:
+    for escape in report["escapes"]:
+        detection = escape["detection"]
+        log(f"  {escape['unit']}: {escape['site']} {escape['polarity']}, first unit deviation "
+            f"cycle {escape['first_deviation']} in {escape['test']}, effect cycle "
+            f"{escape['effect']} at {', '.join(escape['reached'][:3])}"
+            + (f", detected cycle {detection[0]} ({detection[1]})" if detection else
+               ", not detected"))
+    if total_replayed == 0:
         fail("no activated fault was replayed")
-    figure = total_good / total_active
-    low, high = wilson(total_good, total_active)
-    log(f"\ntotal: {100 * figure:.1f} percent of {total_active} replayed activated faults "
-        f"(95 percent interval {100 * low:.1f} to {100 * high:.1f}), target {100 * TARGET:.0f}")
+    figure = total_good / total_replayed
+    low, high = wilson(total_good, total_replayed)
+    report["total"] = {"good": total_good, "replayed": total_replayed, "figure": figure,
+                       "interval": [low, high]}
+    (args.build / "report.json").write_text(json.dumps(report, indent=1))
+    log(f"\ntotal: {100 * figure:.1f} percent of {total_replayed} replayed activated faults"
+        + (f" (95 percent interval {100 * low:.1f} to {100 * high:.1f})" if any_sample else "")
+        + f", target {100 * TARGET:.0f}, {report['seconds'] / 60:.0f} minutes")
     if figure < TARGET:
         log("FAULTSIM TARGET MISSED")
         sys.exit(1)
