@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: mutants-equiv coverage formal
+.PHONY: mutants-equiv coverage formal faultsim
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
@@ -47,6 +47,15 @@ mutants-equiv:
 
 model:
 	model/run.sh $(BUILD)/model
+
+# Stuck-at fault simulation of the safety units, outside CI
+FAULTSIM_PYTHON := $(BUILD)/faultsim/venv/bin/python
+
+faultsim:
+	test -x $(FAULTSIM_PYTHON) || python3 -m venv $(BUILD)/faultsim/venv
+	$(FAULTSIM_PYTHON) -m pip install --quiet kyupy==0.0.5 numba==0.68.1
+	$(TOOLS_DIR)faultsim_synth.sh $(BUILD)/faultsim/netlist
+	$(FAULTSIM_PYTHON) dv/faultsim/run_faultsim.py --sim $(SIM) --build $(BUILD)/faultsim --jobs 2
 
 synth:
 	$(SYNTH_CMD) $(BUILD)/synth
