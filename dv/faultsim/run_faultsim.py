@@ -270,8 +270,7 @@ def run_unit(unit, record, faults, traces=False, slots=4096):
         first[begin:begin + len(batch)] = deviated[1:len(batch) + 1]
         if traces:
             for slot in range(1, len(batch) + 1):
-                column = np.unpackbits(captured[:, :, (slot) // 8], axis=2, bitorder="little")
-                trace_list[begin + slot - 1] = column[:, :, slot % 8]
+                trace_list[begin + slot - 1] = (captured[:, :, slot // 8] >> (slot % 8)) & 1
     return first, trace_list, start
 
 
