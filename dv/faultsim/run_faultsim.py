@@ -263,8 +263,11 @@ def run_unit(unit, record, faults, traces=False, slots=4096):
                     name = unit.netlist.circuit.io_nodes[unit.po_pos[known][row]].name
                     raise GoodMachineError(f"{unit.name}: the fault-free netlist differs from the "
                                            f"RTL at cycle {cycle}, output {name}")
-                new = (bits[:sim.sims] == 1) & (deviated < 0)
-                deviated[new] = cycle
+                # The ports show nothing while rst_ni is low, so a deviation counts from the
+                # first cycle out of reset.
+                if not reset[cycle]:
+                    new = (bits[:sim.sims] == 1) & (deviated < 0)
+                    deviated[new] = cycle
             if not traces and (deviated[1:len(batch) + 1] >= 0).all():
                 break
         first[begin:begin + len(batch)] = deviated[1:len(batch) + 1]
@@ -323,14 +326,15 @@ def classify(golden, faulty, first, bound, ended_early):
     for cycle in range(first, cycles):
         if effect is None:
             reached = []
-            for name, label in (("port_req", "AXI request"), ("core_rsp", "AXI response")):
+            for name, label in (("port_req", "AXI request at port"),
+                                ("core_rsp", "AXI response to core")):
                 good = golden[name]["out"][cycle]
                 bad = faulty[name]["out"][cycle]
                 width = len(good) // ports
                 for port in range(ports):
                     if not np.array_equal(good[port * width:(port + 1) * width],
                                           bad[port * width:(port + 1) * width]):
-                        reached.append(f"{label} port {port}")
+                        reached.append(f"{label} {port}")
             good_lock, bad_lock = pin(golden, cycle, "lock"), pin(faulty, cycle, "lock")
             reached += [f"lock pins port {port}" for port in range(ports)
                         if good_lock[port] != bad_lock[port]]
@@ -490,6 +494,7 @@ def unit_work(build, name, fault_limit, replay_limit, seed):
                          "bound": bound, "first": start, "row": row, "unit_name": name,
                          "key": key, "file": str(replay_file), "record": str(path),
                          "fault": unit.describe(faults[row])})
+    np.savez(build / f"activation_{name}.npz", faults=np.array(faults), first=first)
     notes.append(f"{name}: done in {time.monotonic() - started:.0f} s")
     return {"name": name, "notes": notes, "cells": unit.netlist.cells,
             "instances": len(unit.instances),
@@ -565,7 +570,7 @@ def main():
     # Classes and figures
     report = {"tests": [{"test": test, "seed": seed, "bound": bound} for test, seed, bound in TESTS],
               "seed": args.seed, "fault_limit": args.fault_limit,
-              "replay_limit": args.replay_limit, "units": {}, "escapes": []}
+              "replay_limit": args.replay_limit, "units": {}, "escapes": [], "faults": []}
     lines = []
     total_good = total_replayed = 0
     any_sample = False
@@ -579,6 +584,10 @@ def main():
             counts[kind] += 1
             if horizon is not None:
                 horizons.append(horizon - job["first"])
+            report["faults"].append({
+                "unit": job["fault"][0], "site": job["fault"][1], "polarity": job["fault"][2],
+                "test": job["test"], "first_deviation": job["first"], "class": kind,
+                "effect": effect, "detection": detection, "inputs_changed": horizon})
             if kind == "not detected with effect":
                 label, where, polarity = job["fault"]
                 report["escapes"].append({
