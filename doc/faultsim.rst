@@ -1,0 +1,366 @@
+================
+Fault simulation
+================
+
+The frame's own safety logic has to catch its own faults. The requirements ask that at least
+99 percent of the activated stuck-at faults in the comparators, the voter, the sequencer and
+the firewall are detected within the bound, or have no effect at the ports. ``make faultsim``
+measures this on the synthesized netlists of those units under lock-mode traffic, and
+classifies every fault as the fault-injection experiments of "A Reconfigurable Generic
+Dual-Core Architecture" (section V, with the classes of its table I) do. It runs outside CI.
+
+How a run works
+===============
+
+Netlists
+--------
+
+Each unit is synthesized on its own with the ASAP7 slow-corner libraries and the frame's
+clock period of 1,667 ps, and written as one flat netlist (``tools/faultsim_synth.sh``).
+Kept modules, such as the sequencer's two table copies and the two decision copies of the
+firewall stage, keep their path in the cell names, so a fault can be told apart by copy.
+
+.. list-table:: Fault-simulated units
+   :header-rows: 1
+   :widths: 22 30 12 36
+
+   * - Unit
+     - Netlist top
+     - Instances
+     - Contains
+   * - compare matrix
+     - ``pdl_compare_matrix``
+     - 1
+     - six comparators, phase and self-test routing
+   * - voter
+     - ``pdl_voter``
+     - 1
+     - both selection copies and their rail check
+   * - sequencer
+     - ``pdl_sequencer``
+     - 1
+     - both table copies and the copy check
+   * - firewall sets
+     - ``pdl_firewall``
+     - 1
+     - active region set, its parity and the commit
+   * - firewall stage
+     - ``pdl_fw_stage``
+     - 4, one per port
+     - the three-register stage and both decision copies (``pdl_port_fw_decision``)
+
+Kyupy reads the netlists. It knows no ASAP7 cell, so ``dv/faultsim/liberty_cells.py`` reads
+the logic function of each cell used from the Liberty files of the flow scripts at run time
+and writes it as Kyupy primitives. A flop becomes a Kyupy flop whose state is a
+pseudo-primary input and output. Its asynchronous set and reset act at the next clock edge,
+as in Kyupy's own libraries, and every cycle in which ``rst_ni`` is low is evaluated twice, so
+that the outputs of that cycle already show the reset state as they do in the RTL.
+
+Workload
+--------
+
+The stimulus comes from these top-level tests, run once in the simulator with a recorder
+(``dv/faultsim/pdl_fs_probe.sv``) bound into every faulted unit and onto the frame's ports
+from the file list ``dv/faultsim/record.f``. The normal tests do not read that list.
+
+.. list-table:: Workload
+   :header-rows: 1
+   :widths: 40 10 20 30
+
+   * - Test
+     - Seed
+     - Group
+     - Bound (cycles)
+   * - ``top_pair_traffic``
+     - 1
+     - pair
+     - 4
+   * - ``top_triple_join``
+     - 1
+     - triple
+     - 5
+   * - ``top_pair_diverge_payload_leader``
+     - 1
+     - pair
+     - 4
+   * - ``top_pair_diverge_valid_checker``
+     - 1
+     - pair
+     - 4
+   * - ``top_triple_outvote_slot1``
+     - 1
+     - triple
+     - 5
+   * - ``top_fw_refuse``
+     - 1
+     - pair and two free cores
+     - 4
+   * - ``top_dr16_exit_latency``
+     - 3
+     - triple
+     - 5
+
+The recorder writes one line per rising clock edge with the unit's inputs and outputs as the
+unit's flops see them at that edge. Cycle k in this document is the period that ends at
+edge k. Before any fault is simulated, the fault-free netlist must reproduce every recorded
+RTL output in every cycle from the first reset on, in every test, or the run fails.
+
+Faults
+------
+
+A fault is a stuck-at-0 or stuck-at-1 on a net (at its driving pin or port) or on a reading
+cell pin. Kyupy places these on its lines: it builds one line per net stem and, with branch
+forks, one per reading pin. Kyupy has no fault collapsing of its own, so we collapse only
+what its line model makes equal: a net that has exactly one reader has the same two faults at
+its driver and at that reader, and they are counted once. Clock pins and nets are left out,
+because the simulation has no clock, and so are nets that reach no unit output (the unused
+carry outputs of full adders and the unread input bits).
+
+Activation
+----------
+
+Kyupy's ``LogicSim`` simulates the combinational core, and we iterate the cycles ourselves,
+copying the flop inputs back to the flop outputs after each. ``LogicSim`` injects one fault
+line per propagation, so ``dv/faultsim/kernel.py`` keeps its schedule and value arrays and
+replaces the propagation with one that puts a different fault into each of up to 4,095
+parallel slots, slot 0 staying fault-free. A fault is activated in a test when a unit output
+differs from the recorded good output in some cycle out of reset, and the first such cycle
+is its first deviation. Cycles with ``rst_ni`` low do not count, because the pins show
+nothing during reset. A fault that changes no unit output in any test is not activated.
+
+Effect at the ports
+-------------------
+
+An activated fault is carried to the ports by a replay. The netlist's faulty outputs, from the
+first deviation to the end of the recorded test, are written to a file and the test is run
+again in the simulator with ``dv/faultsim/replay.f``, whose module forces the unit's outputs
+to those values from the first deviation on and never releases them. Each fault is replayed
+in the first test of the workload that activates it, and the run ends after the last
+recorded cycle. Faults whose faulty output streams are identical share one replay.
+
+The replay is open-loop. The forced outputs are computed from the good run's unit inputs,
+so they are exact only until the frame's reaction reaches the unit's own inputs. The replay
+records the unit's inputs, and the report gives how many replays saw them change and how
+soon.
+
+Classes
+-------
+
+The frame's ports are compared cycle by cycle with the good run from the first deviation on.
+
+- Effect: an AXI request to a port or a response to a core differs, a lock pair differs, or
+  an integrity or availability error shown in the good run is missing. The run of the
+  testbench stopping early counts as an effect as well.
+- Detection: an integrity or availability pair of any port shows an error (a value other
+  than the phase pair) in a cycle where the good run's pair shows none. It counts only within
+  the bound after the first deviation, 4 cycles in a pair and 5 in a triple.
+
+A fault detected in time is detected without effect, before its effect, or during or after
+its effect. Any other fault is not detected, with or without effect. The figure is the
+share of activated faults that are detected in time or have no effect.
+
+Sampling
+--------
+
+A unit with more than 4,095 collapsed faults has a random sample of 4,095 simulated, and
+at most 80 activated faults of each unit are replayed, drawn at random. Both draws use
+Python's ``random`` seeded with ``2026:<unit>``. Where a figure comes from a sample, it is an
+estimate and its 95 percent Wilson interval is given.
+
+Results
+=======
+
+The figures below are from one run of ``make faultsim`` (28 minutes on 2 cores). It
+misses the target in every unit but the voter.
+
+.. list-table:: Faults per unit (``make faultsim``)
+   :header-rows: 1
+   :widths: 22 12 14 14 12 14 12
+
+   * - Unit
+     - Cells
+     - Faults
+     - Collapsed
+     - Left out
+     - Simulated
+     - Activated
+   * - compare matrix
+     - 13,250
+     - 135,630
+     - 121,006
+     - 2,356 sites
+     - 4,095
+     - 2,244
+   * - voter
+     - 341
+     - 2,726
+     - 2,348
+     - 10 sites
+     - 2,348
+     - 848
+   * - sequencer
+     - 4,607
+     - 38,788
+     - 30,220
+     - 1,925 sites
+     - 4,095
+     - 1,850
+   * - firewall sets
+     - 4,109
+     - 40,178
+     - 32,052
+     - 1,820 sites
+     - 4,095
+     - 1,373
+   * - firewall stages
+     - 4 x 3,000
+     - 153,336
+     - 135,856
+     - 1,600 sites
+     - 4,095
+     - 572
+
+.. list-table:: Classes of 80 replayed activated faults per unit (``make faultsim``)
+   :header-rows: 1
+   :widths: 20 11 11 11 11 11 11 14
+
+   * - Unit
+     - Detected, no effect
+     - Detected before effect
+     - Detected during or after
+     - Not detected, no effect
+     - Not detected, effect
+     - Figure
+     - 95 percent interval
+   * - compare matrix
+     - 0
+     - 26
+     - 0
+     - 45
+     - 9
+     - 88.8 %
+     - 80.0 to 94.0
+   * - voter
+     - 26
+     - 49
+     - 3
+     - 2
+     - 0
+     - 100 %
+     - 95.4 to 100
+   * - sequencer
+     - 37
+     - 9
+     - 25
+     - 7
+     - 2
+     - 97.5 %
+     - 91.3 to 99.3
+   * - firewall sets
+     - 1
+     - 67
+     - 0
+     - 9
+     - 3
+     - 96.2 %
+     - 89.5 to 98.7
+   * - firewall stages
+     - 16
+     - 0
+     - 43
+     - 4
+     - 17
+     - 78.8 %
+     - 68.6 to 86.3
+
+Pooled over the five equal samples, 369 of 400 replayed faults (92.2 percent, interval 89.2
+to 94.5) are detected in time or have no effect. The pooled figure is not weighted by the
+size of each unit. In 174 of the 400 replays the unit's inputs changed after the first
+deviation, in the sequencer and the firewall stages as early as the first deviation itself,
+so for those the replay is exact only up to that cycle.
+
+Escapes
+=======
+
+``make faultsim`` prints every replayed fault that is not detected but has an effect, with
+its unit, cell and pin, polarity, first deviation, first effect and the port it reached.
+The 31 of this run fall into the groups below. The causes are read from the fault sites and
+the port records of the replays. They have not been confirmed by a directed test, and the
+fixes belong in the RTL.
+
+.. list-table:: Escapes by cause (``make faultsim``)
+   :header-rows: 1
+   :widths: 18 8 44 30
+
+   * - Unit
+     - Faults
+     - What happens
+     - Probable cause
+   * - compare matrix
+     - 9
+     - Faults in entry 0 (cores 0 and 1) change its outputs from the first cycle out of
+       reset, while the entry is not enabled. Once the pair uses the entry, the integrity
+       pins of port 0 show the error at cycle 152 or 153, and the first effect follows at
+       154 or 155.
+     - Caught before the effect, but the bound runs from the first deviation of an entry
+       that was not in use. Nothing checks an entry before it is enabled.
+   * - firewall sets
+     - 3
+     - A shadow-set input bit stuck at 1 is copied into the active set at the commit, and a
+       free port's write is allowed or refused wrongly, with no error.
+     - The active set's parity is formed inside the firewall from the shadow input, so a
+       fault on that input is copied with a matching parity.
+   * - firewall stages
+     - 8
+     - Payload and decision-data faults (an output bit, a decision flop's set pin) reach
+       the interconnect and are shown on the integrity pins 3 cycles later. That is 5 to
+       4,228 cycles after the first deviation, because the stage output changes long before
+       the request is taken. One stuck stage net is found only by the availability timer,
+       1,084 cycles after its first deviation.
+     - The port checks a request's parity as it leaves, so detection comes after the
+       effect.
+   * - firewall stages
+     - 4
+     - Faults on port 1's address path (an input bit, a capture flop, the decision logic)
+       send a wrong AW at cycle 415 of ``top_pair_diverge_payload_leader`` without a new
+       error.
+     - The good run already shows the divergence error on port 1, and the pair stays at
+       00 until software clears it, so a second error cannot show on those pins. The
+       classes count no detection on a pair that the good run already shows in error.
+   * - firewall stages
+     - 5
+     - A stuck bit of the active set at a stage's input, a stuck stage net, and reset pins
+       stuck active on the capture and decision flops change or stop a free port's write,
+       with no error.
+     - Both decision copies read the same active-set input and the same stage enables, and
+       the set's parity is checked in the firewall unit, before that input. A stage that
+       never captures has no timer.
+   * - sequencer
+     - 2
+     - A stuck window-request input bit and a stuck status output bit change a core's
+       window answer (cycles 4,260 and 151), with no error.
+     - Window answers and status come from table copy A only.
+
+What this run does not show
+===========================
+
+- The figures come from samples: 4,095 collapsed faults per unit (all 2,348 of the voter)
+  and 80 replayed activated faults per unit. They are estimates with wide intervals, and a
+  rare escape can be missed.
+- The replay is open-loop once the unit's inputs change, and a fault is replayed in one
+  test only. A fault that is harmless in its first activating test can still have an
+  undetected effect in another.
+- The simulation starts from the reset state. A reset or set pin stuck inactive shows only
+  if the test resets the frame again, and a fault that only affects the first reset is not
+  seen.
+- Clock faults are not simulated, and neither are faults in the units around these (ports,
+  deskew, error unit, voted path).
+- Detection is read on the pins of any port, not only those of the ports the effect reached,
+  and an error of the good run that the faulty run also shows does not count.
+- The bound is counted from the first deviation at the unit's outputs, also where that
+  output is not read at the time (an entry that is not enabled, an idle firewall stage). A
+  fault that deviates early and is caught as soon as its value is used is then counted as
+  an escape. The escapes below give the detection cycle, so such cases can be told apart.
+- The netlists are built for this run. They use the same libraries, cell limits and period
+  as ``make synth``, but are not the frame's netlist, whose optimization crosses unit
+  borders.
