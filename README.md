@@ -68,15 +68,26 @@ requirements' own.
 | port accounting and stalled beats across mode changes (proof) | nothing lost or duplicated | proved by induction; beat-level W routing bounded to 16 cycles; full environment undecided | `make formal` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean | `make lint` |
+| activated stuck-at faults detected in time or without effect, compare matrix | 99 percent | 88.8 percent of 80 replayed (sample, 95 percent interval 80.0 to 94.0) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, voter | 99 percent | 100 percent of 80 replayed (sample, 95 percent interval 95.4 to 100) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, sequencer | 99 percent | 97.5 percent of 80 replayed (sample, 95 percent interval 91.3 to 99.3) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, firewall region sets | 99 percent | 96.2 percent of 80 replayed (sample, 95 percent interval 89.5 to 98.7) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, firewall stages | 99 percent | 78.8 percent of 80 replayed (sample, 95 percent interval 68.6 to 86.3) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, all five pooled | 99 percent | 92.2 percent of 400 replayed (95 percent interval 89.2 to 94.5) | `make faultsim` |
 | synthesis at 600 MHz, ASAP7 slow corner | no failing path | met with 31 ps to spare by the synthesis layout estimate, 102,871 cells (18,262 registers); the unrepaired static report shows -183 ps (see known issues) | `make synth` |
 
 ## Known issues
 
 Each line is a test, target or feature that is not met or not built, with its reason.
 
-- The fault simulation of the synthesized netlist under lock-mode traffic is not built, so
-  the requirement of 99 percent of activated stuck-at faults detected in the comparator,
-  voter, sequencer and firewall is not measured (design-review case DR-10).
+- Stuck-at fault coverage misses its 99 percent target in the compare matrix, the
+  sequencer and the firewall (design-review case DR-10). `make faultsim` found 31 escapes
+  among 400 sampled activated faults: firewall stage payload faults caught by the port's
+  parity check only after the request leaves, shadow-set and stage-input faults of the
+  firewall copied with a matching parity or read by both decision copies, sequencer window
+  answers and status from one table copy, and compare-entry faults that deviate while the
+  entry is unused and are caught when it is used, later than the bound. The figures are
+  sample estimates and the replay into the frame is open-loop. See `doc/faultsim.rst`.
 - `make pnr` is not built: no layout, no routed-netlist equivalence check and no
   gate-level test from an unknown start state. Only `make synth` has run.
 - Synthesis meets 600 MHz only by the synthesis layout estimate (31 ps to spare). Its
@@ -113,7 +124,7 @@ Each line is a test, target or feature that is not met or not built, with its re
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file, `pdl_frame.f` lists the whole frame |
 | `dv/` | top-level testbench, reference model and tests, unit testbenches, bound checkers, mutants |
-| `doc/` | specification and design-review record |
+| `doc/` | specification, design-review record and fault simulation |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the join and leave protocol (Rumur) |
 | `syn/` | timing constraints |
@@ -127,6 +138,8 @@ The test command is `make test` (unit and top-level tests, a summary line
 the elaborated design for latches, loops and undriven or multiply driven nets, and
 `make mutants` runs the planted faults of `dv/mutants/mutants.tsv`, and `make coverage`
 measures line and branch coverage with Verilator. CI runs these five through `.ci/run`.
-Outside CI: `make synth`, `make model`, `make formal` and `make mutants-equiv`. The simulator, synthesis and equivalence tools
+Outside CI: `make synth`, `make model`, `make formal`, `make mutants-equiv` and
+`make faultsim` (stuck-at fault simulation of the safety units, about half an hour on 2 cores,
+see `doc/faultsim.rst`). The simulator, synthesis and equivalence tools
 are called only through `tools/`, whose README gives their versions and which step each
 one runs.
