@@ -167,6 +167,10 @@ at most 80 activated faults of each unit are replayed, drawn at random. Both dra
 Python's ``random`` seeded with ``2026:<unit>``. Where a figure comes from a sample, it is an
 estimate and its 95 percent Wilson interval is given.
 
+The run fails if the good machine differs from the RTL, if a recording or replay run does not
+complete, or if the figure of any unit, or the pooled figure, is under 99 percent. It writes
+every replayed fault's class to ``report.json`` in its build folder.
+
 Results
 =======
 

@@ -137,8 +137,6 @@ def record_tests(args):
     def one(entry):
         test, seed, _ = entry
         folder = args.build / "record" / f"{test}_s{seed}"
-        if (folder / "done").exists():
-            return test, None
         shutil.rmtree(folder, ignore_errors=True)
         code, text = simulate(args, folder, ["-f", "dv/faultsim/record.f"] + test_words(test, seed),
                               "sim.log")
@@ -146,7 +144,6 @@ def record_tests(args):
             return test, "time-out"
         if f"TEST PASSED {test}" not in text or code != 0:
             return test, f"the recording run did not pass (exit code {code}), see {folder}/sim.log"
-        (folder / "done").write_text("")
         return test, None
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -640,8 +637,10 @@ def main():
     log(f"\ntotal: {100 * figure:.1f} percent of {total_replayed} replayed activated faults"
         + (f" (95 percent interval {100 * low:.1f} to {100 * high:.1f})" if any_sample else "")
         + f", target {100 * TARGET:.0f}, {report['seconds'] / 60:.0f} minutes")
-    if figure < TARGET:
-        log("FAULTSIM TARGET MISSED")
+    missed = [name for name in names if report["units"][name]["figure"] is None
+              or report["units"][name]["figure"] < TARGET]
+    if figure < TARGET or missed:
+        log(f"FAULTSIM TARGET MISSED in {', '.join(missed) or 'the pooled figure'}")
         sys.exit(1)
     log("FAULTSIM TARGET MET")
 
