@@ -174,7 +174,7 @@ every replayed fault's class to ``report.json`` in its build folder.
 Results
 =======
 
-The figures below are from one run of ``make faultsim`` (28 minutes on 2 cores). It
+The figures below are from one run of ``make faultsim`` (19 minutes on 2 cores). It
 misses the target in every unit but the voter.
 
 .. list-table:: Faults per unit (``make faultsim``)

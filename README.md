@@ -139,7 +139,7 @@ the elaborated design for latches, loops and undriven or multiply driven nets, a
 `make mutants` runs the planted faults of `dv/mutants/mutants.tsv`, and `make coverage`
 measures line and branch coverage with Verilator. CI runs these five through `.ci/run`.
 Outside CI: `make synth`, `make model`, `make formal`, `make mutants-equiv` and
-`make faultsim` (stuck-at fault simulation of the safety units, about half an hour on 2 cores,
+`make faultsim` (stuck-at fault simulation of the safety units, 20 to 30 minutes on 2 cores,
 see `doc/faultsim.rst`). The simulator, synthesis and equivalence tools
 are called only through `tools/`, whose README gives their versions and which step each
 one runs.
