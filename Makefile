@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 include tools/pnr.mk
 
-.PHONY: mutants-equiv coverage formal formal-ci pnr gatesim
+.PHONY: mutants-equiv coverage formal formal-ci faultsim pnr gatesim
 .PHONY: all lint lint-verilator lint-slang lint-tb test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
@@ -55,6 +55,15 @@ mutants-equiv:
 
 model:
 	model/run.sh $(BUILD)/model
+
+# Stuck-at fault simulation of the safety units, outside CI
+FAULTSIM_PYTHON := $(BUILD)/faultsim/venv/bin/python
+
+faultsim:
+	test -x $(FAULTSIM_PYTHON) || python3 -m venv $(BUILD)/faultsim/venv
+	$(FAULTSIM_PYTHON) -m pip install --quiet kyupy==0.0.5 numba==0.68.1
+	$(TOOLS_DIR)faultsim_synth.sh $(BUILD)/faultsim/netlist
+	$(FAULTSIM_PYTHON) dv/faultsim/run_faultsim.py --sim $(SIM) --build $(BUILD)/faultsim --jobs 2
 
 # Setup must be met in the synthesis report. Hold comes from OpenSTA on the netlist and is
 # reported only, because it is repaired after the clock tree.

@@ -70,6 +70,12 @@ requirements' own.
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean, the testbench with the rules waived in `dv/lint_tb.vlt` | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no failing path | static report before repair: worst setup slack 11.7 ps, total negative slack 0; 124,987 cells (18,272 registers), area 16,769; hold from OpenSTA with ideal clocks, before repair: worst -68.9 ps (see known issues) | `make synth` |
+| activated stuck-at faults detected in time or without effect, compare matrix | 99 percent | 88.8 percent of 80 replayed (sample, 95 percent interval 80.0 to 94.0) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, voter | 99 percent | 100 percent of 80 replayed (sample, 95 percent interval 95.4 to 100) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, sequencer | 99 percent | 97.5 percent of 80 replayed (sample, 95 percent interval 91.3 to 99.3) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, firewall region sets | 99 percent | 96.2 percent of 80 replayed (sample, 95 percent interval 89.5 to 98.7) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, firewall stages | 99 percent | 78.8 percent of 80 replayed (sample, 95 percent interval 68.6 to 86.3) | `make faultsim` |
+| activated stuck-at faults detected in time or without effect, all five pooled | 99 percent | 92.2 percent of 400 replayed (95 percent interval 89.2 to 94.5) | `make faultsim` |
 | unit layouts at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | 5 of 10 units met; every net routed, no router violation, hold met in every unit, setup missed by up to 455 ps in 5 units (see known issues) | `make pnr` |
 | routed netlists equal to their RTL | proved for every unit | proved for 10 of 10 | `make pnr` |
 | synthesized frame netlist from unknown values, pair tests | pass, every control output known from the first edge after reset | 4 of 4 runs pass (`top_pair_traffic` and `top_pair_join_request`, 2 seeds each) | `make gatesim` |
@@ -145,9 +151,14 @@ clock edge from the first one after reset release (`make gatesim`).
 
 Each line is a test, target or feature that is not met or not built, with its reason.
 
-- The fault simulation of the synthesized netlist under lock-mode traffic is not built, so
-  the requirement of 99 percent of activated stuck-at faults detected in the comparator,
-  voter, sequencer and firewall is not measured (design-review case DR-10).
+- Stuck-at fault coverage misses its 99 percent target in the compare matrix, the
+  sequencer and the firewall (design-review case DR-10). `make faultsim` found 31 escapes
+  among 400 sampled activated faults: firewall stage payload faults caught by the port's
+  parity check only after the request leaves, shadow-set and stage-input faults of the
+  firewall copied with a matching parity or read by both decision copies, sequencer window
+  answers and status from one table copy, and compare-entry faults that deviate while the
+  entry is unused and are caught when it is used, later than the bound. The figures are
+  sample estimates and the replay into the frame is open-loop. See `doc/faultsim.rst`.
 - `make pnr` meets timing in five of its ten units (compare matrix, firewall, observer,
   error unit and register block). The port units, the replication unit, the voted path and
   the sequencer miss setup by 187 to 455 ps, every one on a path that runs through three
@@ -236,7 +247,7 @@ Each line is a test, target or feature that is not met or not built, with its re
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file, `pdl_frame.f` lists the whole frame |
 | `dv/` | top-level testbench, reference model and tests, unit testbenches, bound checkers, mutants |
-| `doc/` | specification, design-review record and test plan |
+| `doc/` | specification, design-review record, test plan and fault simulation |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the join and leave protocol (Rumur) |
 | `syn/` | timing constraints of the frame, the setup check of `make synth`, its hold report, and the unit layout flow in `syn/pnr/` |
@@ -251,7 +262,8 @@ the elaborated design for latches, loops and undriven or multiply driven nets, a
 `make mutants` runs the planted faults of `dv/mutants/mutants.tsv`, and `make coverage`
 measures line and branch coverage with Verilator. CI runs these five through `.ci/run`.
 Outside CI: `make synth`, `make model`, `make formal`, `make mutants-equiv`, `make pnr`
-(the unit layouts, about half an hour on two cores) and `make gatesim`. `make synth`
+(the unit layouts, about half an hour on two cores) `make gatesim` and `make faultsim`
+(stuck-at fault simulation of the safety units, 20 to 30 minutes on 2 cores). `make synth`
 fails when the synthesis report shows negative setup slack or lacks its timing summary.
 The simulator, synthesis and equivalence tools are called only through `tools/`, whose
 README gives their versions and which step each one runs.
