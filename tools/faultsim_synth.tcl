@@ -12,24 +12,7 @@ foreach library $libraries {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
 
-# Source files of a list, following nested -f lists
-proc list_sources {file_list} {
-  set sources {}
-  set handle [open $file_list]
-  foreach line [split [read $handle] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-      continue
-    }
-    if {[string match "-f *" $line]} {
-      lappend sources {*}[list_sources [string trim [string range $line 3 end]]]
-    } else {
-      lappend sources $line
-    }
-  }
-  close $handle
-  return $sources
-}
+source [file join [file dirname [info script]] file_list.tcl]
 
 read_rtl -top $top {*}[list_sources $file_list]
 synthesize -period $period

@@ -15,17 +15,9 @@ for value in $params; do
   parameters+=(-G "$value")
 done
 
-lib_dir=${FLOW_HOME:?FLOW_HOME must point to the flow scripts}/platforms/asap7/lib/NLDM
-libs=(
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
+source "$root/tools/asap7_libs.sh"
 lib_words=()
 for lib in "${libs[@]}"; do
-  [ -f "$lib" ] || { echo "missing liberty file: $lib" >&2; exit 1; }
   lib_words+=(--lib "$lib")
 done
 

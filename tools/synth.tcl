@@ -9,24 +9,7 @@ foreach library $libraries {
   read_liberty $library
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-# Source files of a list, following nested -f lists
-proc list_sources {file_list} {
-  set sources {}
-  set handle [open $file_list]
-  foreach line [split [read $handle] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-      continue
-    }
-    if {[string match "-f *" $line]} {
-      lappend sources {*}[list_sources [string trim [string range $line 3 end]]]
-    } else {
-      lappend sources $line
-    }
-  }
-  close $handle
-  return $sources
-}
+source [file join [file dirname [info script]] file_list.tcl]
 
 set sources [list_sources $file_list]
 read_rtl -top pdl_frame {*}$sources
