@@ -281,13 +281,9 @@ The whole corner point is ``cg_corner.corner``.
 Holes
 =====
 
-No current test hits the bins below. Each is listed with the same reason in
-``dv/coverage_holes.txt``, so ``make coverage`` passes while they stay unhit and notes any
-that a new test reaches. The internal integrity errors need faults forced inside the frame
-at the top level, the three group timers need tests that hold a group in its reset,
-release or exit state past the limit, the missing triples and the trigger-opened triple
-need a regrouping test that reaches them, and the FIXED and WRAP bursts need cores that
-issue them.
+The last ``make coverage`` run hit 149 of the 155 bins. The six below stay unhit, each
+listed with the same reason in ``dv/coverage_holes.txt``, so ``make coverage`` passes
+while they stay unhit and notes any that a new test reaches.
 
 .. list-table::
    :header-rows: 1
@@ -295,76 +291,20 @@ issue them.
 
    * - Bin
      - Reason
-   * - ``cg_barrier.outcome.oversubscribed``
-     - No test has more JOIN reads arrive in the deciding cycle than the join's size.
-   * - ``cg_corner.corner.release_write``
-     - The behavioral core hands over its next write one cycle after it takes the EXIT
-       answer, so the writes of top_fw_dissolve_write reach the core side one cycle after
-       each member's release.
    * - ``cg_corner.corner.dissolve_write``
-     - The behavioral core hands over its next write one cycle after it takes the EXIT
-       answer, so the last member's write in top_fw_dissolve_write comes one cycle after the
-       group dissolves.
+     - The bin counts the AW handshake. top_fw_dissolve_write presents the last member's
+       safety-region AW in the cycle the group dissolves and checks that, but a free port's
+       AWREADY comes from registered state, so the handshake falls in a later cycle.
    * - ``cg_corner.corner.stray_exit_triple``
      - No top-level test gives a single triple member a stray EXIT read, and
        top_pair_stray_exit does it for a pair only.
-   * - ``cg_error.source.par_delay``
-     - A delayed-bus parity error cannot be caused from the pins, and it is raised only in
-       the unit testbenches with forced faults.
-   * - ``cg_error.source.par_buffer``
-     - A voted-buffer parity error cannot be caused from the pins, and it is raised only in
-       the unit testbenches with forced faults.
-   * - ``cg_error.source.par_port``
-     - A port parity error cannot be caused from the pins, and it is raised only in the unit
-       testbenches with forced faults.
-   * - ``cg_error.source.buf_index``
-     - A voted-buffer index error cannot be caused from the pins, and it is raised only in
-       the unit testbenches with forced faults.
-   * - ``cg_error.source.rail``
-     - A rail error on a replicated input cannot be caused from the pins, and it is raised
-       only in the unit testbenches with forced faults.
    * - ``cg_error.source.cmp_code``
      - An invalid compare code cannot be caused from the pins, and it is raised only in the
        unit testbenches with forced faults.
-   * - ``cg_error.source.ctrl_copy``
-     - A control-copy disagreement cannot be caused from the pins, and it is raised only in
-       the unit testbenches with forced faults.
-   * - ``cg_error.source.fw_parity``
-     - A firewall parity error cannot be caused from the pins, and it is raised only in the
-       unit testbenches with forced faults.
-   * - ``cg_error.source.fw_copy``
-     - A firewall decision-copy disagreement cannot be caused from the pins, and it is
-       raised only in the unit testbenches with forced faults.
    * - ``cg_error.source.cmp_selftest``
      - A failing comparator self-test needs a fault in the comparator, and no top-level test
        forces one.
-   * - ``cg_error.source.timer_reset``
-     - No top-level test lets the reset timer of a group expire.
-   * - ``cg_error.source.timer_release``
-     - No top-level test lets the release timer of a group expire.
-   * - ``cg_error.source.timer_exit``
-     - No top-level test lets the exit timer of a group expire.
    * - ``cg_group.members.triple_013``
      - No test forms a triple of cores 0, 1 and 3.
    * - ``cg_group.members.triple_023``
      - No test forms a triple of cores 0, 2 and 3.
-   * - ``cg_join.source_size.trigger_x_triple``
-     - No test opens a triple from the external trigger.
-   * - ``cg_reaction.reaction.fw_refusal``
-     - The firewall refuses all free writes only after a firewall parity or copy error,
-       which cannot be caused from the pins.
-   * - ``cg_reaction.reaction.safe_all_groups``
-     - All groups enter the safe state only after a control-copy disagreement, which cannot
-       be caused from the pins.
-   * - ``cg_burst.burst.fixed``
-     - The behavioral cores issue INCR bursts only.
-   * - ``cg_burst.burst.wrap``
-     - The behavioral cores issue INCR bursts only.
-   * - ``cg_burst.channel_burst.aw_x_fixed``
-     - The behavioral cores issue INCR bursts only.
-   * - ``cg_burst.channel_burst.ar_x_fixed``
-     - The behavioral cores issue INCR bursts only.
-   * - ``cg_burst.channel_burst.aw_x_wrap``
-     - The behavioral cores issue INCR bursts only.
-   * - ``cg_burst.channel_burst.ar_x_wrap``
-     - The behavioral cores issue INCR bursts only.
