@@ -1,13 +1,14 @@
 // Observer: one timer for the join machine and one per group. A timer restarts whenever its
 // machine changes state and pulses expire once, in the cycle after the machine has spent
 // the state's limit in cycles there; the pulse is dropped if the machine has just left. The
-// heartbeat raises ERR_HEARTBEAT on all cores when no regroup came for cfg.heartbeat cycles.
+// heartbeat raises ERR_HEARTBEAT on all cores when neither a regroup nor a HEARTBEAT write
+// came for cfg.heartbeat cycles.
 module pdl_observer
   import pdl_pkg::*;
 (
     input  logic       clk_i,
     input  logic       rst_ni,
-    // Shared structs: we read the limits, the states and the regroup pulse only
+    // Shared structs: we read the limits, the restart and regroup pulses and the states only
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t       regs_obs_cfg_i,
     input  seq_stat_t  seq_obs_stat_i,
@@ -97,8 +98,11 @@ module pdl_observer
   logic heartbeat_fire;
   logic heartbeat_error_q;
 
+  logic heartbeat_restart;
+
+  assign heartbeat_restart = seq_obs_stat_i.regroup || regs_obs_cfg_i.heartbeat_restart;
   assign heartbeat_fire = heartbeat_on_q && heartbeat_count_q >= heartbeat_last_q
-      && !seq_obs_stat_i.regroup;
+      && !heartbeat_restart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,7 +113,7 @@ module pdl_observer
     end else begin
       heartbeat_on_q   <= regs_obs_cfg_i.heartbeat != '0;
       heartbeat_last_q <= regs_obs_cfg_i.heartbeat - HEARTBEAT_W'(1);
-      if (!heartbeat_on_q || seq_obs_stat_i.regroup || heartbeat_fire) begin
+      if (!heartbeat_on_q || heartbeat_restart || heartbeat_fire) begin
         heartbeat_count_q <= '0;
       end else begin
         heartbeat_count_q <= heartbeat_count_q + HEARTBEAT_W'(1);

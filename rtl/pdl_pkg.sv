@@ -479,6 +479,8 @@ package pdl_pkg;
     logic [1:0] trigger_size;
     logic [NUM_TIMERS-1:0][TIMER_W-1:0] timer_limit;
     logic [HEARTBEAT_W-1:0] heartbeat;
+    // One-cycle pulse after each HEARTBEAT write, with the new window
+    logic heartbeat_restart;
     logic [63:0] selftest_expect;
     logic [2:0] cst_entry;
     fw_region_t [NUM_REGIONS-1:0] shadow;

@@ -393,6 +393,17 @@ module pdl_regs
 
   assign regs_cmd_o = cmd_q;
 
+  // Heartbeat restart, in step with the new window
+  logic heartbeat_restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heartbeat_restart_q <= 1'b0;
+    end else begin
+      heartbeat_restart_q <= write_done && !region_hit && word == ADDR_HEARTBEAT;
+    end
+  end
+
   // Configuration
   assign regs_cfg_o = '{
           win_base: win_base_q,
@@ -402,6 +413,7 @@ module pdl_regs
           trigger_size: trigger_size_q,
           timer_limit: timer_q,
           heartbeat: heartbeat_q,
+          heartbeat_restart: heartbeat_restart_q,
           selftest_expect: selftest_expect_q,
           cst_entry: cst_entry_q,
           shadow: shadow_q

@@ -45,8 +45,8 @@ module tb_pdl_observer;
   // Model
   // A machine that has been in a timed state for limit cycles expires once, shown in the
   // next cycle and only if it is still there. The heartbeat restarts at every regroup, at
-  // every expiry and while it is off, and expires when its setting in cycles has passed
-  // since the last restart. It sees a new setting one cycle late.
+  // every HEARTBEAT write, at every expiry and while it is off, and expires when its setting
+  // in cycles has passed since the last restart. It sees a new setting one cycle late.
   int model_state[NUM_MACHINES];
   int model_cycles[NUM_MACHINES];
   bit model_fired[NUM_MACHINES];
@@ -101,7 +101,7 @@ module tb_pdl_observer;
           $sformatf("heartbeat %h, model %0d", obs_err, heartbeat_due));
       if (heartbeat_due) heartbeats++;
       heartbeat_due = 0;
-      if (heartbeat_setting == 0 || stat.regroup) begin
+      if (heartbeat_setting == 0 || stat.regroup || cfg.heartbeat_restart) begin
         heartbeat_since = cycle;
       end else if (cycle - heartbeat_since >= heartbeat_setting) begin
         heartbeat_due   = 1;
@@ -111,12 +111,20 @@ module tb_pdl_observer;
     end
   end
 
-  // A new heartbeat setting is written after two cycles of 0
+  // A new heartbeat setting is written after two cycles of 0, each write with its restart
+  // pulse as the register block gives it
+  task automatic write_heartbeat(input int unsigned value);
+    cfg.heartbeat = value;
+    cfg.heartbeat_restart = 1;
+    @(negedge clk);
+    cfg.heartbeat_restart = 0;
+  endtask
+
   task automatic set_heartbeat(input int unsigned value);
     @(negedge clk);
-    cfg.heartbeat = 0;
-    repeat (2) @(negedge clk);
-    cfg.heartbeat = value;
+    write_heartbeat(0);
+    @(negedge clk);
+    write_heartbeat(value);
   endtask
 
   // Stimulus: random walks of the three machines, regroup pulses, limit changes
@@ -197,8 +205,14 @@ module tb_pdl_observer;
       if ($urandom_range(5000) == 0) begin
         stat.regroup = 0;
         set_heartbeat($urandom_range(3) == 0 ? 0 : $urandom_range(64, 300));
+      end else if ($urandom_range(1500) == 0) begin
+        // Same window written again
+        cfg.heartbeat_restart = 1;
+      end else begin
+        cfg.heartbeat_restart = 0;
       end
     end
+    cfg.heartbeat_restart = 0;
 
     // A regroup in the cycle the heartbeat would expire wins
     stat.regroup = 0;
@@ -218,6 +232,22 @@ module tb_pdl_observer;
       check(heartbeats == heartbeats_before, "heartbeat expired in the cycle of a regroup");
       repeat (60) @(negedge clk);
       check(heartbeats == heartbeats_before + 1, "heartbeat did not expire after the regroup");
+    end
+
+    // A write of the same window restarts the count, also in the cycle it would expire
+    stat.regroup = 0;
+    set_heartbeat(100);
+    begin
+      int unsigned heartbeats_before;
+      heartbeats_before = heartbeats;
+      repeat (60) @(negedge clk);
+      write_heartbeat(100);
+      repeat (99) @(negedge clk);
+      write_heartbeat(100);
+      repeat (98) @(negedge clk);
+      check(heartbeats == heartbeats_before, "heartbeat expired after a HEARTBEAT write");
+      repeat (5) @(negedge clk);
+      check(heartbeats == heartbeats_before + 1, "heartbeat did not expire after the write");
     end
 
     repeat (5) @(negedge clk);

@@ -226,6 +226,7 @@ module tb_pdl_regs;
       value.timer_limit[timer] = model_rw[12'h030+4*timer][15:0];
     end
     value.heartbeat = model_rw[12'h048];
+    value.heartbeat_restart = 1'b0;
     value.selftest_expect = {model_rw[12'h090], model_rw[12'h08C]};
     value.cst_entry = model_rw[12'h0A0][2:0];
     for (int region = 0; region < NUM_REGIONS; region++) begin
@@ -236,9 +237,19 @@ module tb_pdl_regs;
     return value;
   endfunction
 
-  // Command monitor: every command is one cycle, in the cycle after its access phase
+  // Configuration without the restart pulse
+  function automatic cfg_t cfg_setting(cfg_t value);
+    value.heartbeat_restart = 1'b0;
+    return value;
+  endfunction
+
+  // Command monitor: every command is one cycle, in the cycle after its access phase, and so
+  // is the heartbeat restart of a HEARTBEAT write
   cmd_t expected_cmds[int unsigned];
+  bit expected_restarts[int unsigned];
   int unsigned commands_seen;
+  int unsigned restarts_seen;
+  bit restart_due;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -250,6 +261,11 @@ module tb_pdl_regs;
       end else begin
         check(cmd == '0, $sformatf("command %h outside its cycle", cmd));
       end
+      restart_due = expected_restarts.exists(cycle);
+      check(cfg.heartbeat_restart == restart_due, $sformatf(
+            "heartbeat restart %0d, expected %0d", cfg.heartbeat_restart, restart_due));
+      if (cfg.heartbeat_restart) restarts_seen++;
+      expected_restarts.delete(cycle);
       check(rsp.pready, "PREADY low");
       if (!(req.psel && req.penable)) check(!rsp.pslverr, "PSLVERR outside an access phase");
     end
@@ -283,6 +299,7 @@ module tb_pdl_regs;
     expect_error = model_write(addr, data, strobe, command);
     access_cycle = cycle + (back_to_back ? 1 : 2);
     expected_cmds[access_cycle+1] = command;
+    if (!expect_error && {addr[11:2], 2'b00} == 12'h048) expected_restarts[access_cycle+1] = 1;
     apb_access(1, addr, data, strobe, read_data, slverr);
     check(slverr == expect_error, $sformatf(
           "write %h data %h strobe %b: PSLVERR %0d expected %0d",
@@ -293,7 +310,7 @@ module tb_pdl_regs;
           expect_error
           ));
     check(cycle == access_cycle + 1, "access took the wrong number of cycles");
-    check(cfg == model_cfg(), $sformatf("configuration after write %h", addr));
+    check(cfg_setting(cfg) == model_cfg(), $sformatf("configuration after write %h", addr));
   endtask
 
   task automatic read_check(input logic [11:0] addr);
@@ -482,6 +499,7 @@ module tb_pdl_regs;
 
     repeat (5) @(negedge clk);
     check(commands_seen > 100, $sformatf("only %0d commands seen", commands_seen));
+    check(restarts_seen > 10, $sformatf("only %0d heartbeat restarts seen", restarts_seen));
     $display("tb_pdl_regs: %0d commands", commands_seen);
     finish_unit("tb_pdl_regs");
   end
