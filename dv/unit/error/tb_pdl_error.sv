@@ -451,6 +451,7 @@ module tb_pdl_error;
   core_idx_t model_first_core;
   longint unsigned model_first_stamp;
   logic [NUM_ERR_SRC-1:0] model_sticky = '0;
+  core_mask_t model_outvoted = '0;
   logic [NUM_GROUPS-1:0] expect_safe;
   core_mask_t expect_isolate;
 
@@ -551,19 +552,32 @@ module tb_pdl_error;
     // Sticky status and first record
     // The fast flags show on the pins a cycle before the registered ones, so they are
     // recorded first, stamped with the fire cycle.
+    // A no-majority is recorded on its lowest live core. Cores isolated in the table or
+    // outvoted in an earlier cycle of this table are not live, unless no named core is.
     for (int source = 1; source < NUM_ERR_SRC; source++) begin
       if (fast[source] != '0) begin
         model_sticky[source] = 1'b1;
         if (!model_first_valid) begin
+          core_mask_t record_cores;
+          record_cores = fast[source];
+          if (source == ERR_NO_MAJORITY) begin
+            core_mask_t live;
+            live = ~model_outvoted;
+            for (int core = 0; core < NUM_CORES; core++) begin
+              if (table_value.core[core].isolated) live[core] = 1'b0;
+            end
+            if ((record_cores & live) != '0) record_cores = record_cores & live;
+          end
           model_first_valid  = 1;
           model_first_source = err_src_e'(source);
           model_first_stamp  = cycle;
           for (int core = NUM_CORES - 1; core >= 0; core--) begin
-            if (fast[source][core]) model_first_core = core_idx_t'(core);
+            if (record_cores[core]) model_first_core = core_idx_t'(core);
           end
         end
       end
     end
+    model_outvoted |= fast[ERR_OUTVOTE];
     total[ERR_MISMATCH] |= fast[ERR_MISMATCH];
     for (int source = 1; source < NUM_ERR_SRC; source++) begin
       if (total[source] != '0) begin
@@ -626,6 +640,7 @@ module tb_pdl_error;
   task automatic set_table(input group_table_t table_value);
     @(negedge clk);
     stat.table_q = free_table();
+    model_outvoted = '0;
     repeat (2) @(negedge clk);
     stat.table_q = table_value;
     enable_comb  = group_entries(table_value);
@@ -988,6 +1003,43 @@ module tb_pdl_error;
       fire();
       check_outcome("mismatch in the degraded triple");
       check(seen_safe == 2'b01, "mismatch in a degraded triple must reach the safe state");
+      clear_all();
+    end
+
+    // No majority after an outvote: the record names the lowest live member, whether the
+    // table shows the isolation yet or not
+    for (int gap = 1; gap <= 6; gap += 5) begin
+      group_table_t table_value;
+      table_value = free_table();
+      add_group(table_value, 0, 4'b0111, GROUP_LOCKED);
+      set_table(table_value);
+      clear_stage();
+      stage_flag(UNIT_NAMED, ERR_OUTVOTE, 4'b0001);
+      fire();
+      repeat (gap - 1) @(negedge clk);
+      if (gap > 1) begin
+        check(stat.table_q.core[0].isolated, "stand-in did not isolate core 0");
+      end
+      clear_stage();
+      stage_flag(UNIT_VOTER, ERR_NO_MAJORITY, 4'b0111);
+      model_first_valid = 0;
+      fork
+        fire();
+        begin
+          cmd_t value;
+          value = '0;
+          value.first_clear = 1'b1;
+          cmd = value;
+          @(negedge clk);
+          cmd = '0;
+        end
+      join
+      // The outvote's isolation comes after this fire when the gap is one cycle
+      if (gap == 1) expect_isolate |= 4'b0001;
+      check_outcome($sformatf("no majority %0d cycles after an outvote", gap));
+      check(err_stat.first_source == ERR_NO_MAJORITY && err_stat.first_core == 2'd1, $sformatf(
+            "no majority %0d cycles after an outvote: first %0d core %0d, expected core 1", gap,
+            err_stat.first_source, err_stat.first_core));
       clear_all();
     end
 
