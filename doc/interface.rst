@@ -951,16 +951,21 @@ Shadow and active settings
 --------------------------
 
 The region registers are a shadow set. The frame decides with an active set, which is a
-copy taken as follows. Writing 1 to FW_CTRL.PENDING requests a copy. The shadow set is
-copied at the end of the first cycle in which PENDING is set and either no group exists
-or a group boundary occurs. PENDING reads 0 from the next cycle. The group boundaries are
-a new group's release (slot 0 leaving warm reset), an exit's last release and a group's
-entry into the safe state. Without PENDING a boundary copies nothing.
+copy taken as follows. Writing 1 to FW_CTRL.PENDING requests a copy. Like any register
+write it takes effect at the end of the access phase, so PENDING is set from the next
+cycle. The shadow set is copied at the end of the first cycle in which PENDING is set and
+either no group exists or a group boundary occurs. PENDING reads 0 from the next cycle.
+The group boundaries are a new group's release (slot 0 leaving warm reset), an exit's last
+release and a group's entry into the safe state. Without PENDING a boundary copies nothing.
+For example, with no group, PENDING written in an access phase in cycle a is copied at the
+end of cycle a+1, and a write handed over in cycle a+1 or later is decided by the new set.
 
 While PENDING is set, a write to any region register gets PSLVERR and is ignored. An AXI
 write handed over by a core in the cycle of the copy or later is decided by the new set,
 and one handed over three or more cycles earlier by the old set. For the two cycles in
-between either set can decide.
+between either set can decide. The decision is tied to the cycle of the handover. A write
+keeps it however long it then waits in the port, for example while the interconnect holds
+AWREADY low, so a copy made during the wait changes neither its refusal nor its forwarding.
 
 Integrity of the decision
 -------------------------

@@ -1,5 +1,6 @@
 // Firewall region sets. APB writes the shadow set; FW_CTRL.PENDING asks for a copy into the
-// active set, made in the next cycle while no group exists and otherwise at the next group
+// active set. The commit pulse is the first cycle of PENDING, so the copy is made at the end
+// of that cycle while no group exists or a boundary occurs, and otherwise at the next group
 // boundary. Each active region keeps the parity it had at the copy, and a mismatch refuses
 // every free-port write until the next copy.
 module pdl_firewall
@@ -22,9 +23,11 @@ module pdl_firewall
 
   // Commit
   logic pending_q;
+  logic pending;
   logic copy;
 
-  assign copy = pending_q && (!seq_fw_group_exists_i || seq_fw_boundary_i);
+  assign pending = pending_q || regs_fw_commit_i;
+  assign copy = pending && (!seq_fw_group_exists_i || seq_fw_boundary_i);
 
   // Active set and its parity
   fw_region_t [NUM_REGIONS-1:0] active_q;
@@ -47,7 +50,7 @@ module pdl_firewall
       parity_q <= '0;
       parity_error_q <= 1'b0;
     end else begin
-      pending_q <= !copy && (pending_q || regs_fw_commit_i);
+      pending_q <= !copy && pending;
       if (copy) begin
         active_q <= regs_fw_cfg_i.shadow;
         for (int unsigned region = 0; region < NUM_REGIONS; region++) begin

@@ -71,6 +71,20 @@ module pdl_fw_stage
     end
   end
 
+  // First cycle of a captured AW
+  // Both decision copies compare its bounds in this cycle and hold the result while it waits
+  // in the capture slot, so the active set of the cycle after the handover decides even if a
+  // firewall copy comes before the AW moves on.
+  logic capture_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_fresh_q <= 1'b0;
+    end else begin
+      capture_fresh_q <= capture_load && !flush_i;
+    end
+  end
+
   // Payload with its parity
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,6 +106,7 @@ module pdl_fw_stage
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .capture_i      (in_ready_o),
+      .fresh_i        (capture_fresh_q),
       .compare_i      (compare_load),
       .decide_i       (decide_load),
       .granule_i      (in_ax_i.addr[AXI_ADDR_W-1:12]),
@@ -107,6 +122,7 @@ module pdl_fw_stage
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .capture_i      (in_ready_o),
+      .fresh_i        (capture_fresh_q),
       .compare_i      (compare_load),
       .decide_i       (decide_load),
       .granule_i      (in_ax_i.addr[AXI_ADDR_W-1:12]),

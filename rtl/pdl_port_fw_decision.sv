@@ -2,7 +2,8 @@
 //
 // Each copy keeps its own captured granule, bound comparisons and decision flop, so the
 // two copies share only the stage enables and the active set. Instances are kept apart in
-// synthesis.
+// synthesis. The comparisons of a fresh capture are also held, so an AW that waits in the
+// capture slot moves on with the result against the set of the cycle after its handover.
 module pdl_port_fw_decision
   import pdl_pkg::*;
 #(
@@ -11,6 +12,7 @@ module pdl_port_fw_decision
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     capture_i,
+    input  logic     fresh_i,
     input  logic     compare_i,
     input  logic     decide_i,
     input  granule_t granule_i,
@@ -23,6 +25,8 @@ module pdl_port_fw_decision
 );
 
   granule_t granule_q;
+  logic [NUM_REGIONS-1:0] lower_held_q;
+  logic [NUM_REGIONS-1:0] upper_held_q;
   logic [NUM_REGIONS-1:0] lower_q;
   logic [NUM_REGIONS-1:0] upper_q;
   logic [NUM_REGIONS-1:0] lower_d;
@@ -65,13 +69,19 @@ module pdl_port_fw_decision
   // Comparison and decision registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lower_q    <= {NUM_REGIONS{COMPLEMENT}};
-      upper_q    <= {NUM_REGIONS{COMPLEMENT}};
-      decision_q <= COMPLEMENT;
+      lower_held_q <= {NUM_REGIONS{COMPLEMENT}};
+      upper_held_q <= {NUM_REGIONS{COMPLEMENT}};
+      lower_q      <= {NUM_REGIONS{COMPLEMENT}};
+      upper_q      <= {NUM_REGIONS{COMPLEMENT}};
+      decision_q   <= COMPLEMENT;
     end else begin
+      if (fresh_i) begin
+        lower_held_q <= lower_d;
+        upper_held_q <= upper_d;
+      end
       if (compare_i) begin
-        lower_q <= lower_d;
-        upper_q <= upper_d;
+        lower_q <= fresh_i ? lower_d : lower_held_q;
+        upper_q <= fresh_i ? upper_d : upper_held_q;
       end
       if (decide_i) decision_q <= decision_d;
     end

@@ -18,6 +18,7 @@ module pdl_port_checker
     input logic                           fw_in_valid,
     input logic                           fw_in_ready,
     input logic                           fw_fresh,
+    input logic                           fw_pop,
     input logic                           fw_allow_t,
     input logic                           fw_allow_c,
     input logic                           ar_fresh,
@@ -145,6 +146,55 @@ module pdl_port_checker
       if (fw_port_active_i != fw_active_q || fw_port_refuse_all_i != fw_refuse_all_q)
         fw_steady_q <= '0;
       else if (fw_steady_q != 8'hFF) fw_steady_q <= fw_steady_q + 8'd1;
+    end
+  end
+
+  // Firewall stage mirror
+  // An AW is judged on the active set of the cycle after its handover, so it goes stale when
+  // the set changes from the second cycle after the handover on. Each AW in the stage has a
+  // young bit for its first cycle and a stale bit, in stage order.
+  localparam int unsigned FW_DEPTH = 4;
+
+  logic fw_set_changed;
+  logic [FW_DEPTH-1:0] fw_young_q;
+  logic [FW_DEPTH-1:0] fw_stale_q;
+  logic [2:0] fw_count_q;
+  logic fw_head_stale;
+
+  assign fw_set_changed = fw_port_active_i != fw_active_q;
+  assign fw_head_stale  = fw_stale_q[0] || (fw_set_changed && !fw_young_q[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_young_q <= '0;
+      fw_stale_q <= '0;
+      fw_count_q <= '0;
+    end else if (sinking) begin
+      fw_young_q <= '0;
+      fw_stale_q <= '0;
+      fw_count_q <= '0;
+    end else begin
+      logic [FW_DEPTH-1:0] young;
+      logic [FW_DEPTH-1:0] stale;
+      logic [2:0] count;
+      young = '0;
+      stale = '0;
+      for (int unsigned i = 0; i < FW_DEPTH; i++) begin
+        stale[i] = fw_stale_q[i] || (fw_set_changed && !fw_young_q[i]);
+      end
+      count = fw_count_q;
+      if (fw_pop) begin
+        stale = stale >> 1;
+        count = count - 3'd1;
+      end
+      if (fw_in_valid && fw_in_ready && count < 3'(FW_DEPTH)) begin
+        young[count[1:0]] = 1'b1;
+        stale[count[1:0]] = 1'b0;
+        count = count + 3'd1;
+      end
+      fw_young_q <= young;
+      fw_stale_q <= stale;
+      fw_count_q <= count;
     end
   end
 
@@ -312,10 +362,17 @@ module pdl_port_checker
 
   region_write_stays :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
-      fw_fresh && fw_steady_q >= 8'd4 |-> !fw_port_refuse_all_i &&
-      !region_hit(
+      fw_fresh && fw_steady_q >= 8'd4 |-> !fw_port_refuse_all_i);
+
+  // A write whose set has not changed since it was judged must not lie in a region
+  region_write_judged :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      fw_fresh && !fw_head_stale |-> !region_hit(
       port_noc_req_o.aw.addr[AXI_ADDR_W-1:12]
   ));
+
+  fw_mirror_matches :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) (fw_count_q != '0) == fw_busy);
 
   write_waits_for_local_answer :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q) aw_fresh |-> !local_write_busy);
@@ -434,6 +491,7 @@ bind pdl_port pdl_port_checker u_pdl_port_checker (
     .fw_in_valid         (fw_in_valid),
     .fw_in_ready         (fw_in_ready),
     .fw_fresh            (fw_fresh),
+    .fw_pop              (fw_pop),
     .fw_allow_t          (fw_allow_t),
     .fw_allow_c          (fw_allow_c),
     .ar_fresh            (ar_fresh),

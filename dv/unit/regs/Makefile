@@ -9,6 +9,7 @@ include $(ROOT)/tools/tools.mk
 
 FILES := +incdir+$(ROOT)/dv/unit/common \
 	$(ROOT)/rtl/pdl_pkg.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/pdl_control.f)) \
+	$(ROOT)/rtl/pdl_port_fw_decision.sv $(ROOT)/rtl/pdl_fw_stage.sv \
 	$(ROOT)/dv/checkers/pdl_error_checker.sv $(ROOT)/dv/checkers/pdl_regs_checker.sv
 
 .PHONY: all sim verilator $(addprefix sim-,$(TESTS)) $(addprefix verilator-,$(TESTS))

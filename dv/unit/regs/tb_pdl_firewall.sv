@@ -1,4 +1,5 @@
-// Unit testbench of the firewall region sets behind the register block
+// Unit testbench of the firewall region sets behind the register block, with a port's
+// firewall stage deciding on the active set
 module tb_pdl_firewall;
   import pdl_pkg::*;
 
@@ -26,8 +27,167 @@ module tb_pdl_firewall;
       .fw_err_o             (fw_err)
   );
 
+  // Firewall stage of one free port
+  logic stage_in_valid;
+  logic stage_in_ready;
+  axi_ax_t stage_in_ax;
+  logic stage_out_valid;
+  logic stage_out_ready;
+  axi_ax_t stage_out_ax;
+  // The parity and window side bands pass through and are checked by the port testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  ax_par_t stage_out_par;
+  logic stage_out_window;
+  logic stage_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic stage_allow_t;
+  logic stage_allow_c;
+  logic stage_err_copy;
+
+  pdl_fw_stage u_stage (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .flush_i        (1'b0),
+      .in_valid_i     (stage_in_valid),
+      .in_ready_o     (stage_in_ready),
+      .in_ax_i        (stage_in_ax),
+      .in_par_i       ('0),
+      .in_window_i    (1'b0),
+      .out_valid_o    (stage_out_valid),
+      .out_ready_i    (stage_out_ready),
+      .out_ax_o       (stage_out_ax),
+      .out_par_o      (stage_out_par),
+      .out_window_o   (stage_out_window),
+      .allow_t_o      (stage_allow_t),
+      .allow_c_o      (stage_allow_c),
+      .fw_active_i    (active),
+      .fw_refuse_all_i(refuse_all),
+      .busy_o         (stage_busy),
+      .err_copy_o     (stage_err_copy)
+  );
+
+  // Stage model
+  // An AW is judged against the active set of the cycle after its handover, however long it
+  // then waits. While the parity error refuses everything the decision is not predicted.
+  typedef struct {
+    axi_ax_t ax;
+    int unsigned handed;
+    bit allow;
+    bit known;
+  } stage_txn_t;
+
+  stage_txn_t stage_queue[$];
+  bit stage_judge_due = 0;
+  bit stage_on = 0;
+  int unsigned stage_checked = 0;
+  int unsigned stage_refused = 0;
+  int unsigned stage_held = 0;
+  stage_txn_t stage_last;
+
+  function automatic bit region_hit(fw_region_t [NUM_REGIONS-1:0] regions, granule_t granule);
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      if (regions[region].enable && granule >= regions[region].base
+          && granule <= regions[region].limit) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && stage_on) begin
+      check(!stage_err_copy, "firewall stage copies disagree");
+      if (stage_out_valid) check(stage_allow_t != stage_allow_c, "decision rails not complementary");
+      if (refuse_all) begin
+        foreach (stage_queue[index]) stage_queue[index].known = 0;
+      end
+      if (stage_out_valid && stage_out_ready) begin
+        stage_txn_t txn;
+        check(stage_queue.size() != 0, "firewall stage gave an AW it was not handed");
+        txn = stage_queue.pop_front();
+        check(stage_out_ax == txn.ax, "firewall stage gave the AWs out of order");
+        if (txn.known) begin
+          check(stage_allow_t == txn.allow, $sformatf(
+                "AW of granule %h handed over in %0d: allow %0d, expected %0d", txn.ax.addr[39:12],
+                txn.handed, stage_allow_t, txn.allow));
+          stage_checked++;
+          if (!txn.allow) stage_refused++;
+          if (cycle > txn.handed + 4) stage_held++;
+        end
+        stage_last = txn;
+        stage_last.allow = stage_allow_t;
+      end
+      if (stage_judge_due) begin
+        stage_queue[$].allow = !region_hit(active.region, stage_queue[$].ax.addr[39:12]);
+        stage_judge_due = 0;
+      end
+      if (stage_in_valid && stage_in_ready) begin
+        stage_queue.push_back('{ax: stage_in_ax, handed: cycle, allow: 0, known: !refuse_all});
+        stage_judge_due = 1;
+      end
+    end
+  end
+
+  // Stage traffic: addresses mostly at the edges of the shadow and active regions, and
+  // stretches of full backpressure
+  bit stage_random = 0;
+  int unsigned stage_stall = 0;
+
+  function automatic axi_ax_t stage_pick();
+    axi_ax_t ax;
+    fw_region_t region;
+    ax = axi_ax_t'({$urandom, $urandom, $urandom});
+    region = $urandom_range(1) ? model_shadow[$urandom_range(15)] : model_active[$urandom_range(15)];
+    unique case ($urandom_range(4))
+      0: ax.addr[39:12] = region.base;
+      1: ax.addr[39:12] = region.limit;
+      2: ax.addr[39:12] = region.base - 1;
+      3: ax.addr[39:12] = region.limit + 1;
+      default: ;
+    endcase
+    return ax;
+  endfunction
+
+  always @(negedge clk) begin
+    if (stage_random) begin
+      if (!stage_in_valid || stage_in_ready) begin
+        stage_in_valid = $urandom_range(2) != 0;
+        stage_in_ax = stage_pick();
+      end
+      if (stage_stall != 0) begin
+        stage_stall--;
+        stage_out_ready = 0;
+      end else if ($urandom_range(60) == 0) begin
+        stage_stall = $urandom_range(5, 40);
+        stage_out_ready = 0;
+      end else begin
+        stage_out_ready = $urandom_range(3) != 0;
+      end
+    end
+  end
+
+  // Waits for the stage to empty under a ready output
+  task automatic stage_drain();
+    stage_in_valid  = 0;
+    stage_out_ready = 1;
+    repeat (6) @(negedge clk);
+    check(stage_queue.size() == 0, "firewall stage did not drain");
+  endtask
+
+  // Hands over one AW at this falling edge and returns at the next one
+  task automatic stage_hand(input granule_t granule, output int unsigned handed);
+    stage_in_valid = 1;
+    stage_in_ax = axi_ax_t'({$urandom, $urandom, $urandom});
+    stage_in_ax.addr[39:12] = granule;
+    #1 check(stage_in_ready, "firewall stage not ready");
+    handed = cycle;
+    @(negedge clk);
+    stage_in_valid = 0;
+  endtask
+
   // Model: shadow set from accepted writes, PENDING from commits, copy when no group exists
-  // or at a boundary
+  // or at a boundary. PENDING is set from the cycle after the FW_CTRL access phase, the cycle
+  // of the commit pulse, and FW_STATUS shows it from the cycle after that.
   fw_region_t [NUM_REGIONS-1:0] model_shadow;
   fw_region_t [NUM_REGIONS-1:0] model_active;
   bit model_pending;
@@ -53,7 +213,7 @@ module tb_pdl_firewall;
         check(active.parity[region] == ^active.region[region] || corrupted_set,
               "stored parity of a region");
       end
-      copy = model_pending && (!group_exists || boundary);
+      copy = (model_pending || cmd.fw_commit) && (!group_exists || boundary);
       if (copy) begin
         model_active = model_shadow;
         model_parity_error = 0;
@@ -132,6 +292,10 @@ module tb_pdl_firewall;
     model_parity_error = 0;
     copies = 0;
 
+    stage_in_valid = 0;
+    stage_in_ax = '0;
+    stage_out_ready = 1;
+
     // Reset state. We hold group_exists high across the reset so that a PENDING set by the
     // reset would stick until a boundary instead of clearing with a copy in the first cycle.
     group_exists = 1'b1;
@@ -174,7 +338,7 @@ module tb_pdl_firewall;
     check(!fw_stat.pending && active.region[3].limit == 28'h1FFF && active.region[3].enable,
           "boundary did not copy");
 
-    // PENDING without a group: copied in the next cycle
+    // PENDING without a group: copied at the end of the cycle after the access phase
     group_exists = 1'b0;
     shadow_write(7, 0, 32'h0ABC_D000);
     active_before = active;
@@ -190,12 +354,113 @@ module tb_pdl_firewall;
     @(negedge clk);
     req = '0;
     check(cmd.fw_commit, "commit pulse");
-    check(active == active_before, "copy active_before PENDING");
-    @(negedge clk);
-    check(fw_stat.pending && active == active_before, "PENDING not shown for one cycle");
+    check(active == active_before, "copy before PENDING");
     @(negedge clk);
     check(!fw_stat.pending && active.region[7].base == 28'h0ABC_D000, $sformatf(
-          "copy not in the cycle after PENDING (commit access in %0d)", commit_cycle));
+          "copy not at the end of the cycle after the access phase in %0d", commit_cycle));
+
+    // PENDING written in the cycle of a boundary: the boundary does not take it, and the
+    // copy waits for the next one
+    group_exists = 1'b1;
+    shadow_write(7, 0, 32'h0ABC_E000);
+    active_before = active;
+    @(negedge clk);
+    req.psel   = 1'b1;
+    req.pwrite = 1'b1;
+    req.paddr  = 12'h0C0;
+    req.pwdata = 32'h1;
+    req.pstrb  = 4'hF;
+    @(negedge clk);
+    req.penable = 1'b1;
+    boundary = 1'b1;
+    @(negedge clk);
+    req = '0;
+    boundary = 1'b0;
+    repeat (3) @(negedge clk);
+    check(fw_stat.pending && active == active_before, "boundary of the access phase copied");
+    pulse_boundary();
+    @(negedge clk);
+    check(!fw_stat.pending && active.region[7].base == 28'h0ABC_E000, "next boundary did not copy");
+
+    // PENDING written in the cycle before a boundary: the boundary of the commit pulse copies
+    shadow_write(7, 0, 32'h0ABC_F000);
+    active_before = active;
+    @(negedge clk);
+    req.psel   = 1'b1;
+    req.pwrite = 1'b1;
+    req.paddr  = 12'h0C0;
+    req.pwdata = 32'h1;
+    req.pstrb  = 4'hF;
+    @(negedge clk);
+    req.penable = 1'b1;
+    @(negedge clk);
+    req = '0;
+    boundary = 1'b1;
+    @(negedge clk);
+    boundary = 1'b0;
+    check(!fw_stat.pending && active.region[7].base == 28'h0ABC_F000,
+          "boundary in the first cycle of PENDING did not copy");
+
+    // An AW handed over before the copy keeps the old set's decision while it waits in a
+    // stalled stage, and one handed over in the copy cycle or later gets the new set's
+    stage_on = 1;
+    begin
+      granule_t granule;
+      int unsigned handed[4];
+      int unsigned copy_cycle;
+      group_exists = 1'b0;
+      granule = 28'h0ABC_F777;
+      shadow_write(7, 1, 32'h0ABC_FFFF);
+      shadow_write(7, 2, 32'h1);
+      check(!region_hit(active.region, granule), "granule protected before the copy");
+      @(negedge clk);
+      stage_out_ready = 0;
+      stage_hand(granule, handed[0]);
+      req.psel   = 1'b1;
+      req.pwrite = 1'b1;
+      req.paddr  = 12'h0C0;
+      req.pwdata = 32'h1;
+      req.pstrb  = 4'hF;
+      stage_hand(granule, handed[1]);
+      req.penable = 1'b1;
+      // The stage is full behind this one, so it waits in the capture slot
+      stage_hand(granule, handed[2]);
+      req = '0;
+      copy_cycle = cycle;
+      check(cmd.fw_commit, "commit pulse of the stage case");
+      #1 check(!stage_in_ready, "firewall stage not full");
+      repeat (10) @(negedge clk);
+      check(region_hit(active.region, granule), "granule not protected after the copy");
+      stage_out_ready = 1;
+      @(negedge clk);
+      stage_out_ready = 0;
+      stage_hand(granule, handed[3]);
+      stage_out_ready = 1;
+      repeat (8) @(negedge clk);
+      check(stage_queue.size() == 0, "stage case did not drain");
+      check(handed[2] == copy_cycle - 1 && stage_held >= 3, "stage case did not wait");
+      check(stage_last.handed == handed[3] && !stage_last.allow,
+            "AW handed over after the copy was not refused");
+      stage_drain();
+
+      // Handed over in the copy cycle itself
+      shadow_write(7, 2, 32'h0);
+      @(negedge clk);
+      req.psel   = 1'b1;
+      req.pwrite = 1'b1;
+      req.paddr  = 12'h0C0;
+      req.pwdata = 32'h1;
+      req.pstrb  = 4'hF;
+      @(negedge clk);
+      req.penable = 1'b1;
+      @(negedge clk);
+      req = '0;
+      check(cmd.fw_commit, "commit pulse of the copy cycle case");
+      stage_hand(granule, handed[0]);
+      stage_drain();
+      check(stage_last.handed == handed[0] && stage_last.allow,
+            "AW handed over in the copy cycle was not decided by the new set");
+    end
 
     // Group forming while pending
     group_exists = 1'b1;
@@ -231,7 +496,8 @@ module tb_pdl_firewall;
       check(!refuse_all, "copy did not clear the parity error");
     end
 
-    // Random traffic
+    // Random traffic, with AWs through the stage
+    stage_random = 1;
     repeat (3000) begin
       unique case ($urandom_range(
           9
@@ -260,9 +526,15 @@ module tb_pdl_firewall;
       endcase
     end
 
+    stage_random = 0;
+    stage_drain();
     repeat (5) @(negedge clk);
     check(copies > 100, $sformatf("only %0d copies", copies));
-    $display("tb_pdl_firewall: %0d copies", copies);
+    check(stage_checked > 1000 && stage_refused > 100 && stage_held > 100, $sformatf(
+          "stage decisions: %0d checked, %0d refused, %0d held", stage_checked, stage_refused,
+          stage_held));
+    $display("tb_pdl_firewall: %0d copies, stage decisions %0d checked, %0d refused, %0d held",
+             copies, stage_checked, stage_refused, stage_held);
     finish_unit("tb_pdl_firewall");
   end
 
