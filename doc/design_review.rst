@@ -105,7 +105,7 @@ found by the tests that the R3 review asked for.
        sequencer's masks and reset counter. Buffer entries carry parity and their index,
        each port checks outgoing parity, and the forward is gated by both decision rails.
        Controls that can let a request out are formed from both table copies.
-     - fault simulation of the netlist (not yet built, see the README known issues)
+     - make faultsim (target missed, see the README known issues)
    * - DR-11
      - In a triple, member 2 diverges and member 0 diverges one cycle later. The voter
        still counts member 2, pushes member 1's request as agreed by the faulty member 2
@@ -301,12 +301,18 @@ found by the tests that the R3 review asked for.
        handshakes from its decode.
      - make synth, top_reset_warm, top_dr06_group_warm_reset, top_dr07_barrier_reset
    * - R3-10
-     - The random test found five faults: a HEARTBEAT write did not restart the heartbeat
-       count; ERR_FIRST of a no-majority named the outvoted port owner; a free core's write
-       handed over in the cycle of a firewall copy was decided by the old set, and one held
-       in a stalled firewall stage by the new set; a pair's SUCCESS exit answer was given in
-       the cycle after a mismatch and released the leader.
+     - The random test found five faults. A HEARTBEAT write did not restart the heartbeat
+       count. ERR_FIRST of a no-majority named the outvoted port owner. A free core's write
+       handed over in the cycle of a firewall copy was decided by the old set, because the
+       copy came a cycle late, and a write held in a stalled firewall stage was decided by
+       the new set. A pair's SUCCESS exit answer was given in the cycle after a mismatch and
+       released the leader.
      - serious
-     - See the README's known issues for those not fixed.
+     - The register block gives the observer a restart pulse on every HEARTBEAT write. The
+       first-error record names the lowest member still voting. The copy is made at the end
+       of the cycle after the PENDING write, and each firewall stage keeps the bound
+       comparisons of the cycle after handover with the address. The exit-answer case is
+       not fixed; after the other fixes its seed no longer reaches it (README known issues).
      - top_random_heartbeat, top_random_no_majority_core, top_random_fw_copy,
-       top_random_fw_stage, top_random_exit_error
+       top_random_fw_stage, top_random_exit_error, unit_observer, unit_regs, unit_error,
+       unit_firewall
