@@ -28,8 +28,8 @@ typedef enum int {
 localparam int unsigned NUM_RANDOM_EVENTS = 22;
 
 // Event kinds drawn unless +EVENTS gives another mask, one bit per kind. HEARTBEAT writes are
-// drawn only by top_random_heartbeat, because the frame does not restart the heartbeat count
-// on a write.
+// drawn only by top_random_heartbeat, which keeps the seeds of the other runs on the draws
+// they were chosen for.
 localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 22'h3D_FFFF;
 
 // One event, drawn once per event
