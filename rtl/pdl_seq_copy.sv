@@ -56,13 +56,17 @@ module pdl_seq_copy
       .obs_seq_i           (obs_seq_i),
       .state_o             (state_d),
       .event_o             (event_o),
-      .late_o              (late_d)
+      .late_o              (late_d),
+      // verilator lint_off PINCONNECTEMPTY
+      .carried_o           ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // The same step without this cycle's EXIT and R handshakes of the cores, once for each
   // value of the voted path's busy flag. All three arrive late from the pins, so the decode
   // starts from early signals only and the busy flag picks one of two patched decodes.
   seq_state_t [1:0] early_d;
+  carried_t   [1:0] early_carried;
   seq_ctrl_t  [1:0] early_ctrl;
 
   for (genvar busy = 0; busy < 2; busy++) begin : gen_early
@@ -82,11 +86,18 @@ module pdl_seq_copy
         // verilator lint_off PINCONNECTEMPTY
         .state_o             (early_d[busy]),
         .event_o             (),
-        .late_o              ()
+        .late_o              (),
         // verilator lint_on PINCONNECTEMPTY
+        .carried_o           (early_carried[busy])
     );
 
-    assign early_ctrl[busy] = seq_patch(seq_decode(early_d[busy]), early_d[busy], late_d, 1'(busy));
+    assign early_ctrl[busy] = seq_patch(
+        seq_decode_carried(early_d[busy], early_carried[busy]),
+        early_d[busy],
+        early_carried[busy],
+        late_d,
+        1'(busy)
+    );
   end
 
   seq_ctrl_t ctrl_d;

@@ -24,7 +24,8 @@ module pdl_seq_next
     input  obs_seq_t                   obs_seq_i,
     output seq_state_t                 state_o,
     output seq_event_t                 event_o,
-    output seq_late_t                  late_o
+    output seq_late_t                  late_o,
+    output carried_t                   carried_o
 );
 
   seq_state_t q;
@@ -599,8 +600,32 @@ module pdl_seq_next
     end
   end
 
+  // Carried ports of the next state, formed from the current state and the dissolves without
+  // going through the group machines. It equals carried_of(state_o).
+  carried_t carried_d;
+
+  always_comb begin
+    carried_d = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      core_idx_t port;
+      logic alive;
+      port = q.table_q.group[g].port;
+      alive = q.table_q.group[g].state != GROUP_NONE && !dissolving[g] &&
+          !(q.table_q.group[g].state == GROUP_SAFE && err_seq_i.safe_release[g]);
+      if (form && form_group == 1'(g)) begin
+        port  = lowest(q.accepted);
+        alive = 1'b1;
+      end
+      if (alive && !d.released[port]) begin
+        carried_d.port[port]  = 1'b1;
+        carried_d.group[port] = 1'(g);
+      end
+    end
+  end
+
   assign state_o = d;
   assign event_o = ev;
   assign late_o  = '{leaving: leaving, dissolving: dissolving, granted: granted, started: started};
+  assign carried_o = carried_d;
 
 endmodule

@@ -48,6 +48,12 @@ package pdl_seq_pkg;
     win_status_t [NUM_CORES-1:0] status;
   } seq_ctrl_t;
 
+  // Ports that carry a group
+  typedef struct packed {
+    core_mask_t port;
+    logic [NUM_CORES-1:0] group;
+  } carried_t;
+
   // Decisions of one cycle
   typedef struct packed {
     win_rsp_t [NUM_CORES-1:0] answer;
@@ -128,10 +134,28 @@ package pdl_seq_pkg;
     return mask;
   endfunction
 
-  // Datapath controls of a state, registered by each copy
-  // The decode reads the table, the join state and the step counters only
+  // Ports that carry a group, and the group each carries
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic seq_ctrl_t seq_decode(seq_state_t state);
+  function automatic carried_t carried_of(seq_state_t state);
+    carried_t carried;
+    carried = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (state.table_q.group[g].state != GROUP_NONE &&
+          !state.released[state.table_q.group[g].port]) begin
+        carried.port[state.table_q.group[g].port]  = 1'b1;
+        carried.group[state.table_q.group[g].port] = 1'(g);
+      end
+    end
+    return carried;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Datapath controls of a state, registered by each copy
+  // The decode reads the table, the join state and the step counters only. The copies form
+  // the carried ports of the next state apart, from the current state, so that the group
+  // machines' next-state logic stays off the port and source decode.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seq_ctrl_t seq_decode_carried(seq_state_t state, carried_t carried_ports);
     seq_ctrl_t ctrl;
     logic frame_busy;
     core_mask_t carried;
@@ -139,16 +163,8 @@ package pdl_seq_pkg;
 
     ctrl = '0;
     frame_busy = state.frame_step != FRAME_STEP_DONE;
-
-    carried = '0;
-    carried_group = '0;
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if (state.table_q.group[g].state != GROUP_NONE &&
-          !state.released[state.table_q.group[g].port]) begin
-        carried[state.table_q.group[g].port] = 1'b1;
-        carried_group[state.table_q.group[g].port] = 1'(g);
-      end
-    end
+    carried = carried_ports.port;
+    carried_group = carried_ports.group;
 
     // Cores
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
@@ -271,6 +287,10 @@ package pdl_seq_pkg;
     return ctrl;
   endfunction
 
+  function automatic seq_ctrl_t seq_decode(seq_state_t state);
+    return seq_decode_carried(state, carried_of(state));
+  endfunction
+
   // Controls of the next state from the decode of its early part and the late decisions
   //
   // The early state is the next state as if no core had an EXIT or R handshake in this
@@ -278,7 +298,8 @@ package pdl_seq_pkg;
   // dissolve a group, so we patch the few controls these change instead of decoding the
   // whole table after them. The result equals seq_decode of the full next state in every
   // state with disjoint groups.
-  function automatic seq_ctrl_t seq_patch(seq_ctrl_t early_ctrl, seq_state_t early, seq_late_t late,
+  function automatic seq_ctrl_t seq_patch(seq_ctrl_t early_ctrl, seq_state_t early,
+                                          carried_t early_carried, seq_late_t late,
                                           logic vote_busy = 1'b0);
     seq_ctrl_t ctrl;
     logic frame_busy;
@@ -290,16 +311,8 @@ package pdl_seq_pkg;
 
     ctrl = early_ctrl;
     frame_busy = early.frame_step != FRAME_STEP_DONE;
-
-    carried = '0;
-    carried_group = '0;
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if (early.table_q.group[g].state != GROUP_NONE &&
-          !early.released[early.table_q.group[g].port]) begin
-        carried[early.table_q.group[g].port] = 1'b1;
-        carried_group[early.table_q.group[g].port] = 1'(g);
-      end
-    end
+    carried = early_carried.port;
+    carried_group = early_carried.group;
 
     leaving = '0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
