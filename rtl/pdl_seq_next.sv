@@ -353,6 +353,8 @@ module pdl_seq_next
       logic [2:0] lead_slot;
       logic lead_now;
       logic [1:0] since_now;
+      core_mask_t staying;
+      core_mask_t due;
       logic busy;
       logic safe;
 
@@ -410,27 +412,26 @@ module pdl_seq_next
           if (q.exit_success[g]) begin
             // Exit tail: each member leaves in the cycle after it takes the answer, the
             // lowest slot first and every further slot its slot distance later
+            // The R handshakes come late, so everything else is settled first and they
+            // only gate the members that are due
             lead = lowest(members);
             lead_slot = {1'b0, slot_in(q.formed[g], entry.size, 32'(lead))};
-            lead_now = q.exit_lead[g] || core_seq_rfire_i[lead];
             since_now = q.exit_lead[g] ? q.exit_since[g] : 2'd0;
+            staying = members & ~q.released;
             for (int unsigned c = 0; c < NUM_CORES; c++) begin
               logic [2:0] distance;
               distance = {1'b0, slot_in(q.formed[g], entry.size, c)} - lead_slot;
-              if (members[c] && !q.released[c] && core_seq_rfire_i[c] && lead_now &&
-                  {1'b0, since_now} >= distance) begin
-                leaving[g][c] = 1'b1;
-              end
+              due[c] = staying[c] && {1'b0, since_now} >= distance;
             end
+            lead_now = q.exit_lead[g] || core_seq_rfire_i[lead];
             // A safe request in the cycle of the last release keeps the group and takes
             // back this cycle's releases
+            if (!safe && lead_now) leaving[g] = due & core_seq_rfire_i;
             in_tail[g] = !safe;
             tail_lead[g] = lead_now;
             tail_since[g] = since_now;
             started[g] = !q.exit_lead[g] && lead_now && !safe;
-            if (safe) begin
-              leaving[g] = '0;
-            end else if ((members & ~(q.released | leaving[g])) == '0) begin
+            if (!safe && (staying & ~leaving[g]) == '0) begin
               dissolving[g] = 1'b1;
               dissolved_members[g] = members;
             end
