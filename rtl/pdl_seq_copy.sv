@@ -92,7 +92,9 @@ module pdl_seq_copy
     );
 
     assign early_ctrl[busy] = seq_patch(
-        seq_decode_carried(early_d[busy], early_carried[busy]),
+        seq_decode_carried(
+            early_d[busy], early_carried[busy]
+        ),
         early_d[busy],
         early_carried[busy],
         late_d,

@@ -421,7 +421,7 @@ module pdl_seq_next
             for (int unsigned c = 0; c < NUM_CORES; c++) begin
               logic [2:0] distance;
               distance = {1'b0, slot_in(q.formed[g], entry.size, c)} - lead_slot;
-              due[c] = staying[c] && {1'b0, since_now} >= distance;
+              due[c]   = staying[c] && {1'b0, since_now} >= distance;
             end
             lead_now = q.exit_lead[g] || core_seq_rfire_i[lead];
             // A safe request in the cycle of the last release keeps the group and takes
@@ -624,9 +624,15 @@ module pdl_seq_next
     end
   end
 
+  assign carried_o = carried_d;
+
   assign state_o = d;
   assign event_o = ev;
-  assign late_o  = '{leaving: leaving, dissolving: dissolving, granted: granted, started: started};
-  assign carried_o = carried_d;
+  assign late_o = '{
+          leaving: leaving,
+          dissolving: dissolving,
+          granted: granted,
+          started: started
+      };
 
 endmodule
