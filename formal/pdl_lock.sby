@@ -25,11 +25,11 @@ bounded: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-copies: read_slang -DFORMAL -DLOCK_COPIES pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
-join: read_slang -DFORMAL -DLOCK_JOIN_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
-exit: read_slang -DFORMAL -DLOCK_EXIT_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
-bounded: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
-cover: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+copies: read_slang -DFORMAL -DLOCK_COPIES pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+join: read_slang -DFORMAL -DLOCK_JOIN_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+exit: read_slang -DFORMAL -DLOCK_EXIT_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+bounded: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
+cover: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 prep -top pdl_lock_harness
 
 [files]
@@ -40,5 +40,6 @@ prep -top pdl_lock_harness
 ../rtl/pdl_seq_next.sv
 ../rtl/pdl_seq_copy.sv
 ../rtl/pdl_sequencer.sv
+pdl_lock_table_pkg.sv
 pdl_lock_props.sv
 pdl_lock_harness.sv

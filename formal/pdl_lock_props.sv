@@ -2,6 +2,7 @@
 module pdl_lock_props
   import pdl_pkg::*;
   import pdl_seq_pkg::*;
+  import pdl_lock_table_pkg::*;
 (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -120,6 +121,14 @@ module pdl_lock_props
 `ifdef LOCK_COPIES
   copies_match :
   assert property (@(posedge clk_i) !rst_ni || copies_same);
+
+  // Strengthening invariant of the induction
+  logic table_sound;
+
+  assign table_sound = table_rules(state_a_i) == '1;
+
+  table_consistent :
+  assert property (@(posedge clk_i) !rst_ni || table_sound);
 
   // Both rails always agree
   rails_agree :

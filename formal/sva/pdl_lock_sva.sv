@@ -2,6 +2,7 @@
 module pdl_lock_sva
   import pdl_pkg::*;
   import pdl_seq_pkg::*;
+  import pdl_lock_table_pkg::*;
 (
     input logic                             clk_i,
     input logic                             rst_ni,
@@ -19,7 +20,7 @@ module pdl_lock_sva
     input seq_ctrl_t                        stored_ctrl_b_i
 );
 
-  localparam int unsigned NUM_CHECKS = 4;
+  localparam int unsigned NUM_CHECKS = 5;
 
   int unsigned hits[NUM_CHECKS] = '{default: 0};
   int unsigned failures[NUM_CHECKS] = '{default: 0};
@@ -101,6 +102,7 @@ module pdl_lock_sva
       if (rise != '0) hits[1]++;
       if (fall != '0) hits[2]++;
       hits[3]++;
+      hits[4]++;
     end
   end
 
@@ -140,6 +142,14 @@ module pdl_lock_sva
   else begin
     failures[3]++;
     $error("sequencer copies differ");
+  end
+
+  // Strengthening invariant of the copy proof
+  table_consistent :
+  assert property (disable iff (!rst_ni) table_rules(state_a_i) == '1)
+  else begin
+    failures[4]++;
+    $error("group table rules broken: %b", table_rules(state_a_i));
   end
 
 endmodule
