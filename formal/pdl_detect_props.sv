@@ -26,8 +26,13 @@ module pdl_detect_props
 
   // Members of a triple, whose disagreements the voter reports instead
   function automatic logic in_triple(group_table_t table_value, int unsigned core);
-    return table_value.core[core].member &&
-        table_value.group[table_value.core[core].group_id].size == 2'd3;
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      if (table_value.group[group].state != GROUP_NONE && table_value.group[group].size == 2'd3
+          && table_value.group[group].members[core]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // An error naming a core lights its own port and, for a member, every member's port
@@ -85,8 +90,11 @@ module pdl_detect_props
   entry_mask_t core_2_q;
   core_mask_t [NUM_ENTRIES-1:0] lit_now;
   core_mask_t [NUM_ENTRIES-1:0] lit_q;
+  entry_mask_t triple_now;
+  entry_mask_t triple_q;
   entry_mask_t paired_now;
-  entry_mask_t paired_q;
+  entry_mask_t paired_1_q;
+  entry_mask_t paired_2_q;
 
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
     localparam int unsigned FIRST = entry_first(e);
@@ -97,7 +105,12 @@ module pdl_detect_props
         aligned[FIRST], aligned[SECOND]
     );
     assign lit_now[e] = lit_ports(table_i, FIRST) | lit_ports(table_i, SECOND);
-    assign paired_now[e] = !in_triple(table_i, FIRST) && !in_triple(table_i, SECOND);
+    assign triple_now[e] = in_triple(table_i, FIRST) || in_triple(table_i, SECOND);
+
+    // A triple's outputs are judged with the members of the cycles they were driven in, so an
+    // entry that reaches the compare in the cycle after its triple left the table is still
+    // voted. This is the last compare of a degraded triple, one cycle after its dissolve.
+    assign paired_now[e] = !triple_now[e] && !triple_q[e];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,14 +120,18 @@ module pdl_detect_props
       core_1_q <= '0;
       core_2_q <= '0;
       lit_q <= '0;
-      paired_q <= '0;
+      triple_q <= '0;
+      paired_1_q <= '0;
+      paired_2_q <= '0;
     end else begin
       matrix_1_q <= matrix_diverge;
       matrix_2_q <= matrix_1_q;
       core_1_q <= core_diverge;
       core_2_q <= core_1_q;
       lit_q <= lit_now;
-      paired_q <= paired_now;
+      triple_q <= triple_now;
+      paired_1_q <= paired_now;
+      paired_2_q <= paired_1_q;
     end
   end
 
@@ -125,8 +142,8 @@ module pdl_detect_props
     matrix_want = '0;
     core_want   = '0;
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-      if (matrix_2_q[e] && paired_q[e]) matrix_want = matrix_want | lit_q[e];
-      if (core_2_q[e] && paired_q[e]) core_want = core_want | lit_q[e];
+      if (matrix_2_q[e] && paired_2_q[e]) matrix_want = matrix_want | lit_q[e];
+      if (core_2_q[e] && paired_2_q[e]) core_want = core_want | lit_q[e];
     end
   end
 
@@ -137,7 +154,7 @@ module pdl_detect_props
   end
 
   // Pins two cycles after the matrix input, four after the leading core, for entries outside
-  // a triple in the cycle the pins are set
+  // a triple in the compare cycle and the one before
   for (genvar port = 0; port < NUM_CORES; port++) begin : g_port
     matrix_divergence_shown :
     assert property (@(posedge clk_i) !rst_ni || !matrix_want[port] || integrity_i[port] == 2'b00);

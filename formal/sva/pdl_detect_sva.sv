@@ -42,8 +42,13 @@ module pdl_detect_sva
   endfunction
 
   function automatic logic in_triple(group_table_t table_value, int unsigned core);
-    return table_value.core[core].member &&
-        table_value.group[table_value.core[core].group_id].size == 2'd3;
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      if (table_value.group[group].state != GROUP_NONE && table_value.group[group].size == 2'd3
+          && table_value.group[group].members[core]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic logic all_in_error(logic [NUM_CORES-1:0][1:0] pins, core_mask_t ports);
@@ -78,6 +83,8 @@ module pdl_detect_sva
   end
 
   core_mask_t [NUM_ENTRIES-1:0] lit_now;
+  entry_mask_t triple_now;
+  entry_mask_t triple_q;
   entry_mask_t paired_now;
   entry_mask_t matrix_diverge;
   entry_mask_t core_diverge;
@@ -96,11 +103,19 @@ module pdl_detect_sva
     end
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
       lit_now[e] = lit_ports(table_i, entry_first(e)) | lit_ports(table_i, entry_second(e));
-      paired_now[e] = !in_triple(table_i, entry_first(e)) && !in_triple(table_i, entry_second(e));
+      triple_now[e] = in_triple(table_i, entry_first(e)) || in_triple(table_i, entry_second(e));
+      // Still voted in the cycle after its triple left the table (last compare of a degraded
+      // triple after its dissolve)
+      paired_now[e] = !triple_now[e] && !triple_q[e];
       matrix_diverge[e] = enable_i[e] && desk_cmp_i[entry_first(e)] != desk_cmp_i[entry_second(e)];
       core_diverge[e] = age_q == 2'd2 && enable_i[e] &&
           bundles_differ(aligned[entry_first(e)], aligned[entry_second(e)]);
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) triple_q <= '0;
+    else triple_q <= triple_now;
   end
 
   always @(posedge clk_i) begin
@@ -114,22 +129,16 @@ module pdl_detect_sva
 
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
     matrix_divergence_shown :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) matrix_diverge[e] |-> ##2 !$past(
-        paired_now[e]
-    ) || all_in_error(
-        integrity_i, $past(lit_now[e])
-    ))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) matrix_diverge[e] && paired_now[e]
+        |-> ##2 all_in_error(integrity_i, $past(lit_now[e])))
     else begin
       failures[e]++;
       $error("entry %0d: matrix divergence not on the pins two cycles later", e);
     end
 
     core_divergence_shown :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) core_diverge[e] |-> ##2 !$past(
-        paired_now[e]
-    ) || all_in_error(
-        integrity_i, $past(lit_now[e])
-    ))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) core_diverge[e] && paired_now[e]
+        |-> ##2 all_in_error(integrity_i, $past(lit_now[e])))
     else begin
       failures[NUM_ENTRIES+e]++;
       $error("entry %0d: core divergence not on the pins four cycles after the leader", e);
