@@ -17,12 +17,15 @@ module pdl_vote_props
     input ax_par_t                    ar_push_par_i
 );
 
-  // Member bundles and live flags of the last two cycles, in slot order
+  // Member bundles of the last two cycles and live flags of the last four, in slot order
   core_cmp_t [MAX_SLOTS-1:0] slot_now;
   core_cmp_t [MAX_SLOTS-1:0] slot_1_q;
   core_cmp_t [MAX_SLOTS-1:0] slot_2_q;
   logic [MAX_SLOTS-1:0] live_1_q;
   logic [MAX_SLOTS-1:0] live_2_q;
+  logic [MAX_SLOTS-1:0] live_3_q;
+  logic [MAX_SLOTS-1:0] live_4_q;
+  logic [MAX_SLOTS-1:0] live_driven;
 
   always_comb begin
     for (int unsigned k = 0; k < MAX_SLOTS; k++) slot_now[k] = desk_cmp_i[ctrl_i.member[k]];
@@ -34,15 +37,24 @@ module pdl_vote_props
       slot_2_q <= '0;
       live_1_q <= '0;
       live_2_q <= '0;
+      live_3_q <= '0;
+      live_4_q <= '0;
     end else begin
       slot_1_q <= slot_now;
       slot_2_q <= slot_1_q;
       live_1_q <= ctrl_i.live;
       live_2_q <= live_1_q;
+      live_3_q <= live_2_q;
+      live_4_q <= live_3_q;
     end
   end
 
-  // A push is backed when two live members of the aligned cycle hold the same bundle and
+  // Slot k drove the aligned bundle 2-k cycles before it reached the deskew output, and it
+  // counts if it was live then. A member released in the exit tail after driving its last
+  // outputs still backs them.
+  assign live_driven = {live_2_q[2], live_3_q[1], live_4_q[0]};
+
+  // A push is backed when two members live at their drive cycles hold the same bundle and
   // that bundle carries the pushed beat
   logic aw_backed;
   logic w_backed;
@@ -54,7 +66,7 @@ module pdl_vote_props
     ar_backed = 1'b0;
     for (int unsigned j = 0; j < MAX_SLOTS; j++) begin
       for (int unsigned k = j + 1; k < MAX_SLOTS; k++) begin
-        if (live_2_q[j] && live_2_q[k] && slot_2_q[j] == slot_2_q[k]) begin
+        if (live_driven[j] && live_driven[k] && slot_2_q[j] == slot_2_q[k]) begin
           if (slot_2_q[j].bundle.req.aw_valid && slot_2_q[j].bundle.req.aw == aw_push_ax_i &&
               slot_2_q[j].par.payload.aw == aw_push_par_i) begin
             aw_backed = 1'b1;

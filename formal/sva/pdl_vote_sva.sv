@@ -71,6 +71,9 @@ module pdl_vote_sva
   core_cmp_t [MAX_SLOTS-1:0] slot_aligned;
   logic [MAX_SLOTS-1:0] live_1_q;
   logic [MAX_SLOTS-1:0] live_aligned;
+  logic [MAX_SLOTS-1:0] live_3_q;
+  logic [MAX_SLOTS-1:0] live_4_q;
+  logic [MAX_SLOTS-1:0] live_driven;
   logic [NUM_CHANNELS-1:0] backed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -79,13 +82,20 @@ module pdl_vote_sva
       slot_aligned <= '0;
       live_1_q <= '0;
       live_aligned <= '0;
+      live_3_q <= '0;
+      live_4_q <= '0;
     end else begin
       slot_1_q <= slot_now;
       slot_aligned <= slot_1_q;
       live_1_q <= ctrl_i.live;
       live_aligned <= live_1_q;
+      live_3_q <= live_aligned;
+      live_4_q <= live_3_q;
     end
   end
+
+  // Each slot counts if it was live when it drove the aligned bundle, 2-k cycles earlier
+  assign live_driven = {live_aligned[2], live_3_q[1], live_4_q[0]};
 
   always_comb begin
     for (int unsigned k = 0; k < MAX_SLOTS; k++) slot_now[k] = desk_cmp_i[ctrl_i.member[k]];
@@ -93,7 +103,7 @@ module pdl_vote_sva
       backed[ch] = 1'b0;
       for (int unsigned j = 0; j < MAX_SLOTS; j++) begin
         for (int unsigned k = j + 1; k < MAX_SLOTS; k++) begin
-          if (live_aligned[j] && live_aligned[k] && slot_aligned[j] == slot_aligned[k] &&
+          if (live_driven[j] && live_driven[k] && slot_aligned[j] == slot_aligned[k] &&
               channel_valid(
                   slot_aligned[j], ch
               ) && channel_beat(
