@@ -22,6 +22,7 @@ module pdl_apb_bfm
   task automatic transfer(input logic [11:0] addr, input logic write, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
     int unsigned waits;
+    logic ready;
     while (busy) @(posedge clk_i);
     busy = 1;
     req_o.paddr <= addr;
@@ -34,13 +35,18 @@ module pdl_apb_bfm
     @(posedge clk_i);
     req_o.penable <= 1;
     waits = 0;
+
+    // Sample the response on the falling edge. Read after the rising edge, it showed the value
+    // of the next cycle in Verilator, which resumes this task after the design's flops.
     do begin
+      @(negedge clk_i);
+      ready = rsp_i.pready;
+      rdata = rsp_i.prdata;
+      slverr = rsp_i.pslverr;
       @(posedge clk_i);
       waits++;
-    end while (rsp_i.pready !== 1'b1 && waits < 16);
+    end while (ready !== 1'b1 && waits < 16);
     if (waits != 1) tb_error($sformatf("APB access to %h took %0d wait states", addr, waits - 1));
-    rdata = rsp_i.prdata;
-    slverr = rsp_i.pslverr;
     last_access = cycle;
     req_o.psel <= 0;
     req_o.penable <= 0;
