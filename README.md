@@ -143,10 +143,13 @@ Each line is a test, target or feature that is not met or not built, with its re
   voted buffer's index the forced net is the detector's output, so the detectors themselves
   are exercised only in the unit testbenches. The reset and release timers cannot expire
   from the pins, and their tests force the observer's expiry pulse.
-- Under Verilator, which `make coverage` uses, the random runs failed on an APB
-  requester race: it read PRDATA after the rising edge that ended the access, which Verilator
-  orders after the design's flops. The requester now samples on the falling edge.
-  `make coverage` counts only passing runs and prints every failing one it leaves out.
+- Under Verilator, which `make coverage` uses, the 14 random runs (all `top_random_*`
+  seeds but seed 1 of `top_random_regroup`) fail, while all pass in the simulator. Debug
+  builds traced it to the APB requester of the testbench reading a CST_STATUS value one
+  cycle late under Verilator, so the model keeps two cores in a self-test that has ended
+  and later refuses a join the frame opens. Sampling the APB response on the falling edge
+  did not cure it: the runs still fail in the same cycles, and the race is not yet found.
+  `make coverage` counts only the 117 passing runs and prints the 14 it leaves out.
 - The random test keeps some races apart (self-test writes against join requests, triggers
   against exits and warm resets, SAFE_RELEASE against a forming group) and does not draw
   halt requests, WIN_BASE moves, illegal window bursts, `rst_ni` in mid-run or platform
