@@ -73,6 +73,7 @@ README.
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock and unlock rules undecided by PDR; bounded run without failure to step 34 of 88 | `make formal` |
 | join and leave protocol, four cores, one faulty requester | no error, no deadlock | 2 models pass (999,799 and 9,483,115 states) | `make model` |
+| CI from a clean clone with an empty HOME | passes | passes in 28 minutes on 8 shared cores | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean; the testbench with the rules waived in `dv/lint_tb.vlt` | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | fails: -36.0 ps worst setup slack, -207.5 ps total, in the synthesis static report; 124,560 cells (18,674 registers), area 16,949; hold before repair -68.9 ps, reported only (see known issues) | `make synth` |
