@@ -36,8 +36,17 @@ type
     exit_bit : array[core_t] of boolean;
     handed : array[core_t] of boolean;
     tail : boolean;
+    waiting : boolean;
     software : group_software_t;
-    diverged : boolean;
+  end;
+
+  -- a divergence owed to the error unit, judged and then reacted to
+  divergence_r : record
+    active : boolean;
+    judged : boolean;
+    group : group_t;
+    gone : boolean;
+    outvote : boolean;
   end;
 
 var
@@ -55,6 +64,7 @@ var
   accepted : array[core_t] of boolean;
 
   groups : array[group_t] of group_r;
+  divergence : divergence_r;
 
   -- environment faults left in this run
   faults_left : 0..1;
@@ -64,6 +74,7 @@ var
   rank : array[core_t] of rank_t;
   next_rank : rank_t;
   lock_ghost : array[core_t] of boolean;
+  unjudged : boolean;
 
 -- helpers
 
@@ -184,6 +195,15 @@ begin
   port[p].answer := a;
 end;
 
+procedure clear_divergence();
+begin
+  divergence.active := false;
+  divergence.judged := false;
+  undefine divergence.group;
+  divergence.gone := false;
+  divergence.outvote := false;
+end;
+
 procedure clear_group(g : group_t);
 begin
   groups[g].state := G_NONE;
@@ -196,8 +216,12 @@ begin
     groups[g].handed[c] := false;
   endfor;
   groups[g].tail := false;
+  groups[g].waiting := false;
   undefine groups[g].software;
-  groups[g].diverged := false;
+  -- an owed divergence outlives its group, and its reaction then finds no member
+  if divergence.active & divergence.group = g then
+    if divergence.judged then clear_divergence(); else divergence.gone := true; endif;
+  endif;
 end;
 
 procedure close_join();
@@ -251,6 +275,7 @@ begin
     groups[g].exit_bit[c] := false;
     groups[g].handed[c] := false;
   endfor;
+  groups[g].waiting := false;
   groups[g].software := GS_RUN;
 end;
 
@@ -391,15 +416,15 @@ begin
 
   -- exit decisions
   for g : group_t do
-    if groups[g].state = G_EXIT & !groups[g].tail then
+    if groups[g].state = G_EXIT & !groups[g].tail & !groups[g].waiting then
       p := groups[g].owner;
       all_bits := forall c : core_t do groups[g].live[c] -> groups[g].exit_bit[c] endforall;
       if all_bits & port[p].op = OP_EXIT & port[p].seen & port[p].answer = ANS_NONE &
          port[p].source = group_source(g) then
         if busy then
+          -- the group stays in EXIT until the answer has left the port
           answer(p, ANS_BUSY);
-          for c : core_t do groups[g].exit_bit[c] := false; endfor;
-          groups[g].state := G_LOCKED;
+          groups[g].waiting := true;
         else
           assert groups[g].software = GS_EXITING "exit granted without the members' consent";
           answer(p, ANS_SUCCESS);
@@ -413,6 +438,7 @@ end;
 -- a member leaves in the cycle after it consumed the answer
 procedure release_member(g : group_t; c : core_t);
 begin
+  assert groups[g].state = G_EXIT & groups[g].tail "member released outside its exit tail";
   groups[g].members[c] := false;
   groups[g].exit_bit[c] := false;
   member[c] := false;
@@ -435,13 +461,33 @@ begin
   if live_count(g) < 2 then
     flush_group_port(g);
     groups[g].state := G_SAFE;
+  elsif groups[g].tail & forall d : core_t do !groups[g].members[d] endforall then
+    -- the last member of an exit tail was isolated, not released
+    clear_group(g);
   endif;
   for p : core_t do lock_ghost[p] := lock_of(p); endfor;
+end;
+
+-- a member drove an output that differs from the others'
+procedure diverge(g : group_t);
+begin
+  if divergence.active then
+    assert divergence.group = g & !divergence.gone "second divergence while one of another group is owed";
+  else
+    unjudged := true;
+    divergence.active := true;
+    divergence.judged := false;
+    divergence.group := g;
+    divergence.gone := false;
+    -- judged with the live members of the cycle in which the output was driven
+    divergence.outvote := groups[g].size = 3 & live_count(g) = 3;
+  endif;
 end;
 
 startstate "frame reset"
 begin
   undefine faulty;
+  clear_divergence();
   for c : core_t do
     software[c] := SW_FREE;
     clear_port(c);
@@ -455,6 +501,7 @@ begin
     clear_group(g);
   endfor;
   close_join();
+  unjudged := false;
   faults_left := 1;
   joins_left := 2;
 end;
@@ -488,7 +535,7 @@ end;
 function exit_decides() : boolean;
 begin
   return exists g : group_t do
-    groups[g].state = G_EXIT & !groups[g].tail &
+    groups[g].state = G_EXIT & !groups[g].tail & !groups[g].waiting &
     port[groups[g].owner].op = OP_EXIT &
     (forall c : core_t do groups[g].live[c] -> groups[g].exit_bit[c] endforall)
   endexists;
@@ -498,11 +545,11 @@ end;
 -- the rotating pointer may stand anywhere when the barrier decides
 ruleset busy : boolean; pointer : core_t; apb_command : op_t do
   rule "sequencer cycle"
-    !isundefined(faulty) & (pointer = 0 | barrier_decides()) & (!busy | exit_decides()) &
     (apb_command = OP_NONE | apb_command = OP_REQ2 | apb_command = OP_REQ3) &
+    !isundefined(faulty) & (pointer = 0 | barrier_decides()) & (!busy | exit_decides()) &
     ((apb_command != OP_NONE & joins_left > 0) |
      (exists q : core_t do port[q].op != OP_NONE & !port[q].seen & port[q].answer = ANS_NONE endexists) |
-     (exists g : group_t do groups[g].state = G_EXIT & !groups[g].tail endexists))
+     (exists g : group_t do groups[g].state = G_EXIT & !groups[g].tail & !groups[g].waiting endexists))
   ==>
   begin
     sequencer_step(busy, pointer, apb_command);
@@ -541,7 +588,7 @@ ruleset o : op_t do
     port[faulty].op := o;
     port[faulty].source := port_source(faulty);
     for g : group_t do
-      if carries(faulty, g) then groups[g].diverged := true; endif;
+      if carries(faulty, g) then diverge(g); endif;
     endfor;
   end;
 end;
@@ -555,7 +602,7 @@ ruleset g : group_t do
   begin
     groups[g].exit_bit[faulty] := true;
     groups[g].state := G_EXIT;
-    if groups[g].software != GS_EXITING then groups[g].diverged := true; endif;
+    if groups[g].software != GS_EXITING then diverge(g); endif;
   end;
 end;
 
@@ -591,8 +638,13 @@ ruleset p : core_t do
           if a = ANS_SUCCESS then
             assert groups[g].tail "success without a tail";
             groups[g].software := GS_DONE;
-          elsif a = ANS_BUSY & groups[g].software = GS_EXITING then
-            groups[g].software := GS_RUN;
+          elsif a = ANS_BUSY then
+            -- the arrival bits clear and the group returns to LOCKED once BUSY has left
+            assert groups[g].waiting & groups[g].state = G_EXIT "BUSY left a group that was not waiting";
+            for c : core_t do groups[g].exit_bit[c] := false; endfor;
+            groups[g].waiting := false;
+            groups[g].state := G_LOCKED;
+            if groups[g].software = GS_EXITING then groups[g].software := GS_RUN; endif;
           endif;
         endif;
       endfor;
@@ -664,8 +716,10 @@ begin
   close_join();
 end;
 
+-- a divergence is judged within five cycles of its output and a new group's reset step
+-- comes later than that after its members' release
 rule "drain completes, reset step"
-  join_state = J_DRAIN
+  join_state = J_DRAIN & !(divergence.active & divergence.gone)
 ==>
 var g : group_t;
 var found : boolean;
@@ -695,7 +749,7 @@ begin
   groups[g].owner := slot_owner;
   groups[g].software := GS_RUN;
   groups[g].tail := false;
-  groups[g].diverged := false;
+  groups[g].waiting := false;
   for c : core_t do
     if accepted[c] then
       groups[g].members[c] := true;
@@ -763,17 +817,14 @@ ruleset g : group_t do
     groups[g].state := G_SAFE;
   end;
 
-  rule "divergence detected"
-    groups[g].diverged & groups[g].state != G_NONE & groups[g].state != G_SAFE
+  -- the faulty core's outputs are compared up to and including its answer cycle
+  rule "faulty member drives a divergent output"
+    !isundefined(faulty) & faults_left > 0 & !divergence.active & groups[g].members[faulty] &
+    (groups[g].state = G_LOCKED | groups[g].state = G_EXIT)
   ==>
   begin
-    if groups[g].size = 3 & live_count(g) = 3 & groups[g].live[faulty] & !groups[g].tail then
-      isolate_member(g, faulty);
-    else
-      flush_group_port(g);
-      groups[g].state := G_SAFE;
-    endif;
-    groups[g].diverged := false;
+    faults_left := faults_left - 1;
+    diverge(g);
   end;
 
   rule "APB SAFE_RELEASE"
@@ -790,6 +841,34 @@ ruleset g : group_t do
     clear_group(g);
     for p : core_t do lock_ghost[p] := lock_of(p); endfor;
   end;
+end;
+
+-- judgment and reaction are apart, so members may take their answer in between
+rule "divergence judged"
+  divergence.active & !divergence.judged
+==>
+begin
+  unjudged := false;
+  if divergence.gone then clear_divergence(); else divergence.judged := true; endif;
+end;
+
+rule "error reaction to a divergence"
+  divergence.active & divergence.judged
+==>
+var g : group_t;
+begin
+  g := divergence.group;
+  assert groups[g].state != G_NONE "reaction to a group that has dissolved";
+  if groups[g].state != G_SAFE then
+    if divergence.outvote then
+      -- a released core runs free and is not isolated
+      if groups[g].members[faulty] then isolate_member(g, faulty); endif;
+    else
+      flush_group_port(g);
+      groups[g].state := G_SAFE;
+    endif;
+  endif;
+  clear_divergence();
 end;
 
 ruleset c : core_t do
@@ -855,6 +934,44 @@ invariant "an arrival has its read held"
 invariant "lock indicators change only where allowed"
   forall p : core_t do lock_of(p) = lock_ghost[p] endforall;
 
+-- exit answers
+invariant "a BUSY answer waiting at the port keeps its group in EXIT"
+  forall g : group_t do
+    groups[g].waiting ->
+      (groups[g].state = G_EXIT & !groups[g].tail &
+       port[groups[g].owner].op = OP_EXIT & port[groups[g].owner].answer = ANS_BUSY &
+       port[groups[g].owner].source = group_source(g))
+  endforall;
+
+invariant "a BUSY answer at a group port belongs to a waiting group"
+  forall p : core_t do
+    (port[p].answer = ANS_BUSY & port[p].source != SRC_CORE) ->
+      exists g : group_t do port[p].source = group_source(g) & groups[g].waiting endexists
+  endforall;
+
+invariant "no join takes the cores of a waiting group"
+  forall g : group_t do
+    groups[g].waiting ->
+      (refused(3) &
+       forall c : core_t do
+         groups[g].members[c] ->
+           (member[c] & lock_of(c) & !eligible(c) & !call[c] & !arrived[c] & !accepted[c])
+       endforall)
+  endforall;
+
+-- divergences
+invariant "a divergence is dropped only once judged"
+  unjudged -> (divergence.active & !divergence.judged);
+
+invariant "an owed divergence keeps its group until judged"
+  (divergence.active & !divergence.gone) -> groups[divergence.group].state != G_NONE;
+
+invariant "a group in the safe state holds every member it has not released"
+  forall g : group_t do
+    groups[g].state = G_SAFE ->
+      forall c : core_t do groups[g].members[c] -> (member[c] & software[c] = SW_MEMBER) endforall
+  endforall;
+
 liveness "every window access ends and the join closes"
   join_state = J_IDLE & forall p : core_t do port[p].op = OP_NONE endforall;
 
@@ -871,3 +988,16 @@ cover "triple running as a voted pair"
   exists g : group_t do groups[g].state != G_NONE & groups[g].size = 3 & live_count(g) = 2 endexists;
 cover "safe state"
   exists g : group_t do groups[g].state = G_SAFE endexists;
+cover "BUSY answer waiting with its group in EXIT"
+  exists g : group_t do groups[g].waiting endexists;
+cover "divergence judged after its group dissolved"
+  divergence.active & divergence.gone;
+cover "member released between judgment and reaction"
+  divergence.judged &
+  exists c : core_t do
+    groups[divergence.group].live[c] & !groups[divergence.group].members[c]
+  endexists;
+cover "safe state after a member was released"
+  exists g : group_t do
+    groups[g].state = G_SAFE & exists c : core_t do groups[g].live[c] & !groups[g].members[c] endexists
+  endexists;
