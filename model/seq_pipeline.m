@@ -4,6 +4,9 @@ const
   NUM_CORES : 3;
   NUM_GROUPS : 2;
   RESET_LAST : 1;
+  -- make model checks one APB join size per run
+  OPEN_SIZE_FIRST : 2;
+  OPEN_SIZE_LAST : 3;
 
 type
   core_t : 0..NUM_CORES-1;
@@ -12,6 +15,7 @@ type
   step_t : 0..2;
   since_t : 0..3;
   count_t : 0..NUM_CORES;
+  entry_t : 0..2;
   rank_t : 1..NUM_CORES;
   size_t : 2..3;
 
@@ -21,8 +25,10 @@ type
   mode_t : enum { M_FREE, M_PAIR, M_VOTED, M_QUIET };
   beat_t : enum { R_NONE, R_STALE, R_ANSWER };
   answer_t : enum { A_NONE, A_REJECT, A_SUCCESS, A_BUSY, A_OKAY, A_SLVERR };
+  output_t : enum { O_NONE, O_OWED, O_FREE };
 
   core_mask_t : array[core_t] of boolean;
+  entry_mask_t : array[entry_t] of boolean;
 
   group_r : record
     state : group_state_t;
@@ -31,6 +37,7 @@ type
     port : core_t;
     formed : core_mask_t;
     exit_success : boolean;
+    exit_waiting : boolean;
     exit_lead : boolean;
     exit_since : since_t;
     rewarm : boolean;
@@ -66,6 +73,8 @@ var
   held : core_mask_t;
   exit_arrived : core_mask_t;
   released : core_mask_t;
+  tail_compare : entry_mask_t;
+  tail_group : group_t;
 
   -- registered decodes
   control : array[core_t] of control_r;
@@ -89,6 +98,7 @@ var
   reads : core_mask_t;
   finishing : core_mask_t;
   local_r : core_mask_t;
+  local_read : core_mask_t;
   beat_now : array[core_t] of beat_t;
   beats : array[core_t] of array[0..1] of beat_t;
 
@@ -105,6 +115,8 @@ var
   rank : array[core_t] of rank_t;
   next_rank : rank_t;
   lock_ghost : core_mask_t;
+  driven : array[core_t] of array[0..1] of output_t;
+  safe_seen : boolean;
 
 -- helpers
 
@@ -125,6 +137,11 @@ end;
 function none(m : core_mask_t) : boolean;
 begin
   return forall c : core_t do !m[c] endforall;
+end;
+
+function none_entry(m : entry_mask_t) : boolean;
+begin
+  return forall e : entry_t do !m[e] endforall;
 end;
 
 function slot_in(formed : core_mask_t; size : size_t; core : core_t) : slot_t;
@@ -161,6 +178,7 @@ begin
   undefine e.size;
   undefine e.port;
   e.exit_success := false;
+  e.exit_waiting := false;
   e.exit_lead := false;
   e.exit_since := 0;
   e.rewarm := false;
@@ -236,8 +254,69 @@ begin
   return control[p].mode = M_FREE & !control[p].warm_reset;
 end;
 
--- one join per run, from any pointer position
-ruleset start_pointer : core_t do
+-- compare entries of three cores: (0, 1), (0, 2) and (1, 2)
+function entry_first(e : entry_t) : core_t;
+begin
+  if e = 2 then return 1; else return 0; endif;
+end;
+
+function entry_second(e : entry_t) : core_t;
+begin
+  if e = 0 then return 1; else return 2; endif;
+end;
+
+function in_entry(e : entry_t; c : core_t) : boolean;
+begin
+  return entry_first(e) = c | entry_second(e) = c;
+end;
+
+-- a released slot-0 member keeps its tap until its last answer-cycle output is compared
+function aligned(g : group_t; c : core_t) : boolean;
+begin
+  return groups[g].members[c] &
+         (!released[c] |
+          (slot_in(groups[g].formed, groups[g].size, c) = 0 & groups[g].exit_since != 3));
+end;
+
+function group_enable(g : group_t; e : entry_t) : boolean;
+begin
+  return (groups[g].state = G_LOCKED | groups[g].state = G_EXIT |
+          (groups[g].state = G_RELEASE & groups[g].step = 2)) &
+         aligned(g, entry_first(e)) & aligned(g, entry_second(e));
+end;
+
+function compare_enable(e : entry_t) : boolean;
+begin
+  return tail_compare[e] | exists g : group_t do group_enable(g, e) endexists;
+end;
+
+-- what a core drives in this cycle, as the exit rules see it
+function output_now(c : core_t) : output_t;
+var g : group_t;
+begin
+  if member[c] then
+    g := group_id[c];
+    if groups[g].state = G_LOCKED | groups[g].state = G_EXIT then return O_OWED; endif;
+    return O_NONE;
+  endif;
+  if isolated[c] | control[c].warm_reset then return O_NONE; endif;
+  return O_FREE;
+end;
+
+-- the output of a core that meets the others at the compare in this cycle
+function output_compared(c : core_t) : output_t;
+begin
+  switch slot[c]
+  case 2:
+    return output_now(c);
+  case 1:
+    return driven[c][0];
+  else
+    return driven[c][1];
+  endswitch;
+end;
+
+-- one join per run, so the pointer starts at its reset value
 startstate "after the frame reset"
 begin
   for c : core_t do
@@ -265,12 +344,18 @@ begin
     reads[c] := false;
     finishing[c] := false;
     local_r[c] := false;
+    local_read[c] := false;
     beat_now[c] := R_NONE;
     beats[c][0] := R_NONE;
     beats[c][1] := R_NONE;
     undefine rank[c];
     lock_ghost[c] := false;
+    driven[c][0] := O_FREE;
+    driven[c][1] := O_FREE;
   endfor;
+  for e : entry_t do tail_compare[e] := false; endfor;
+  undefine tail_group;
+  safe_seen := false;
   for g : group_t do
     undefine groups[g];
     clear_group(groups[g]);
@@ -279,7 +364,7 @@ begin
   endfor;
   join_state := J_IDLE;
   undefine join_size;
-  pointer := start_pointer;
+  pointer := 0;
   drained := false;
   apb := OP_NONE;
   join_expire := false;
@@ -290,7 +375,6 @@ begin
   accesses_left := 1;
   undefine next_rank;
   decode();
-end;
 end;
 
 -- inputs of the cycle
@@ -333,12 +417,15 @@ ruleset p : core_t do
     if reads[p] then beat_now[p] := R_STALE; endif;
   end;
 
+  -- a local read answer leaves only once the port has no read at the interconnect, a
+  -- local write answer once it has no write there
   rule "source takes the local answer"
-    !event_used & local_r[p] & beat_now[p] = R_NONE
+    !event_used & local_r[p] & beat_now[p] = R_NONE & !(busy[p] & reads[p] = local_read[p])
   ==>
   begin
     event_used := true;
     local_r[p] := false;
+    local_read[p] := false;
     beat_now[p] := R_ANSWER;
   end;
 
@@ -385,7 +472,7 @@ ruleset p : core_t do
   end;
 end;
 
-ruleset n : size_t do
+ruleset n : OPEN_SIZE_FIRST..OPEN_SIZE_LAST do
   rule "APB writes JOIN_CMD"
     !event_used & apb = OP_NONE & joins_left > 0
   ==>
@@ -411,6 +498,7 @@ ruleset g : group_t do
     event_used := true;
     faults_left := faults_left - 1;
     safe[g] := true;
+    safe_seen := true;
   end;
 
   rule "APB SAFE_RELEASE"
@@ -476,7 +564,48 @@ var g_of : 0..NUM_GROUPS;
 var old_lock : core_mask_t;
 var lock_event : core_mask_t;
 var distance : 0..2;
+var outputs : array[core_t] of output_t;
+var read_hold : boolean;
+var since_next : since_t;
+var lead_next : slot_t;
+var leaving : core_mask_t;
+var slot_one_held : core_mask_t;
+var kept_tap : core_mask_t;
+var staying : core_mask_t;
+var new_tail : entry_mask_t;
+var a : core_t;
+var b : core_t;
 begin
+  -- compare of this cycle: every locked output of a member, never a free core's
+  for e : entry_t do
+    if compare_enable(e) then
+      assert output_compared(entry_first(e)) != O_FREE & output_compared(entry_second(e)) != O_FREE
+        "a free core's output is compared";
+    endif;
+    if tail_compare[e] then
+      for c : core_t do
+        if in_entry(e, c) & member[c] then
+          assert group_id[c] = tail_group "held compare entry taken by a new group";
+        endif;
+      endfor;
+      for g : group_t do
+        if g != tail_group then
+          assert !group_enable(g, e) "held compare entry enabled by another group";
+        endif;
+      endfor;
+    endif;
+  endfor;
+  for c : core_t do
+    outputs[c] := output_now(c);
+    -- the outputs before a group warm reset or a reaction are not owed
+    if !safe_seen & !isolated[c] & output_compared(c) = O_OWED &
+       !(member[c] & groups[group_id[c]].state != G_LOCKED & groups[group_id[c]].state != G_EXIT) then
+      assert exists e : entry_t do in_entry(e, c) & compare_enable(e) endexists
+        "a member's output up to its answer cycle is not compared";
+    endif;
+  endfor;
+  for e : entry_t do new_tail[e] := false; endfor;
+
   -- what each port could take in this cycle, with the drain and pair-exit holds
   for p : core_t do
     drain_hold[p] := control[p].drain & (forall c : core_t do control[c].drain -> !busy[c] endforall);
@@ -738,6 +867,30 @@ begin
         endfor;
         entry.exit_lead := lead_now;
         if lead_now & since_now != 3 then entry.exit_since := since_now + 1; endif;
+
+        -- a slot-1 member's answer-cycle output meets the others in the cycle after its
+        -- release, so its entries stay enabled for that cycle
+        if lead_now then since_next := entry.exit_since; else since_next := 1; endif;
+        lead_next := lead_slot;
+        for c : core_t do
+          leaving[c] := members[c] & !q_released[c] & released[c];
+          staying[c] := members[c] & !q_released[c];
+          slot_one_held[c] := staying[c] & slot_in(q_groups[g].formed, entry.size, c) = 1 &
+                     since_next + lead_next = 2;
+          kept_tap[c] := members[c] & slot_in(q_groups[g].formed, entry.size, c) = 0 &
+                         since_next != 3;
+        endfor;
+        if !group_safe then
+          for e : entry_t do
+            a := entry_first(e);
+            b := entry_second(e);
+            if (leaving[a] & slot_one_held[a] & (kept_tap[b] | (staying[b] & !leaving[b]))) |
+               (leaving[b] & slot_one_held[b] & (kept_tap[a] | (staying[a] & !leaving[a]))) then
+              new_tail[e] := true;
+              tail_group := g;
+            endif;
+          endfor;
+        endif;
         if (forall c : core_t do members[c] -> released[c] endforall) & !group_safe then
           for c : core_t do
             arrivals[c] := false;
@@ -747,7 +900,18 @@ begin
         endif;
       elsif member[owner] & members[owner] & platform_reset[owner] then
         entry.state := G_QUIESCE;
+        entry.exit_waiting := false;
         for c : core_t do arrivals[c] := false; endfor;
+      elsif q_groups[g].exit_waiting then
+        -- BUSY waits at the port behind its reads, the group stays in EXIT until the
+        -- cycle after the answer's handshake
+        read_hold := local_r[owner] | beat_now[owner] = R_ANSWER;
+        if !read_hold then
+          entry.exit_waiting := false;
+          if none(arrivals) then entry.state := G_LOCKED; else entry.state := G_EXIT; endif;
+        else
+          entry.state := G_EXIT;
+        endif;
       elsif (forall c : core_t do arrivals[c] = members[c] endforall) & shown_exit[owner] & !group_safe then
         assert window_group[owner] "group answer to a core's own access";
         if !group_busy then
@@ -761,7 +925,8 @@ begin
           entry.exit_since := 0;
         else
           answer[owner] := A_BUSY;
-          entry.state := G_LOCKED;
+          entry.state := G_EXIT;
+          entry.exit_waiting := true;
           for c : core_t do arrivals[c] := false; endfor;
         endif;
       else
@@ -796,6 +961,7 @@ begin
       entry.members := members;
       for c : core_t do arrivals[c] := false; endfor;
       entry.exit_success := false;
+      entry.exit_waiting := false;
       entry.exit_lead := false;
       entry.exit_since := 0;
       entry.step := 0;
@@ -834,6 +1000,7 @@ begin
     groups[form_group].step := 0;
     groups[form_group].rewarm := false;
     groups[form_group].exit_success := false;
+    groups[form_group].exit_waiting := false;
     groups[form_group].exit_lead := false;
     groups[form_group].exit_since := 0;
     for c : core_t do
@@ -870,6 +1037,7 @@ begin
       assert window[p] != OP_NONE "answer without a pending access";
       assert !control[p].flush & !control[p].clear_read "answer to a port that is dropping its access";
       if window[p] = OP_JOIN then assert answer[p] = A_REJECT "JOIN answered other than reject"; endif;
+      local_read[p] := window[p] = OP_JOIN | window[p] = OP_EXIT;
       window[p] := OP_NONE;
       window_group[p] := false;
       local_r[p] := true;
@@ -877,7 +1045,7 @@ begin
       window[p] := OP_NONE;
       window_group[p] := false;
     endif;
-    if control[p].flush then local_r[p] := false; endif;
+    if control[p].flush then local_r[p] := false; local_read[p] := false; endif;
   endfor;
 
   for p : core_t do
@@ -909,7 +1077,28 @@ begin
   join_expire := false;
   event_used := false;
 
+  tail_compare := new_tail;
+  if none_entry(new_tail) then undefine tail_group; endif;
+  for c : core_t do
+    driven[c][1] := driven[c][0];
+    driven[c][0] := outputs[c];
+  endfor;
+
   decode();
+
+  -- a BUSY answer that waits keeps its group in EXIT and its cores out of any join
+  for g : group_t do
+    if groups[g].exit_waiting then
+      assert groups[g].state = G_EXIT & !groups[g].exit_success "waiting group not shown in EXIT";
+      assert local_r[groups[g].port] | beats[groups[g].port][0] = R_ANSWER
+        "group waits with no answer at its port";
+      for c : core_t do
+        if groups[g].members[c] then
+          assert member[c] & !call[c] & !snapshot[c] & !accepted[c] "join takes a waiting group's core";
+        endif;
+      endfor;
+    endif;
+  endfor;
 
   -- locks change only at a reset step, a release or a reaction
   for p : core_t do
@@ -942,3 +1131,9 @@ cover "safe state"
   exists g : group_t do groups[g].state = G_SAFE endexists;
 cover "isolated core"
   exists c : core_t do isolated[c] endexists;
+cover "BUSY answer waiting at the port"
+  exists g : group_t do groups[g].exit_waiting endexists;
+cover "held slot-1 compare in a full triple's exit tail"
+  (exists e : entry_t do tail_compare[e] endexists) & groups[tail_group].state != G_NONE;
+cover "held compare after a degraded triple dissolved"
+  (exists e : entry_t do tail_compare[e] endexists) & groups[tail_group].state = G_NONE;
