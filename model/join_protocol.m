@@ -3,6 +3,9 @@
 const
   NUM_CORES : 4;
   NUM_GROUPS : 2;
+  -- make model checks one faulty core per run
+  FAULTY_FIRST : 0;
+  FAULTY_LAST : NUM_CORES - 1;
 
 type
   core_t : 0..NUM_CORES-1;
@@ -507,7 +510,7 @@ begin
 end;
 
 -- choose the faulty requester once
-ruleset f : core_t do
+ruleset f : FAULTY_FIRST..FAULTY_LAST do
   rule "faulty requester chosen"
     isundefined(faulty)
   ==>

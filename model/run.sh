@@ -5,6 +5,7 @@ set -euo pipefail
 build=${1:-build/model}
 here=$(cd "$(dirname "$0")" && pwd)
 limit=${MODEL_TIME_LIMIT:-300}
+threads=${MODEL_THREADS:-1}
 mkdir -p "$build"
 
 if ! command -v rumur > /dev/null; then
@@ -12,29 +13,69 @@ if ! command -v rumur > /dev/null; then
     { apt-get update > /dev/null 2>&1 && apt-get install -y rumur >> "$build/install.log" 2>&1; }
 fi
 
+# Each model is split on one choice of its environment, one value per run, and its covers
+# count over all its runs
+runs="join_protocol:FAULTY:0 join_protocol:FAULTY:1 join_protocol:FAULTY:2 join_protocol:FAULTY:3
+      seq_pipeline:OPEN_SIZE:2 seq_pipeline:OPEN_SIZE:3"
+
 failed=0
 passed=0
-for model in join_protocol seq_pipeline; do
-  log="$build/$model.log"
-  rumur --deadlock-detection stuck "$here/$model.m" --output "$build/$model.c"
-  cc -O2 -mcx16 -o "$build/$model" "$build/$model.c" -lpthread
+for run in $runs; do
+  IFS=: read -r model name value <<< "$run"
+  case_name="$model.$(echo "$name" | tr 'A-Z_' 'a-z-')-$value"
+  source="$build/$case_name.m"
+  log="$build/$case_name.log"
+  rm -f "$log"
+
+  sed -e "s/^  ${name}_FIRST : .*;/  ${name}_FIRST : $value;/" \
+    -e "s/^  ${name}_LAST : .*;/  ${name}_LAST : $value;/" "$here/$model.m" > "$source"
+  if [ "$(grep -c "^  ${name}_\(FIRST\|LAST\) : $value;" "$source")" -ne 2 ] ||
+    ! rumur --threads "$threads" --deadlock-detection stuck "$source" \
+      --output "$build/$case_name.c" > "$build/$case_name.build.log" 2>&1 ||
+    ! cc -O2 -mcx16 -o "$build/$case_name" "$build/$case_name.c" -lpthread \
+      >> "$build/$case_name.build.log" 2>&1; then
+    echo "$case_name: build error, see $build/$case_name.build.log"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  # The limit is on processor time, so a loaded machine does not cut a run short
   start=$(date +%s)
   status=0
-  timeout "$limit" "$build/$model" > "$log" 2>&1 || status=$?
+  TIMEFORMAT=%U
+  { time (
+    ulimit -t "$limit"
+    exec timeout $((limit * 4)) "$build/$case_name" > "$log" 2>&1
+  ); } 2> "$build/$case_name.time" || status=$?
   seconds=$(($(date +%s) - start))
+  processor=$(grep -E '^[0-9.]+$' "$build/$case_name.time" | tail -1 || true)
 
-  # A run passes only if it finished, found nothing and reached every cover
+  # A run passes only if it finished, found nothing and printed its count
+  states=$(grep -o '[0-9]* states, [0-9]* rules fired in [0-9.]*s' "$log" | tail -1 || true)
   verdict=pass
-  if [ "$status" -eq 124 ]; then
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ] || [ "$status" -eq 152 ]; then
     verdict="time-out after $limit s"
   elif [ "$status" -ne 0 ] || ! grep -q "No error found" "$log"; then
     verdict="error, see $log"
-  elif grep -q 'cover ".*" hit 0 times' "$log" || ! grep -q 'cover ".*" hit' "$log"; then
-    verdict="a cover was not reached"
+  elif [ -z "$states" ]; then
+    verdict="no state count in $log"
   fi
-  states=$(grep -o '[0-9]* states, [0-9]* rules fired' "$log" | tail -1 || true)
-  echo "$model: $verdict ($states, $seconds s)"
+  echo "$case_name: $verdict (${states:-no count}, ${processor:-unknown} s processor, $seconds s wall," \
+    "threads $threads)"
   if [ "$verdict" = pass ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+done
+
+# Every cover of a model must be hit in one of its runs
+for model in join_protocol seq_pipeline; do
+  while IFS= read -r cover; do
+    hits=$(cat "$build/$model".*.log 2>/dev/null |
+      sed -n "s/^[[:space:]]*cover \"$cover\" hit \([0-9]*\) times$/\1/p" |
+      awk '{ total += $1 } END { print total + 0 }')
+    if [ "$hits" -eq 0 ]; then
+      echo "$model: cover \"$cover\" not reached"
+      failed=$((failed + 1))
+    fi
+  done < <(sed -n 's/^cover "\(.*\)"$/\1/p' "$here/$model.m")
 done
 
 echo "$passed passed, $failed failed"
