@@ -45,7 +45,7 @@ for run in $runs; do
   TIMEFORMAT=%U
   { time (
     ulimit -t "$limit"
-    exec timeout $((limit * 4)) "$build/$case_name" > "$log" 2>&1
+    timeout $((limit * 4)) "$build/$case_name" > "$log" 2>&1
   ); } 2> "$build/$case_name.time" || status=$?
   seconds=$(($(date +%s) - start))
   processor=$(grep -E '^[0-9.]+$' "$build/$case_name.time" | tail -1 || true)
