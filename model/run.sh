@@ -50,12 +50,20 @@ for run in $runs; do
   seconds=$(($(date +%s) - start))
   processor=$(grep -E '^[0-9.]+$' "$build/$case_name.time" | tail -1 || true)
 
-  # A run passes only if it finished, found nothing and printed its count
+  # A run passes only if it finished, found nothing and printed its count. Rumur counts a
+  # cover that a part cannot reach as an error, and the covers are checked per model below.
   states=$(grep -o '[0-9]* states, [0-9]* rules fired in [0-9.]*s' "$log" | tail -1 || true)
+  errors=$(sed -n 's/^[[:space:]]*\([0-9]*\) error(s) found\.$/\1/p' "$log" | tail -1)
+  missed=$(grep -c '^[[:space:]]*cover ".*" not hit$' "$log" || true)
+  only_covers=false
+  if [ "$status" -eq 1 ] && [ -n "$errors" ] && [ "$errors" -eq "$missed" ] &&
+    ! grep -q "error trace" "$log"; then
+    only_covers=true
+  fi
   verdict=pass
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ] || [ "$status" -eq 152 ]; then
     verdict="time-out after $limit s"
-  elif [ "$status" -ne 0 ] || ! grep -q "No error found" "$log"; then
+  elif ! $only_covers && { [ "$status" -ne 0 ] || ! grep -q "No error found" "$log"; }; then
     verdict="error, see $log"
   elif [ -z "$states" ]; then
     verdict="no state count in $log"
