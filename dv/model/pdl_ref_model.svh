@@ -55,6 +55,10 @@ class pdl_ref_model;
   bit released[NUM_CORES];
   bit in_group_reset[NUM_CORES];
   bit reaction_pending[NUM_CORES];
+  // Judgment cycle of the error behind a pending reaction, 0 where the specification gives none
+  longint unsigned reaction_judged_at[NUM_CORES];
+  // Last cycle an outvoted member that took its answer in the open window may still be isolated
+  longint unsigned late_isolation_until[NUM_CORES];
   longint unsigned free_since[NUM_CORES];
   longint unsigned held_since[NUM_CORES];
   longint unsigned held_until[NUM_CORES];
@@ -90,6 +94,8 @@ class pdl_ref_model;
   longint unsigned timer_start[NUM_GROUPS];
   int unsigned timer_kind[NUM_GROUPS];
   bit timer_running[NUM_GROUPS];
+  // Judgment cycle of the error that took the group to the safe state, 0 where it is not fixed
+  longint unsigned safe_judged_at[NUM_GROUPS];
 
   // Join
   join_state_e join_state;
@@ -224,6 +230,8 @@ class pdl_ref_model;
       released[c] = 0;
       in_group_reset[c] = 0;
       reaction_pending[c] = 0;
+      reaction_judged_at[c] = 0;
+      late_isolation_until[c] = 0;
       free_since[c] = 0;
       held_since[c] = 0;
       held_until[c] = 0;
@@ -306,6 +314,7 @@ class pdl_ref_model;
     group_owner_vector[g] = 0;
     group_reset_seen[g] = 0;
     timer_running[g] = 0;
+    safe_judged_at[g] = 0;
   endfunction
 
   // First cycle with rst_ni high
@@ -1094,6 +1103,7 @@ class pdl_ref_model;
       released[c] = 0;
       in_group_reset[c] = 0;
       reaction_pending[c] = 0;
+      reaction_judged_at[c] = 0;
       reset_pin[c].change(1, now, now + RESET_CYCLES);
       lock_pin[c].change(1, now + 1, now + RESET_CYCLES + 1);
       sb.hold_from[c] = now;
@@ -1286,6 +1296,14 @@ class pdl_ref_model;
     g = core_group[c];
     if (g < 0 || !exit_success[g] || released[c]) return;
 
+    // A member that took the answer before the error was judged was released before it, so the
+    // reaction must leave it alone
+    if (reaction_pending[c] && reaction_judged_at[c] != 0 && now < reaction_judged_at[c]) begin
+      reset_pin[c].change(0, now, now);
+      reaction_pending[c] = 0;
+      reaction_judged_at[c] = 0;
+    end
+
     // A member that takes the SUCCESS answer in the cycle a group error arrives is released
     // all the same, so its warm reset of the safe state is called off
     if (group_state[g] == GROUP_SAFE) reset_pin[c].change(0, now, now);
@@ -1294,6 +1312,7 @@ class pdl_ref_model;
     exit_release_at[g] = now + 1;
     sb.exit_release(g, c, now + 1);
     if (reaction_pending[c]) begin
+      if (group_state[g] != GROUP_SAFE) late_isolation_until[c] = reset_pin[c].latest;
       reset_pin[c].free();
       lock_pin[c].free();
       reaction_pending[c] = 0;
@@ -1323,11 +1342,13 @@ class pdl_ref_model;
   // ---------------------------------------------------------------------------------------------
   // Error reaction
 
-  function void enter_safe(int g, longint unsigned now, longint unsigned deadline = 0);
+  function void enter_safe(int g, longint unsigned now, longint unsigned deadline = 0,
+                           longint unsigned judged = 0);
     bit answered;
     if (deadline == 0) deadline = now + 8;
     if (group_state[g] == GROUP_SAFE) return;
     group_state[g] = GROUP_SAFE;
+    safe_judged_at[g] = judged;
     sb.cancel_exit(g);
     answered = exit_success[g] || exit_deciding[g];
     if (!answered) begin
@@ -1342,6 +1363,7 @@ class pdl_ref_model;
       if (group_members[g][c] && !isolated[c] && !released[c]) begin
         reset_pin[c].change(1, now, deadline);
         reaction_pending[c] = answered;
+        reaction_judged_at[c] = judged;
       end
     end
     fw_commit(now);
@@ -1400,7 +1422,7 @@ class pdl_ref_model;
     named = group_live[g];
     if (group_state[g] == GROUP_SAFE) return;
     raise(ERR_MISMATCH, named, seen > 2 ? seen - 2 : 0, latest);
-    enter_safe(g, seen, latest + 3);
+    enter_safe(g, seen, latest + 3, latest - 1);
   endfunction
 
   function void triple_outvote(int g, int c, longint unsigned seen, longint unsigned latest);
@@ -1417,6 +1439,7 @@ class pdl_ref_model;
       if (!released[c]) begin
         reset_pin[c].change(1, seen, latest + 3);
         reaction_pending[c] = 1;
+        reaction_judged_at[c] = latest - 1;
       end
       settle(latest + 4);
       return;
@@ -1436,10 +1459,40 @@ class pdl_ref_model;
     settle(latest + 4);
   endfunction
 
+  // An outvoted member whose isolation lands before it takes the EXIT answer leaves the live set
+  // then, and the exit goes on with the others
+  function void outvote_landed(int c, longint unsigned now);
+    int g;
+    g = core_group[c];
+    reaction_pending[c] = 0;
+    reaction_judged_at[c] = 0;
+    group_live[g][c] = 0;
+    group_degraded[g] = 1;
+    isolated[c] = 1;
+    untested[c] = 1;
+    exit_arrived[g][c] = 0;
+    if (c != group_port[g]) lock_pin[c].change(0, now, now + 4);
+    tb_info($sformatf("model: core %0d isolated before taking its EXIT answer", c));
+    if (exit_success[g] && exit_released[g] != 0 &&
+        (exit_released[g] & group_live[g]) == group_live[g])
+      dissolve(g, now);
+    settle(now + 4);
+  endfunction
+
+  // An outvoted member that took its answer between the judgment and the isolation, and whose
+  // warm reset then rose: the isolation won
+  function void isolate_late(int c, longint unsigned now);
+    late_isolation_until[c] = 0;
+    isolated[c] = 1;
+    untested[c] = 1;
+    tb_info($sformatf("model: core %0d isolated after taking its EXIT answer", c));
+    settle(now + 4);
+  endfunction
+
   function void triple_no_majority(int g, longint unsigned seen, longint unsigned latest);
     if (group_state[g] == GROUP_SAFE) return;
     raise(ERR_NO_MAJORITY, group_live[g], seen > 2 ? seen - 2 : 0, latest);
-    enter_safe(g, seen, latest + 3);
+    enter_safe(g, seen, latest + 3, latest - 1);
   endfunction
 
   // ---------------------------------------------------------------------------------------------

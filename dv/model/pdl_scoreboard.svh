@@ -335,6 +335,7 @@ class pdl_scoreboard;
       flush_port(c);
       return;
     end
+    if (model.reaction_pending[c] && model.group_state[g] != GROUP_SAFE) model.outvote_landed(c, now);
     if (model.isolated[c]) return;
 
     // After the SUCCESS answer the released owner's port is free and is not flushed
@@ -1299,6 +1300,12 @@ class pdl_scoreboard;
     if (local_r[p][0].tag == TAG_EXIT && local_r[p][0].group >= 0) begin
       if (r.data[127:64] != r.data[63:0])
         tb_error($sformatf("core %0d: EXIT answer halves differ", c));
+
+      // A group error wins over an answer due in its judgment cycle or later
+      if (model.safe_judged_at[local_r[p][0].group] != 0 &&
+          exit_shown[c] >= model.safe_judged_at[local_r[p][0].group])
+        tb_error($sformatf("core %0d: EXIT answered in %0d, after the group error judged in %0d", c,
+                           exit_shown[c], model.safe_judged_at[local_r[p][0].group]));
       if (model.exit_answer_ok(local_r[p][0].group, r.data[63:0], now) &&
           r.data[63:0] == WIN_CODE_SUCCESS)
         model.exit_consumed(c, now);
@@ -1646,6 +1653,9 @@ class pdl_scoreboard;
       if (obs.core_reset[c] === 1'b0 && reset_hist[c][hist_index(now-1)] === 1'b1)
         reset_released(c, now);
 
+      if (obs.core_reset[c] === 1'b1 && reset_hist[c][hist_index(now-1)] === 1'b0 &&
+          model.late_isolation_until[c] >= now)
+        model.isolate_late(c, now);
       if (model.reset_pin[c].check(obs.core_reset[c], now))
         model.reset_landed(c, obs.core_reset[c], now);
       if (obs.core_reset[c] !== 1'b0) running_since[c] = 0;
