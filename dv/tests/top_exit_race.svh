@@ -1,11 +1,6 @@
-// Divergence racing a group's exit answer, and cores waiting for an exit answer when their
-// group dissolves
-//
-// The race tests flip one member's WFI output (odd seeds) or halt status (even seeds) for one
-// cycle at slot-0 time a+d, where a is the cycle the group's EXIT answer reaches slot 0, and sweep
-// d over RACE_FIRST..RACE_LAST. The no-majority tests flip two members of a full triple in the
-// same slot-0 cycle, one WFI and one halt status. A first run without a flip measures a.
+// Errors racing the exit answer, and groups dissolving under a waiting EXIT read
 
+// Offsets d of a flip at slot-0 time a+d, where a is the cycle slot 0 is shown the EXIT answer
 localparam int RACE_FIRST = -7;
 localparam int RACE_LAST = 4;
 
@@ -334,7 +329,9 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
   good = error_count == errors_before;
 endtask
 
-// Sweep the offsets for one flipping member, or for two
+// Sweep the offsets for one flipping member, or for two. One member flips its WFI output (odd
+// seeds) or halt status (even seeds) for a cycle, and in RACE_TWO a second one flips the other
+// output in the same slot-0 cycle. A first run without a flip measures a.
 task automatic test_exit_race(core_mask_t members, race_mode_e mode, int slot, int second);
   longint signed answer_at;
   string failed;
