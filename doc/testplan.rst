@@ -220,6 +220,34 @@ that drops on a port that carries no group.
      - outvoted member in slot 0, 1 and 2
      - top_dr03_outvote_owner, top_triple_outvote_slot1, top_triple_outvote_slot2
 
+Errors racing an exit
+=====================
+
+These bins are taken from the model's exit record when a group changes state. A group
+that enters the safe state is classed by whether the SUCCESS answer had already been
+given or every live member had arrived and the answer was still due. A triple member
+counts when it is isolated after every live member arrived. A SAFE_RELEASE counts when the
+group entered the safe state from EXIT, so that a member still waited for its answer. The
+model marks these at its comparison, which may be a cycle or two before the frame judges
+the error, so the bins say that the race was reached, while the race tests check the
+cycles at the pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_exit_race.race``
+     - safe state before the answer, safe state after the SUCCESS answer, outvote after
+       every member arrived, SAFE_RELEASE of a group that entered the safe state from EXIT
+     - not measured yet (written for top_race_pair_leader, top_race_outvote_slot1,
+       top_dissolve_safe_pending and top_dissolve_timer)
+
+The bins of ``cg_exit_race.race`` were added after the last ``make coverage`` run, which
+therefore neither counts them in the figures under `Holes`_ nor shows which tests hit them.
+
 Resets and self-tests
 =====================
 

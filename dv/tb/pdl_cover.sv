@@ -89,6 +89,13 @@ module pdl_cover
   } corner_e;
 
   typedef enum int {
+    RACE_SAFE_BEFORE_ANSWER,
+    RACE_SAFE_AFTER_ANSWER,
+    RACE_OUTVOTE_AFTER_ARRIVAL,
+    RACE_SAFE_RELEASE_WAITING
+  } race_e;
+
+  typedef enum int {
     RESET_FRAME_BUSY,
     RESET_FREE_BUSY,
     RESET_GROUP_WARM,
@@ -341,6 +348,15 @@ module pdl_cover
     }
   endgroup
 
+  covergroup cg_exit_race with function sample (int race_value);
+    race: coverpoint race_value {
+      bins safe_before_answer = {RACE_SAFE_BEFORE_ANSWER};
+      bins safe_after_answer = {RACE_SAFE_AFTER_ANSWER};
+      bins outvote_after_arrival = {RACE_OUTVOTE_AFTER_ARRIVAL};
+      bins safe_release_waiting = {RACE_SAFE_RELEASE_WAITING};
+    }
+  endgroup
+
   cg_join join_cover = new();
   cg_group group_cover = new();
   cg_barrier barrier_cover = new();
@@ -358,6 +374,7 @@ module pdl_cover
   cg_reset reset_cover = new();
   cg_selftest selftest_cover = new();
   cg_corner corner_cover = new();
+  cg_exit_race race_cover = new();
 
   // Helpers
   function automatic bit in_active_region(axi_addr_t addr);
@@ -397,6 +414,9 @@ module pdl_cover
   core_mask_t exit_arrived_q[NUM_GROUPS];
   core_mask_t group_live_q[NUM_GROUPS];
   core_mask_t group_members_q[NUM_GROUPS];
+  bit exit_deciding_q[NUM_GROUPS];
+  bit exit_success_q[NUM_GROUPS];
+  bit safe_from_exit[NUM_GROUPS];
   logic [NUM_ERR_SRC-1:0] sticky_q;
   bit isolated_q[NUM_CORES];
   bit member_q[NUM_CORES];
@@ -505,9 +525,14 @@ module pdl_cover
         if (group_state_q[g] == GROUP_EXIT && group_size_q[g] == 2 &&
             $countones(exit_arrived_q[g] & group_live_q[g]) == 1)
           corner_cover.sample(CORNER_STRAY_EXIT_PAIR);
+        if (exit_success_q[g]) race_cover.sample(RACE_SAFE_AFTER_ANSWER);
+        else if (exit_deciding_q[g]) race_cover.sample(RACE_SAFE_BEFORE_ANSWER);
+        safe_from_exit[g] = group_state_q[g] == GROUP_EXIT;
       end
-      if (group_state_q[g] == GROUP_SAFE && model.group_state[g] == GROUP_NONE)
+      if (group_state_q[g] == GROUP_SAFE && model.group_state[g] == GROUP_NONE) begin
         reset_cover.sample(RESET_SAFE_RELEASE);
+        if (safe_from_exit[g]) race_cover.sample(RACE_SAFE_RELEASE_WAITING);
+      end
       if (group_state_q[g] != GROUP_QUIESCE && model.group_state[g] == GROUP_QUIESCE)
         reset_cover.sample(RESET_GROUP_WARM);
     end
@@ -522,6 +547,7 @@ module pdl_cover
         triple_cover.sample(model.core_slot[c]);
         if (group_state_q[g] == GROUP_EXIT && exit_arrived_q[g] == core_mask_t'(1 << c))
           corner_cover.sample(CORNER_STRAY_EXIT_TRIPLE);
+        if (exit_deciding_q[g] || exit_success_q[g]) race_cover.sample(RACE_OUTVOTE_AFTER_ARRIVAL);
       end
       if (isolated_q[c] && !model.isolated[c]) reset_cover.sample(RESET_ISO_RELEASE);
     end
@@ -682,6 +708,8 @@ module pdl_cover
       exit_arrived_q[g] = model.exit_arrived[g];
       group_live_q[g] = model.group_live[g];
       group_members_q[g] = model.group_members[g];
+      exit_deciding_q[g] = model.exit_deciding[g];
+      exit_success_q[g] = model.exit_success[g];
     end
     sticky_q = model.sticky;
     for (int c = 0; c < NUM_CORES; c++) begin
