@@ -1,14 +1,15 @@
 // Firewall region sets. APB writes the shadow set; FW_CTRL.PENDING asks for a copy into the
 // active set. The commit pulse is the first cycle of PENDING, so the copy is made at the end
 // of that cycle while no group exists or a boundary occurs, and otherwise at the next group
-// boundary. Each active region keeps the parity it had at the copy, and a mismatch refuses
-// every free-port write until the next copy.
+// boundary. Each active region takes the parity that the register block formed when the
+// shadow region was written, so a fault on the shadow set between the two shows here too. A
+// mismatch refuses every free-port write until the next copy.
 module pdl_firewall
   import pdl_pkg::*;
 (
     input  logic       clk_i,
     input  logic       rst_ni,
-    // Shared struct: we read the shadow set only
+    // Shared struct: we read the shadow set and its parity only
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t       regs_fw_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,9 +54,7 @@ module pdl_firewall
       pending_q <= !copy && pending;
       if (copy) begin
         active_q <= regs_fw_cfg_i.shadow;
-        for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
-          parity_q[region] <= fw_region_parity(regs_fw_cfg_i.shadow[region]);
-        end
+        parity_q <= regs_fw_cfg_i.shadow_parity;
       end
       parity_error_q <= !copy && (parity_error_q || parity_now != parity_q);
     end

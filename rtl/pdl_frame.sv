@@ -113,6 +113,7 @@ module pdl_frame
   port_stat_t [NUM_CORES-1:0] port_ctrl_stat;
   core_mask_t port_err_parity;
   core_mask_t port_err_fw_copy;
+  core_mask_t port_err_fw_parity;
   core_mask_t port_repl_win_ready;
   core_mask_t repl_seq_win_ready;
 
@@ -198,6 +199,7 @@ module pdl_frame
     port_err = '0;
     port_err[ERR_PAR_PORT] = port_err_parity;
     port_err[ERR_FW_COPY] = port_err_fw_copy;
+    port_err[ERR_FW_PARITY] = port_err_fw_parity;
   end
 
   // Output deskew and parity
@@ -237,6 +239,7 @@ module pdl_frame
         .port_ctrl_stat_o    (port_ctrl_stat[port]),
         .port_err_parity_o   (port_err_parity[port]),
         .port_err_fw_copy_o  (port_err_fw_copy[port]),
+        .port_err_fw_parity_o(port_err_fw_parity[port]),
         .port_win_ready_o    (port_repl_win_ready[port])
     );
   end

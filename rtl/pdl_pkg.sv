@@ -366,6 +366,19 @@ package pdl_pkg;
     return ^value;
   endfunction
 
+  // Control of a firewall stage, held once per decision copy
+  typedef struct packed {
+    logic capture_valid;
+    logic compare_valid;
+    logic decide_valid;
+    logic fresh;
+    logic capture_enable;
+    logic capture_load;
+    logic compare_load;
+    logic decide_load;
+    logic decide_pop;
+  } fw_stage_ctrl_t;
+
   // Error sources, in the bit order of ERR_STATUS
   typedef enum logic [4:0] {
     ERR_NONE          = 5'd0,
@@ -484,6 +497,8 @@ package pdl_pkg;
     logic [63:0] selftest_expect;
     logic [2:0] cst_entry;
     fw_region_t [NUM_REGIONS-1:0] shadow;
+    // Parity of each shadow region, formed when software writes it
+    logic [NUM_REGIONS-1:0] shadow_parity;
   } cfg_t;
 
   // One-cycle commands from register writes

@@ -32,6 +32,7 @@ module pdl_port
     output port_stat_t        port_ctrl_stat_o,
     output logic              port_err_parity_o,
     output logic              port_err_fw_copy_o,
+    output logic              port_err_fw_parity_o,
     output logic              port_win_ready_o
 );
 
@@ -180,6 +181,7 @@ module pdl_port
   logic fw_pop;
   logic fw_fresh;
   logic fw_local_take;
+  logic fw_err_copy;
 
   // An AW counts as outstanding from the moment the stage takes it, so its exit needs no room
   assign fw_in_valid = !bypass && accept && !aw_copy_source && !local_write_busy &&
@@ -201,6 +203,7 @@ module pdl_port
       .in_ax_i        (source_req.aw),
       .in_par_i       (source_par.aw),
       .in_window_i    (aw_window),
+      .in_window_c_i  (!aw_window),
       .out_valid_o    (fw_out_valid),
       .out_ready_i    (fw_out_ready),
       .out_ax_o       (fw_out_ax),
@@ -211,8 +214,34 @@ module pdl_port
       .fw_active_i    (fw_port_active_i),
       .fw_refuse_all_i(fw_port_refuse_all_i),
       .busy_o         (fw_busy),
-      .err_copy_o     (port_err_fw_copy_o)
+      .err_copy_o     (fw_err_copy),
+      .err_parity_o   (port_err_fw_parity_o)
   );
+
+  // Stage occupancy seen from the port's handshakes. It must agree with the stage's busy flag
+  // in every cycle, which catches a stage input or reset that both control copies share.
+  logic [1:0] fw_entries_q;
+  logic [1:0] fw_entries_d;
+  logic fw_entries_error_q;
+
+  always_comb begin
+    fw_entries_d = fw_entries_q;
+    if (fw_in_valid && fw_in_ready) fw_entries_d = fw_entries_d + 2'd1;
+    if (fw_pop) fw_entries_d = fw_entries_d - 2'd1;
+    if (sinking) fw_entries_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_entries_q <= '0;
+      fw_entries_error_q <= 1'b0;
+    end else begin
+      fw_entries_q <= fw_entries_d;
+      fw_entries_error_q <= (fw_entries_q != '0) != fw_busy;
+    end
+  end
+
+  assign port_err_fw_copy_o = fw_err_copy || fw_entries_error_q;
 
   logic aw_fresh;
   logic aw_ready;
@@ -561,15 +590,22 @@ module pdl_port
   logic aw_parity_bad;
   logic w_parity_bad;
   logic ar_parity_bad;
+  logic fw_out_parity_bad;
   logic parity_error_q;
 
   assign aw_parity_bad = aw_out_valid && ax_parity(port_noc_req_o.aw) != aw_out_par;
   assign w_parity_bad  = w_out_valid && w_parity(w_out) != w_out_par;
   assign ar_parity_bad = ar_out_valid && ax_parity(port_noc_req_o.ar) != ar_out_par;
 
+  // The firewall stage's output is checked in every cycle, not only as it leaves, so an AW
+  // that waits there is caught early. Its decide slot holds only handed-over AWs or its reset
+  // value. The capture slot does not qualify, since it also loads idle cycles, whose parity
+  // comes from the gated payload.
+  assign fw_out_parity_bad = ax_parity(fw_out_ax) != fw_out_par;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) parity_error_q <= 1'b0;
-    else parity_error_q <= aw_parity_bad || w_parity_bad || ar_parity_bad;
+    else parity_error_q <= aw_parity_bad || w_parity_bad || ar_parity_bad || fw_out_parity_bad;
   end
 
   assign port_err_parity_o = parity_error_q;

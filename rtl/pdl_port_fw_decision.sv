@@ -1,29 +1,87 @@
-// One copy of the firewall write decision, in true or complement form
+// One copy of the firewall write decision and of the stage control, in true or complement form
 //
-// Each copy keeps its own captured granule, bound comparisons and decision flop, so the
-// two copies share only the stage enables and the active set. Instances are kept apart in
-// synthesis. The comparisons of a fresh capture are also held, so an AW that waits in the
-// capture slot moves on with the result against the set of the cycle after its handover.
+// Each copy keeps its own valid flags, fresh flag and load enables, its own captured granule,
+// bound comparisons and decision flop, so the two copies share only the stage's inputs and
+// the active set. Instances are kept apart in synthesis. The comparisons of a fresh capture
+// are also held, so an AW that waits in the capture slot moves on with the result against
+// the set of the cycle after its handover.
 module pdl_port_fw_decision
   import pdl_pkg::*;
 #(
     parameter bit COMPLEMENT = 1'b0
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     capture_i,
-    input  logic     fresh_i,
-    input  logic     compare_i,
-    input  logic     decide_i,
-    input  granule_t granule_i,
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           flush_i,
+    input  logic           in_valid_i,
+    input  logic           out_ready_i,
+    input  granule_t       granule_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The active set parity is checked in the firewall unit
-    input  fw_set_t  fw_active_i,
+    // The active set parity is checked by the stage
+    input  fw_set_t        fw_active_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     fw_refuse_all_i,
-    output logic     decision_o
+    input  logic           fw_refuse_all_i,
+    output fw_stage_ctrl_t ctrl_o,
+    output logic           decision_o
 );
 
+  localparam int unsigned NUM_SLOTS = 3;
+  localparam int unsigned CAPTURE = 2;
+  localparam int unsigned COMPARE = 1;
+  localparam int unsigned DECIDE = 0;
+
+  // Stage control
+  // Flags are stored in the copy's form and used in true form below.
+  logic [NUM_SLOTS-1:0] valid_stored_q;
+  logic [NUM_SLOTS-1:0] valid_stored_d;
+  logic [NUM_SLOTS-1:0] valid_enable;
+  logic [NUM_SLOTS-1:0] valid;
+  logic [NUM_SLOTS-1:0] valid_d;
+  logic fresh_stored_q;
+  logic fresh;
+  fw_stage_ctrl_t ctrl;
+
+  assign valid = valid_stored_q ^ {NUM_SLOTS{COMPLEMENT}};
+  assign fresh = fresh_stored_q ^ COMPLEMENT;
+
+  // A slot is filled whenever it is empty or its content moves on
+  assign ctrl.capture_valid = valid[CAPTURE];
+  assign ctrl.compare_valid = valid[COMPARE];
+  assign ctrl.decide_valid = valid[DECIDE];
+  assign ctrl.fresh = fresh;
+  assign ctrl.decide_pop = valid[DECIDE] && out_ready_i;
+  assign ctrl.decide_load = valid[COMPARE] && (!valid[DECIDE] || ctrl.decide_pop);
+  assign ctrl.compare_load = valid[CAPTURE] && (!valid[COMPARE] || ctrl.decide_load);
+  assign ctrl.capture_enable = !valid[CAPTURE] || ctrl.compare_load;
+  assign ctrl.capture_load = in_valid_i && ctrl.capture_enable;
+
+  always_comb begin
+    valid_enable[CAPTURE] = ctrl.capture_load || ctrl.compare_load;
+    valid_enable[COMPARE] = ctrl.compare_load || ctrl.decide_load;
+    valid_enable[DECIDE] = ctrl.decide_load || ctrl.decide_pop;
+    valid_d[CAPTURE] = ctrl.capture_load;
+    valid_d[COMPARE] = ctrl.compare_load;
+    valid_d[DECIDE] = ctrl.decide_load;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (flush_i) valid_d[slot] = 1'b0;
+      else if (!valid_enable[slot]) valid_d[slot] = valid[slot];
+    end
+    valid_stored_d = valid_d ^ {NUM_SLOTS{COMPLEMENT}};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_stored_q <= {NUM_SLOTS{COMPLEMENT}};
+      fresh_stored_q <= COMPLEMENT;
+    end else begin
+      valid_stored_q <= valid_stored_d;
+      fresh_stored_q <= (ctrl.capture_load && !flush_i) ^ COMPLEMENT;
+    end
+  end
+
+  assign ctrl_o = COMPLEMENT ? ~ctrl : ctrl;
+
+  // Decision
   granule_t granule_q;
   logic [NUM_REGIONS-1:0] lower_held_q;
   logic [NUM_REGIONS-1:0] upper_held_q;
@@ -47,7 +105,7 @@ module pdl_port_fw_decision
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) granule_q <= '0;
-      else if (capture_i) granule_q <= granule_i;
+      else if (ctrl.capture_enable) granule_q <= granule_i;
     end
   end else begin : gen_complement
     // Granule held inverted: lower means disabled or below base, upper means above limit
@@ -62,7 +120,7 @@ module pdl_port_fw_decision
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) granule_q <= '1;
-      else if (capture_i) granule_q <= ~granule_i;
+      else if (ctrl.capture_enable) granule_q <= ~granule_i;
     end
   end
 
@@ -75,15 +133,15 @@ module pdl_port_fw_decision
       upper_q      <= {NUM_REGIONS{COMPLEMENT}};
       decision_q   <= COMPLEMENT;
     end else begin
-      if (fresh_i) begin
+      if (fresh) begin
         lower_held_q <= lower_d;
         upper_held_q <= upper_d;
       end
-      if (compare_i) begin
-        lower_q <= fresh_i ? lower_d : lower_held_q;
-        upper_q <= fresh_i ? upper_d : upper_held_q;
+      if (ctrl.compare_load) begin
+        lower_q <= fresh ? lower_d : lower_held_q;
+        upper_q <= fresh ? upper_d : upper_held_q;
       end
-      if (decide_i) decision_q <= decision_d;
+      if (ctrl.decide_load) decision_q <= decision_d;
     end
   end
 

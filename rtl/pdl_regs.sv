@@ -84,6 +84,7 @@ module pdl_regs
   logic [63:0] selftest_expect_q;
   logic [2:0] cst_entry_q;
   fw_region_t [NUM_REGIONS-1:0] shadow_q;
+  logic [NUM_REGIONS-1:0] shadow_parity_q;
   cmd_t cmd_q;
 
   // Access decode
@@ -295,6 +296,19 @@ module pdl_regs
     return value;
   endfunction
 
+  // Region after a write, and its parity for the firewall copy
+  fw_region_t region_written;
+
+  always_comb begin
+    region_written = shadow_q[region];
+    unique case (region_field)
+      2'd0: region_written.base = granule_t'(merge(32'(shadow_q[region].base), wdata, strobe));
+      2'd1: region_written.limit = granule_t'(merge(32'(shadow_q[region].limit), wdata, strobe));
+      2'd2: if (strobe[0]) region_written.enable = wdata[0];
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_base_q <= WIN_BASE_RESET;
@@ -308,19 +322,14 @@ module pdl_regs
       selftest_expect_q <= '0;
       cst_entry_q <= '0;
       shadow_q <= '0;
+      shadow_parity_q <= '0;
     end else if (access && write) begin
       // Each register below is writable, so its own address decode stands in for the error
       // decode of the whole map. Region writes wait while the shadow set is pending.
       if (region_hit) begin
         if (!fw_regs_stat_i.pending) begin
-          unique case (region_field)
-            2'd0:
-            shadow_q[region].base <= granule_t'(merge(32'(shadow_q[region].base), wdata, strobe));
-            2'd1:
-            shadow_q[region].limit <= granule_t'(merge(32'(shadow_q[region].limit), wdata, strobe));
-            2'd2: if (strobe[0]) shadow_q[region].enable <= wdata[0];
-            default: ;
-          endcase
+          shadow_q[region] <= region_written;
+          shadow_parity_q[region] <= fw_region_parity(region_written);
         end
       end else if (word >= ADDR_TIMER_FIRST && word <= ADDR_TIMER_LAST) begin
         timer_q[word-ADDR_TIMER_FIRST] <=
@@ -416,7 +425,8 @@ module pdl_regs
           heartbeat_restart: heartbeat_restart_q,
           selftest_expect: selftest_expect_q,
           cst_entry: cst_entry_q,
-          shadow: shadow_q
+          shadow: shadow_q,
+          shadow_parity: shadow_parity_q
       };
 
 endmodule

@@ -33,6 +33,7 @@ module tb;
   port_stat_t stat;
   logic err_parity;
   logic err_fw_copy;
+  logic err_fw_parity;
 
   pdl_port #(
       .PORT_INDEX(PORT_INDEX),
@@ -58,7 +59,8 @@ module tb;
       .err_port_win_i      (err_win),
       .port_ctrl_stat_o    (stat),
       .port_err_parity_o   (err_parity),
-      .port_err_fw_copy_o  (err_fw_copy)
+      .port_err_fw_copy_o  (err_fw_copy),
+      .port_err_fw_parity_o(err_fw_parity)
   );
 
   // Bookkeeping
@@ -798,10 +800,13 @@ module tb;
 
       // Parity errors follow a bad beat by one cycle
       if (err_parity != parity_expect) fail("outgoing parity flag wrong");
+      // A bad AW in the firewall stage's decide slot is flagged in every cycle it stays there
       parity_next = (noc_req.ar_valid && is_bad_ax(noc_req.ar)) ||
-          (noc_req.aw_valid && is_bad_ax(noc_req.aw)) || (noc_req.w_valid && is_bad_w(noc_req.w));
+          (noc_req.aw_valid && is_bad_ax(noc_req.aw)) || (noc_req.w_valid && is_bad_w(noc_req.w)) ||
+          is_bad_ax(u_dut.u_fw_stage.out_ax_o);
       parity_expect = parity_next;
       if (err_fw_copy && !fw_copy_forced) fail("firewall copy error without a fault");
+      if (err_fw_parity) fail("active set parity error without a fault");
 
       if (err_parity) seen_parity++;
       if (noc_ar_new && !noc_rsp.ar_ready) seen_stall[0]++;

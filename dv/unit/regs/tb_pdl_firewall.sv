@@ -43,6 +43,7 @@ module tb_pdl_firewall;
   logic stage_allow_t;
   logic stage_allow_c;
   logic stage_err_copy;
+  logic stage_err_parity;
 
   pdl_fw_stage u_stage (
       .clk_i          (clk),
@@ -53,6 +54,7 @@ module tb_pdl_firewall;
       .in_ax_i        (stage_in_ax),
       .in_par_i       ('0),
       .in_window_i    (1'b0),
+      .in_window_c_i  (1'b1),
       .out_valid_o    (stage_out_valid),
       .out_ready_i    (stage_out_ready),
       .out_ax_o       (stage_out_ax),
@@ -63,7 +65,8 @@ module tb_pdl_firewall;
       .fw_active_i    (active),
       .fw_refuse_all_i(refuse_all),
       .busy_o         (stage_busy),
-      .err_copy_o     (stage_err_copy)
+      .err_copy_o     (stage_err_copy),
+      .err_parity_o   (stage_err_parity)
   );
 
   // Stage model

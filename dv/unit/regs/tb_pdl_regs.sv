@@ -233,6 +233,7 @@ module tb_pdl_regs;
       value.shadow[region].base   = granule_t'(model_rw[12'h100+16*region]);
       value.shadow[region].limit  = granule_t'(model_rw[12'h104+16*region]);
       value.shadow[region].enable = model_rw[12'h108+16*region][0];
+      value.shadow_parity[region] = ^value.shadow[region];
     end
     return value;
   endfunction
