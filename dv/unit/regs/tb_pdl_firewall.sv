@@ -97,8 +97,26 @@ module tb_pdl_firewall;
     return 0;
   endfunction
 
+  // The stage flags a bad active set a cycle after it shows
+  bit stage_parity_expect = 0;
+  bit stage_fault = 0;
+  bit stage_parity_on = 0;
+
   always @(posedge clk) begin
-    if (rst_n && stage_on) begin
+    if (rst_n && stage_parity_on) begin
+      bit bad;
+      bad = 0;
+      for (int region = 0; region < NUM_REGIONS; region++) begin
+        if (^u_stage.active_set.region[region] != u_stage.active_set.parity[region]) bad = 1;
+      end
+      check(stage_err_parity == stage_parity_expect, $sformatf(
+            "stage set parity flag %0d, expected %0d", stage_err_parity, stage_parity_expect));
+      stage_parity_expect = bad;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && stage_on && !stage_fault) begin
       check(!stage_err_copy, "firewall stage copies disagree");
       if (stage_out_valid) check(stage_allow_t != stage_allow_c, "decision rails not complementary");
       if (refuse_all) begin
@@ -311,6 +329,7 @@ module tb_pdl_firewall;
     #1 check_reset_state("in the first cycle after reset");
     @(negedge clk);
     monitor_on = 1;
+    stage_parity_on = 1;
     check_reset_state("in the second cycle after reset");
 
     // Nothing pending, so region writes are taken at once
@@ -497,6 +516,76 @@ module tb_pdl_firewall;
       commit();
       repeat (3) @(negedge clk);
       check(!refuse_all, "copy did not clear the parity error");
+    end
+
+    // A shadow bit stuck at the firewall's input is copied with the parity the register
+    // block formed, so the copy raises the parity error
+    begin
+      fw_region_t [NUM_REGIONS-1:0] stuck;
+      group_exists = 1'b0;
+      stuck = cfg.shadow;
+      stuck[2].base[4] = ~stuck[2].base[4];
+      @(negedge clk);
+      monitor_on = 0;
+      force u_firewall.regs_fw_cfg_i.shadow = stuck;
+      commit();
+      repeat (2) @(negedge clk);
+      check(refuse_all && fw_stat.parity_error && fw_err[ERR_FW_PARITY] == '1,
+            "stuck shadow input copied without a parity error");
+      check(active.region[2] == stuck[2], "stuck shadow input not copied");
+      release u_firewall.regs_fw_cfg_i.shadow;
+      commit();
+      repeat (2) @(negedge clk);
+      check(!refuse_all && active.region == model_shadow,
+            "copy of the good shadow set did not clear the parity error");
+      model_active = model_shadow;
+      model_pending = 0;
+      model_parity_error = 0;
+      monitor_on = 1;
+    end
+
+    // A bad active set at one stage's input, seen by that stage alone
+    begin
+      fw_set_t bad_set;
+      @(negedge clk);
+      bad_set = active;
+      bad_set.region[11].limit[0] = ~bad_set.region[11].limit[0];
+      force u_stage.active_set = bad_set;
+      @(negedge clk);
+      #1 check(stage_err_parity && !refuse_all && fw_err == '0,
+               "stage did not flag a bad active set at its input");
+      release u_stage.active_set;
+      @(negedge clk);
+      @(negedge clk);
+      check(!stage_err_parity, "stage set parity flag after the fault was removed");
+    end
+
+    // Stuck control of the complement copy, and a window pair that is not complementary
+    begin
+      fw_stage_ctrl_t stuck_ctrl;
+      int unsigned handed;
+      stage_fault = 1;
+      @(negedge clk);
+      stuck_ctrl = u_stage.ctrl_complement;
+      force u_stage.ctrl_complement = stuck_ctrl;
+      stage_out_ready = 0;
+      stage_hand(28'h0000_0123, handed);
+      @(negedge clk);
+      check(stage_err_copy, "stuck complement control not flagged");
+      release u_stage.ctrl_complement;
+      stage_out_ready = 1;
+      repeat (6) @(negedge clk);
+      check(!stage_err_copy, "copy error after the control fault was removed");
+
+      force u_stage.decide_q.window_c = u_stage.decide_q.window;
+      @(negedge clk);
+      @(negedge clk);
+      check(stage_err_copy, "window pair without its complement not flagged");
+      release u_stage.decide_q.window_c;
+      stage_hand(28'h0000_0124, handed);
+      repeat (6) @(negedge clk);
+      check(!stage_err_copy, "copy error after the window fault was removed");
+      stage_fault = 0;
     end
 
     // Random traffic, with AWs through the stage
