@@ -5,7 +5,8 @@ Design review
 The plan was reviewed twice before design work (rows DR and R2), and the finished frame
 was reviewed once more against its code and tests (rows R3). Each row is a case that broke
 the design, with the fix and the test or run that covers it. Rows R3-6 to R3-10 were
-found by the tests that the R3 review asked for.
+found by the tests that the R3 review asked for, and rows FS-1 to FS-3 by the escapes of the
+first ``make faultsim`` run.
 
 .. list-table::
    :header-rows: 1
@@ -316,3 +317,32 @@ found by the tests that the R3 review asked for.
      - top_random_heartbeat, top_random_no_majority_core, top_random_fw_copy,
        top_random_fw_stage, top_random_exit_error, unit_observer, unit_regs, unit_error,
        unit_firewall
+   * - FS-1
+     - A shadow-set bit stuck at the firewall's input is copied into the active set with a
+       parity formed from the faulty bit, so a free port's write is allowed or refused
+       wrongly with no error.
+     - serious
+     - The register block forms each region's parity when software writes it and passes
+       it with the shadow set. The firewall copies that parity into the active set instead
+       of forming it, and the existing check raises ERR_FW_PARITY.
+     - top_fwp_shadow_input, unit_firewall, unit_regs
+   * - FS-2
+     - A fault in a firewall stage's payload registers or output changes the stage output
+       long before the AW is taken. The port checked the parity only on the handshake, 5 to
+       4,228 cycles after the first deviation.
+     - serious
+     - The port checks the stage's output payload against its parity in every cycle and
+       raises ERR_PAR_PORT. The decide slot holds only handed-over AWs or its reset value,
+       so an idle cycle cannot fire the check.
+     - top_fwp_stage_payload, unit_port
+   * - FS-3
+     - A stuck bit of the active set at a stage input, a stuck valid flag or load enable, or
+       a reset pin stuck active in a stage changes or stops a free port's write with no
+       error, because both decision copies read the same set input and the same control.
+     - serious
+     - Each stage checks the set's parity where its copies read it (ERR_FW_PARITY on the
+       port's core). Each decision copy holds its own stage control, the second in
+       complement form, and the window bit travels twice. The stage compares both pairs in
+       every cycle, and the port compares its count of AWs in the stage with the stage's
+       busy flag (ERR_FW_COPY on the port's core).
+     - top_fwp_stage_set, top_fwp_stage_control, unit_firewall, unit_port

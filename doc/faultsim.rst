@@ -313,7 +313,9 @@ fixes belong in the RTL.
      - A shadow-set input bit stuck at 1 is copied into the active set at the commit, and a
        free port's write is allowed or refused wrongly, with no error.
      - The active set's parity is formed inside the firewall from the shadow input, so a
-       fault on that input is copied with a matching parity.
+       fault on that input is copied with a matching parity. Detection was added since this
+       run: the register block forms the parity when a region is written and the firewall
+       copies it unchanged.
    * - firewall stages
      - 8
      - Payload and decision-data faults (an output bit, a decision flop's set pin) reach
@@ -322,7 +324,8 @@ fixes belong in the RTL.
        the request is taken. One stuck stage net is found only by the availability timer,
        1,084 cycles after its first deviation.
      - The port checks a request's parity as it leaves, so detection comes after the
-       effect.
+       effect. Detection was added since this run: the port checks the stage's output
+       payload against its parity in every cycle.
    * - firewall stages
      - 4
      - Faults on port 1's address path (an input bit, a capture flop, the decision logic)
@@ -338,7 +341,9 @@ fixes belong in the RTL.
        with no error.
      - Both decision copies read the same active-set input and the same stage enables, and
        the set's parity is checked in the firewall unit, before that input. A stage that
-       never captures has no timer.
+       never captures has no timer. Detection was added since this run: each stage checks
+       the set's parity where its copies read it, each decision copy has its own control
+       copy, and the port compares its count of AWs in the stage with the stage's busy flag.
    * - sequencer
      - 2
      - A stuck window-request input bit and a stuck status output bit change a core's

@@ -968,11 +968,41 @@ AWREADY low, so a copy made during the wait changes neither its refusal nor its 
 Integrity of the decision
 -------------------------
 
-The active set carries parity, checked in each cycle. A parity error refuses all writes
-from free ports while it persists, sets FW_STATUS.parity_error and raises ERR_FW_PARITY.
-A new copy rewrites the parity. Each decision is computed twice, and if the two copies
-disagree the write is refused and ERR_FW_COPY is raised. A port counts as locked, and
-bypasses the firewall, only while both rails of its lock indicator say locked.
+Each region's parity is formed by the register block when software writes the region, and
+it travels with the shadow set. A copy takes that parity into the active set as it is, so a
+bit that changes between the register and the active set shows as a parity error rather
+than being given a fresh, matching parity. The active set's parity is checked in each cycle
+in the firewall unit. A parity error there refuses all writes from free ports while it
+persists, sets FW_STATUS.parity_error and raises ERR_FW_PARITY on all cores. A new copy
+rewrites the parity.
+
+Every port's firewall stage checks the parity of the active set again where its decision
+copies read it, in every cycle. A mismatch there raises ERR_FW_PARITY on the port's core
+only. It does not refuse writes by itself, because the firewall unit's check refuses them
+whenever the fault lies in the set the unit holds.
+
+Each decision is computed twice, and if the two copies disagree the write is refused and
+ERR_FW_COPY is raised. The two copies also hold their own stage control, the second in
+complement form: the valid flag of each of the three slots, the flag that marks a fresh
+capture and the slot load enables. Each decision copy is moved by its own control, the
+payload registers by the first. The stage compares the two control copies in every cycle
+and raises ERR_FW_COPY on the port's core when they are not complementary. The window bit
+travels through the stage twice, the second in complement form, and an output pair that is
+not complementary raises ERR_FW_COPY as well. The port also counts the AWs it has handed to
+the stage and taken out of it, and raises ERR_FW_COPY when that count and the stage's busy
+flag disagree, which covers a stage input or reset that both control copies share.
+
+The AW payload and its parity leave the stage from the decide slot, and the port checks
+them against each other in every cycle, not only when the AW is taken. The decide slot
+holds only AWs that were handed over, or its reset value, so the check cannot fire on an
+idle cycle. The capture slot is not checked, because it also loads on idle cycles, whose
+parity is formed from the payload gated by AWVALID while the payload itself is not gated.
+A mismatch raises ERR_PAR_PORT on the port's core. Every one of these checks is registered
+and lies off the request path, so the latency of free-port reads and the stage latency of
+writes are unchanged.
+
+A port counts as locked, and bypasses the firewall, only while both rails of its lock
+indicator say locked.
 
 Observer timers
 ===============
@@ -1072,7 +1102,8 @@ dissolves. In the table, members means the members of the group concerned.
    * - 6
      - ERR_PAR_PORT
      - integrity
-     - Outgoing payload does not match its parity on a valid cycle at a port.
+     - Outgoing payload does not match its parity on a valid cycle at a port, or the AW at
+       the output of a free port's firewall stage does not match its parity in any cycle.
      - the port's source cores
      - within 3 cycles
    * - 7
@@ -1102,13 +1133,16 @@ dissolves. In the table, members means the members of the group concerned.
    * - 11
      - ERR_FW_PARITY
      - integrity
-     - Parity error on the active firewall settings.
-     - all cores
+     - Parity error on the active firewall settings, in the firewall unit (all cores) or
+       at a port's firewall stage (the port's core).
+     - all cores, or the port's core
      - within 3 cycles
    * - 12
      - ERR_FW_COPY
      - integrity
-     - The two firewall decisions for a write disagree.
+     - The two firewall decisions for a write disagree, the two control copies or window
+       bits of a firewall stage are not complementary, or the port's count of AWs in the
+       stage disagrees with the stage's busy flag.
      - the port's core
      - within 3 cycles
    * - 13

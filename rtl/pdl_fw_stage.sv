@@ -43,6 +43,11 @@ module pdl_fw_stage
 
   localparam stage_entry_t ENTRY_RESET = '{ax: '0, par: '0, window: 1'b0, window_c: 1'b1};
 
+  // Active set as both decision copies and the parity check read it
+  fw_set_t active_set;
+
+  assign active_set = fw_active_i;
+
   // Decision copies, each with its own control
   fw_stage_ctrl_t ctrl_true;
   fw_stage_ctrl_t ctrl_complement;
@@ -57,7 +62,7 @@ module pdl_fw_stage
       .in_valid_i     (in_valid_i),
       .out_ready_i    (out_ready_i),
       .granule_i      (in_ax_i.addr[AXI_ADDR_W-1:12]),
-      .fw_active_i    (fw_active_i),
+      .fw_active_i    (active_set),
       .fw_refuse_all_i(fw_refuse_all_i),
       .ctrl_o         (ctrl_true),
       .decision_o     (allow_t_o)
@@ -73,7 +78,7 @@ module pdl_fw_stage
       .in_valid_i     (in_valid_i),
       .out_ready_i    (out_ready_i),
       .granule_i      (in_ax_i.addr[AXI_ADDR_W-1:12]),
-      .fw_active_i    (fw_active_i),
+      .fw_active_i    (active_set),
       .fw_refuse_all_i(fw_refuse_all_i),
       .ctrl_o         (ctrl_complement),
       .decision_o     (allow_c_o)
@@ -120,19 +125,19 @@ module pdl_fw_stage
 
   always_comb begin
     for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
-      region_parity_bad[region] = fw_region_parity(fw_active_i.region[region]) !=
-          fw_active_i.parity[region];
+      region_parity_bad[region] = fw_region_parity(active_set.region[region]) !=
+          active_set.parity[region];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_error_q   <= 1'b0;
-      parity_error_q <= 1'b0;
-    end else begin
-      copy_error_q   <= ctrl_true != ~ctrl_complement || decide_q.window == decide_q.window_c;
-      parity_error_q <= |region_parity_bad;
-    end
+    if (!rst_ni) copy_error_q <= 1'b0;
+    else copy_error_q <= ctrl_true != ~ctrl_complement || decide_q.window == decide_q.window_c;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) parity_error_q <= 1'b0;
+    else parity_error_q <= |region_parity_bad;
   end
 
   assign err_copy_o   = allow_t_o == allow_c_o || copy_error_q;

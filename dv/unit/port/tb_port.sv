@@ -1539,6 +1539,34 @@ module tb;
     end
   endtask
 
+  // The stage's busy flag forced against the port's own count of AWs in the stage, both ways.
+  // The bound checker states the same rule, so it is off while the flag is forced.
+  task automatic test_fw_occupancy();
+    set_mode(PORT_FREE, 2'b01);
+    drain();
+    fw_copy_forced = 1'b1;
+    $assertoff(0, tb.u_dut);
+    force u_dut.u_fw_stage.busy_o = 1'b1;
+    step(2);
+    if (!err_fw_copy) fail("busy stage without an AW not flagged");
+    release u_dut.u_fw_stage.busy_o;
+    step(2);
+    if (err_fw_copy) fail("occupancy error after the busy fault was removed");
+    force_aw_ready = 0;
+    void'(add_write(make_ax(0, 1'b0), 0));
+    while (!u_dut.fw_busy) step();
+    force u_dut.u_fw_stage.busy_o = 1'b0;
+    step(2);
+    if (!err_fw_copy) fail("idle stage holding an AW not flagged");
+    release u_dut.u_fw_stage.busy_o;
+    step(2);
+    if (err_fw_copy) fail("occupancy error after the idle fault was removed");
+    $asserton(0, tb.u_dut);
+    fw_copy_forced = 1'b0;
+    force_aw_ready = -1;
+    drain();
+  endtask
+
   // A stuck decision flop in either copy refuses the write and raises the copy error
   task automatic test_fw_copy();
     set_mode(PORT_FREE, 2'b01);
@@ -1765,6 +1793,10 @@ module tb;
 
     begin_test("firewall copy disagreement");
     test_fw_copy();
+    end_test();
+
+    begin_test("firewall stage occupancy");
+    test_fw_occupancy();
     end_test();
 
     begin_test("refuse all");
