@@ -28,9 +28,10 @@
 `define PDL_NET_OBSERVER_EXPIRE u_frame.obs_seq
 `define PDL_NET_SEQ_STAT u_frame.seq_stat
 
-// Shadow set at the firewall's input, a stage's active set as its decision copies read it, the
-// fresh flag of a stage's complement control copy, and a stage's decide slot
-`define PDL_NET_FW_SHADOW_IN u_frame.u_firewall.regs_fw_cfg_i.shadow
+// Configuration from the register block, which carries the shadow set to the firewall, a
+// stage's active set as its decision copies read it, the fresh flag of a stage's complement
+// control copy, and a stage's decide slot
+`define PDL_NET_REGS_CFG u_frame.regs_cfg
 `define PDL_NET_FW_STAGE_SET(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.active_set
 `define PDL_NET_FW_FRESH_C(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.u_decision_complement.fresh_stored_q
 `define PDL_NET_FW_STAGE_OUT(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.decide_q

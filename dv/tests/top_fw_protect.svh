@@ -1,27 +1,29 @@
 // Faults in the firewall region sets and the firewall stages, one forced net per check
 
-fw_region_t [NUM_REGIONS-1:0] fwp_shadow;
+cfg_t fwp_cfg;
 fw_set_t fwp_set;
 logic fwp_fresh;
 logic [$bits(`PDL_NET_FW_STAGE_OUT(0))-1:0] fwp_entry;
 
-// A shadow bit stuck at the firewall's input is copied with the register block's parity, so
-// every free port refuses its writes until the next copy
+// A shadow bit stuck between the register block and the firewall is copied with the parity
+// the register block formed, so every free port refuses its writes until the next copy. The
+// whole configuration is held for the few cycles of the fault, and no other field changes
+// in them.
 task automatic test_fwp_shadow_input();
   longint unsigned from;
   int unsigned passed_before;
   fault_writer_program(PROG_TEST);
   boot(PROG_IDLE, PROG_IDLE, PROG_TEST, PROG_TEST);
   @(negedge clk);
-  fwp_shadow = `PDL_NET_FW_SHADOW_IN;
-  fwp_shadow[5].limit[17] = ~fwp_shadow[5].limit[17];
-  force `PDL_NET_FW_SHADOW_IN = fwp_shadow;
+  fwp_cfg = `PDL_NET_REGS_CFG;
+  fwp_cfg.shadow[5].limit[17] = ~fwp_cfg.shadow[5].limit[17];
+  force `PDL_NET_REGS_CFG = fwp_cfg;
   from = cycle;
   reg_write(REG_FW_CTRL, 32'h1);
   model.fw_parity_fault(from);
   model.raise(ERR_FW_PARITY, '1, from, cycle + 5);
   cycles(5);
-  release `PDL_NET_FW_SHADOW_IN;
+  release `PDL_NET_REGS_CFG;
   passed_before = port_writes_passed(4'b1100);
   wait_writers(4'b1100, 3);
   if (port_writes_passed(4'b1100) != passed_before)
