@@ -33,10 +33,9 @@ module pdl_port_fw_decision
   // Stage control
   // Flags are stored in the copy's form and used in true form below.
   logic [NUM_SLOTS-1:0] valid_stored_q;
-  logic [NUM_SLOTS-1:0] valid_stored_d;
   logic [NUM_SLOTS-1:0] valid_enable;
+  logic [NUM_SLOTS-1:0] valid_load;
   logic [NUM_SLOTS-1:0] valid;
-  logic [NUM_SLOTS-1:0] valid_d;
   logic fresh_stored_q;
   logic fresh;
   fw_stage_ctrl_t ctrl;
@@ -55,28 +54,28 @@ module pdl_port_fw_decision
   assign ctrl.capture_enable = !valid[CAPTURE] || ctrl.compare_load;
   assign ctrl.capture_load = in_valid_i && ctrl.capture_enable;
 
-  always_comb begin
-    valid_enable[CAPTURE] = ctrl.capture_load || ctrl.compare_load;
-    valid_enable[COMPARE] = ctrl.compare_load || ctrl.decide_load;
-    valid_enable[DECIDE] = ctrl.decide_load || ctrl.decide_pop;
-    valid_d[CAPTURE] = ctrl.capture_load;
-    valid_d[COMPARE] = ctrl.compare_load;
-    valid_d[DECIDE] = ctrl.decide_load;
-    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (flush_i) valid_d[slot] = 1'b0;
-      else if (!valid_enable[slot]) valid_d[slot] = valid[slot];
-    end
-    valid_stored_d = valid_d ^ {NUM_SLOTS{COMPLEMENT}};
-  end
+  assign valid_enable[CAPTURE] = ctrl.capture_load || ctrl.compare_load;
+  assign valid_enable[COMPARE] = ctrl.compare_load || ctrl.decide_load;
+  assign valid_enable[DECIDE] = ctrl.decide_load || ctrl.decide_pop;
+  assign valid_load[CAPTURE] = ctrl.capture_load;
+  assign valid_load[COMPARE] = ctrl.compare_load;
+  assign valid_load[DECIDE] = ctrl.decide_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_stored_q <= {NUM_SLOTS{COMPLEMENT}};
-      fresh_stored_q <= COMPLEMENT;
+    end else if (flush_i) begin
+      valid_stored_q <= {NUM_SLOTS{COMPLEMENT}};
     end else begin
-      valid_stored_q <= valid_stored_d;
-      fresh_stored_q <= (ctrl.capture_load && !flush_i) ^ COMPLEMENT;
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (valid_enable[slot]) valid_stored_q[slot] <= valid_load[slot] ^ COMPLEMENT;
+      end
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fresh_stored_q <= COMPLEMENT;
+    else fresh_stored_q <= (ctrl.capture_load && !flush_i) ^ COMPLEMENT;
   end
 
   assign ctrl_o = COMPLEMENT ? ~ctrl : ctrl;
