@@ -585,6 +585,7 @@ module pdl_frame_tb;
   `include "top_exit_tail.svh"
   `include "top_exit_race.svh"
   `include "top_random.svh"
+  `include "top_fw_protect.svh"
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -611,6 +612,7 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(exit_tail_tests)
   `PDL_TEST_GROUP(exit_race_tests)
   `PDL_TEST_GROUP(random_tests)
+  `PDL_TEST_GROUP(fw_protect_tests)
 
   task automatic run_test(string name);
     test_go = 1;

@@ -33,6 +33,7 @@ module tb;
   port_stat_t stat;
   logic err_parity;
   logic err_fw_copy;
+  logic err_fw_parity;
 
   pdl_port #(
       .PORT_INDEX(PORT_INDEX),
@@ -58,7 +59,8 @@ module tb;
       .err_port_win_i      (err_win),
       .port_ctrl_stat_o    (stat),
       .port_err_parity_o   (err_parity),
-      .port_err_fw_copy_o  (err_fw_copy)
+      .port_err_fw_copy_o  (err_fw_copy),
+      .port_err_fw_parity_o(err_fw_parity)
   );
 
   // Bookkeeping
@@ -798,10 +800,13 @@ module tb;
 
       // Parity errors follow a bad beat by one cycle
       if (err_parity != parity_expect) fail("outgoing parity flag wrong");
+      // A bad AW in the firewall stage's decide slot is flagged in every cycle it stays there
       parity_next = (noc_req.ar_valid && is_bad_ax(noc_req.ar)) ||
-          (noc_req.aw_valid && is_bad_ax(noc_req.aw)) || (noc_req.w_valid && is_bad_w(noc_req.w));
+          (noc_req.aw_valid && is_bad_ax(noc_req.aw)) || (noc_req.w_valid && is_bad_w(noc_req.w)) ||
+          is_bad_ax(u_dut.u_fw_stage.out_ax_o);
       parity_expect = parity_next;
       if (err_fw_copy && !fw_copy_forced) fail("firewall copy error without a fault");
+      if (err_fw_parity) fail("active set parity error without a fault");
 
       if (err_parity) seen_parity++;
       if (noc_ar_new && !noc_rsp.ar_ready) seen_stall[0]++;
@@ -1534,6 +1539,34 @@ module tb;
     end
   endtask
 
+  // The stage's busy flag forced against the port's own count of AWs in the stage, both ways.
+  // The bound checker states the same rule, so it is off while the flag is forced.
+  task automatic test_fw_occupancy();
+    set_mode(PORT_FREE, 2'b01);
+    drain();
+    fw_copy_forced = 1'b1;
+    $assertoff(0, tb.u_dut);
+    force u_dut.u_fw_stage.busy_o = 1'b1;
+    step(2);
+    if (!err_fw_copy) fail("busy stage without an AW not flagged");
+    release u_dut.u_fw_stage.busy_o;
+    step(2);
+    if (err_fw_copy) fail("occupancy error after the busy fault was removed");
+    force_aw_ready = 0;
+    void'(add_write(make_ax(0, 1'b0), 0));
+    while (!u_dut.fw_busy) step();
+    force u_dut.u_fw_stage.busy_o = 1'b0;
+    step(2);
+    if (!err_fw_copy) fail("idle stage holding an AW not flagged");
+    release u_dut.u_fw_stage.busy_o;
+    step(2);
+    if (err_fw_copy) fail("occupancy error after the idle fault was removed");
+    $asserton(0, tb.u_dut);
+    fw_copy_forced = 1'b0;
+    force_aw_ready = -1;
+    drain();
+  endtask
+
   // A stuck decision flop in either copy refuses the write and raises the copy error
   task automatic test_fw_copy();
     set_mode(PORT_FREE, 2'b01);
@@ -1760,6 +1793,10 @@ module tb;
 
     begin_test("firewall copy disagreement");
     test_fw_copy();
+    end_test();
+
+    begin_test("firewall stage occupancy");
+    test_fw_occupancy();
     end_test();
 
     begin_test("refuse all");
