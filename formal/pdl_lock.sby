@@ -10,7 +10,9 @@ cover
 copies: mode prove
 copies: depth 2
 join: mode prove
+join: depth 2
 exit: mode prove
+exit: depth 3
 bounded: mode bmc
 bounded: depth 88
 cover: mode cover
@@ -19,8 +21,8 @@ cover: vcd off
 
 [engines]
 copies: smtbmc bitwuzla
-join: abc pdr
-exit: abc pdr
+join: smtbmc bitwuzla
+exit: smtbmc bitwuzla
 bounded: smtbmc yices
 cover: smtbmc bitwuzla
 

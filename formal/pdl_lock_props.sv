@@ -140,6 +140,46 @@ module pdl_lock_props
     if (rst_ni) assume (copies_same);
   end
 
+  // Strengthening invariants of the induction. The table rules hold by the copies task as
+  // well, we prove them again here so that this task stands on its own.
+  logic table_sound;
+
+  assign table_sound = table_rules(state_a_i) == '1;
+
+  table_consistent :
+  assert property (@(posedge clk_i) !rst_ni || table_sound);
+
+  logic [NUM_RISE_RULES-1:0] rise_sound;
+
+  assign rise_sound = rise_rules(state_a_i, armed_q, locked_q, free_q, rise);
+
+  for (genvar r = 0; r < NUM_RISE_RULES; r++) begin : g_rise_rule
+    rise_ledger :
+    assert property (@(posedge clk_i) !rst_ni || rise_sound[r]);
+  end
+
+`ifndef LOCK_EXIT_ONLY
+  logic [NUM_JOIN_RULES-1:0] join_sound;
+
+  assign join_sound = join_rules(state_a_i, join_seen_q);
+
+  for (genvar r = 0; r < NUM_JOIN_RULES; r++) begin : g_join_rule
+    join_ledger :
+    assert property (@(posedge clk_i) !rst_ni || join_sound[r]);
+  end
+`endif
+
+`ifndef LOCK_JOIN_ONLY
+  logic [NUM_EXIT_RULES-1:0] exit_sound;
+
+  assign exit_sound = exit_rules(state_a_i, rise, together_q, exited_q, isolated_q);
+
+  for (genvar r = 0; r < NUM_EXIT_RULES; r++) begin : g_exit_rule
+    exit_ledger :
+    assert property (@(posedge clk_i) !rst_ni || exit_sound[r]);
+  end
+`endif
+
   // The exit task leaves out the lock rule and the join task the unlock rule, so that the
   // prover can work on each alone
   for (genvar p = 0; p < NUM_CORES; p++) begin : g_port

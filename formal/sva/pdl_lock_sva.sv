@@ -20,7 +20,7 @@ module pdl_lock_sva
     input seq_ctrl_t                        stored_ctrl_b_i
 );
 
-  localparam int unsigned NUM_CHECKS = 5;
+  localparam int unsigned NUM_CHECKS = 6;
 
   int unsigned hits[NUM_CHECKS] = '{default: 0};
   int unsigned failures[NUM_CHECKS] = '{default: 0};
@@ -68,8 +68,11 @@ module pdl_lock_sva
     end
   end
 
+  logic armed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      armed <= 1'b0;
       locked_past <= '0;
       free_past <= '0;
       join_seen <= '0;
@@ -78,9 +81,10 @@ module pdl_lock_sva
       isolated <= '0;
       released <= '0;
     end else begin
+      armed <= 1'b1;
       locked_past <= locked;
-      free_past   <= free;
-      join_seen   <= (stat_i.join_state == JOIN_IDLE) ? '0 : (join_seen | join_shown);
+      free_past <= free;
+      join_seen <= (stat_i.join_state == JOIN_IDLE) ? '0 : (join_seen | join_shown);
       for (int unsigned p = 0; p < NUM_CORES; p++) begin
         if (rise[p]) begin
           together[p] <= rise;
@@ -103,6 +107,7 @@ module pdl_lock_sva
       if (fall != '0) hits[2]++;
       hits[3]++;
       hits[4]++;
+      hits[5]++;
     end
   end
 
@@ -150,6 +155,22 @@ module pdl_lock_sva
   else begin
     failures[4]++;
     $error("group table rules broken: %b", table_rules(state_a_i));
+  end
+
+  // Strengthening invariants of the lock and unlock proofs
+  logic [NUM_RISE_RULES-1:0] rise_sound;
+  logic [NUM_JOIN_RULES-1:0] join_sound;
+  logic [NUM_EXIT_RULES-1:0] exit_sound;
+
+  assign rise_sound = rise_rules(state_a_i, armed, locked_past, free_past, rise);
+  assign join_sound = join_rules(state_a_i, join_seen);
+  assign exit_sound = exit_rules(state_a_i, rise, together, exited, isolated);
+
+  ledgers_consistent :
+  assert property (disable iff (!rst_ni) rise_sound == '1 && join_sound == '1 && exit_sound == '1)
+  else begin
+    failures[5]++;
+    $error("checker ledgers broken: rise %b, join %b, exit %b", rise_sound, join_sound, exit_sound);
   end
 
 endmodule
