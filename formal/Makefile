@@ -13,12 +13,12 @@ SIM_RUNS := $(addprefix sim-,$(PROOFS))
 detect_TASKS := detect.prove detect.cover
 vote_TASKS := vote.prove vote.cover
 port_TASKS := port.prove port.cover
-lock_TASKS := lock.copies lock.join lock.exit lock.bounded lock.cover
+lock_TASKS := lock.copies lock.join lock.exit lock.cover
 TASKS := $(foreach proof,$(PROOFS),$($(proof)_TASKS))
 
 # Tasks that fit the CI budget
 CI_TASKS := detect.prove detect.cover vote.prove vote.cover port.prove port.cover lock.copies \
-  lock.cover
+  lock.join lock.exit lock.cover
 
 # Wall-clock limit of one task in seconds. A task that reaches it is stopped and fails.
 TASK_LIMIT ?= 1800

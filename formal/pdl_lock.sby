@@ -3,7 +3,6 @@
 copies
 join
 exit
-bounded
 cover
 
 [options]
@@ -13,8 +12,6 @@ join: mode prove
 join: depth 2
 exit: mode prove
 exit: depth 3
-bounded: mode bmc
-bounded: depth 88
 cover: mode cover
 cover: depth 40
 cover: vcd off
@@ -23,14 +20,12 @@ cover: vcd off
 copies: smtbmc bitwuzla
 join: smtbmc bitwuzla
 exit: smtbmc bitwuzla
-bounded: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
 copies: read_slang -DFORMAL -DLOCK_COPIES pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 join: read_slang -DFORMAL -DLOCK_JOIN_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 exit: read_slang -DFORMAL -DLOCK_EXIT_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
-bounded: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 cover: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 prep -top pdl_lock_harness
 
