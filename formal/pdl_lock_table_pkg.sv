@@ -111,7 +111,7 @@ package pdl_lock_table_pkg;
 
   localparam int unsigned NUM_RISE_RULES = 3;
   localparam int unsigned NUM_JOIN_RULES = 2;
-  localparam int unsigned NUM_EXIT_RULES = 7;
+  localparam int unsigned NUM_EXIT_RULES = 8;
 
   // The checker's view of the previous cycle's rails against the state. A port rises exactly
   // in the first reset cycle of a group that has just formed, which is the only reset cycle
@@ -195,6 +195,11 @@ package pdl_lock_table_pkg;
       if ((entry.members & state.released) != '0 && !state.exit_success[g] &&
           entry.state != GROUP_SAFE)
         rules[6] = 1'b0;
+      // A waiting BUSY answer shows the group in EXIT, which must not hide a safe state. It
+      // may outlast the group's dissolve.
+      if (state.exit_waiting[g] &&
+          !(entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT || entry.state == GROUP_NONE))
+        rules[7] = 1'b0;
       if (entry.state == GROUP_RELEASE || entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT)
         counting = counting | entry.members;
     end

@@ -68,6 +68,28 @@ module pdl_lock_sva
     end
   end
 
+  // Only isolations of group members and safe releases of the port's own group count. The
+  // group's port is the lowest of the ports that locked together, and the sequencer takes a
+  // release only in the safe state.
+  core_mask_t isolate_taken;
+  core_mask_t release_taken;
+
+  always_comb begin
+    release_taken = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      isolate_taken[c] = isolate_i[c] && stat_i.table_q.core[c].member;
+    end
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (release_i[g] && stat_i.table_q.group[g].state == GROUP_SAFE &&
+            stat_i.table_q.group[g].port == lowest(
+                together[p]
+            ))
+          release_taken[p] = 1'b1;
+      end
+    end
+  end
+
   logic armed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,12 +111,12 @@ module pdl_lock_sva
         if (rise[p]) begin
           together[p] <= rise;
           exited[p]   <= '0;
-          isolated[p] <= isolate_i;
+          isolated[p] <= isolate_taken;
           released[p] <= 1'b0;
         end else begin
           exited[p]   <= busy_answer[p] ? '0 : (exited[p] | exit_i);
-          isolated[p] <= isolated[p] | isolate_i;
-          released[p] <= released[p] || (|release_i);
+          isolated[p] <= isolated[p] | isolate_taken;
+          released[p] <= released[p] || release_taken[p];
         end
       end
     end
