@@ -217,7 +217,7 @@ module pdl_lock_props
 
 `ifndef LOCK_JOIN_ONLY
     // A port unlocks only when every core that locked with it has read EXIT or was isolated,
-    // when its own core is isolated, or at a safe release
+    // when its own core is isolated, or at its own group's safe release
     unlock_after_exit :
     assert property (@(posedge clk_i) !rst_ni || !fall[p] || isolated_q[p][p] || released_q[p] ||
         (together_q[p] & ~(exited_q[p] | isolated_q[p])) == '0);
