@@ -3,32 +3,29 @@
 copies
 join
 exit
-bounded
 cover
 
 [options]
 copies: mode prove
 copies: depth 2
 join: mode prove
+join: depth 2
 exit: mode prove
-bounded: mode bmc
-bounded: depth 88
+exit: depth 3
 cover: mode cover
 cover: depth 40
 cover: vcd off
 
 [engines]
 copies: smtbmc bitwuzla
-join: abc pdr
-exit: abc pdr
-bounded: smtbmc yices
+join: smtbmc bitwuzla
+exit: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
 copies: read_slang -DFORMAL -DLOCK_COPIES pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 join: read_slang -DFORMAL -DLOCK_JOIN_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 exit: read_slang -DFORMAL -DLOCK_EXIT_ONLY pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
-bounded: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 cover: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_seq_pkg.sv pdl_lock_table_pkg.sv pdl_seq_next.sv pdl_seq_copy.sv pdl_sequencer.sv pdl_lock_props.sv pdl_lock_harness.sv --top pdl_lock_harness
 prep -top pdl_lock_harness
 

@@ -80,6 +80,28 @@ module pdl_lock_props
     end
   end
 
+  // Only isolations of group members and safe releases of the port's own group count. The
+  // group's port is the lowest of the ports that locked together, and the sequencer takes a
+  // release only in the safe state.
+  core_mask_t isolate_taken;
+  core_mask_t release_taken;
+
+  always_comb begin
+    release_taken = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      isolate_taken[c] = isolate_i[c] && stat_i.table_q.core[c].member;
+    end
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (release_i[g] && stat_i.table_q.group[g].state == GROUP_SAFE &&
+            stat_i.table_q.group[g].port == lowest(
+                together_q[p]
+            ))
+          release_taken[p] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q <= 1'b0;
@@ -99,12 +121,12 @@ module pdl_lock_props
         if (rise[p]) begin
           together_q[p] <= rise;
           exited_q[p]   <= '0;
-          isolated_q[p] <= isolate_i;
+          isolated_q[p] <= isolate_taken;
           released_q[p] <= 1'b0;
         end else begin
           exited_q[p]   <= busy_answer[p] ? '0 : (exited_q[p] | exit_i);
-          isolated_q[p] <= isolated_q[p] | isolate_i;
-          released_q[p] <= released_q[p] || (|release_i);
+          isolated_q[p] <= isolated_q[p] | isolate_taken;
+          released_q[p] <= released_q[p] || release_taken[p];
         end
       end
     end
@@ -140,6 +162,46 @@ module pdl_lock_props
     if (rst_ni) assume (copies_same);
   end
 
+  // Strengthening invariants of the induction. The table rules hold by the copies task as
+  // well, we prove them again here so that this task stands on its own.
+  logic table_sound;
+
+  assign table_sound = table_rules(state_a_i) == '1;
+
+  table_consistent :
+  assert property (@(posedge clk_i) !rst_ni || table_sound);
+
+  logic [NUM_RISE_RULES-1:0] rise_sound;
+
+  assign rise_sound = rise_rules(state_a_i, armed_q, locked_q, free_q, rise);
+
+  for (genvar r = 0; r < NUM_RISE_RULES; r++) begin : g_rise_rule
+    rise_ledger :
+    assert property (@(posedge clk_i) !rst_ni || rise_sound[r]);
+  end
+
+`ifndef LOCK_EXIT_ONLY
+  logic [NUM_JOIN_RULES-1:0] join_sound;
+
+  assign join_sound = join_rules(state_a_i, join_seen_q);
+
+  for (genvar r = 0; r < NUM_JOIN_RULES; r++) begin : g_join_rule
+    join_ledger :
+    assert property (@(posedge clk_i) !rst_ni || join_sound[r]);
+  end
+`endif
+
+`ifndef LOCK_JOIN_ONLY
+  logic [NUM_EXIT_RULES-1:0] exit_sound;
+
+  assign exit_sound = exit_rules(state_a_i, rise, together_q, exited_q, isolated_q);
+
+  for (genvar r = 0; r < NUM_EXIT_RULES; r++) begin : g_exit_rule
+    exit_ledger :
+    assert property (@(posedge clk_i) !rst_ni || exit_sound[r]);
+  end
+`endif
+
   // The exit task leaves out the lock rule and the join task the unlock rule, so that the
   // prover can work on each alone
   for (genvar p = 0; p < NUM_CORES; p++) begin : g_port
@@ -155,7 +217,7 @@ module pdl_lock_props
 
 `ifndef LOCK_JOIN_ONLY
     // A port unlocks only when every core that locked with it has read EXIT or was isolated,
-    // when its own core is isolated, or at a safe release
+    // when its own core is isolated, or at its own group's safe release
     unlock_after_exit :
     assert property (@(posedge clk_i) !rst_ni || !fall[p] || isolated_q[p][p] || released_q[p] ||
         (together_q[p] & ~(exited_q[p] | isolated_q[p])) == '0);
