@@ -61,6 +61,7 @@ module pdl_detect_harness
       .cmp_err_expect_i      (expect_comb),
       .cmp_err_pair_q_i      (pair_q),
       .cmp_err_enable_q_i    (enable_q),
+      .cmp_err_expect_q_i    (expect_q),
       .repl_err_i            (unit_flags_i[0]),
       .port_err_i            (unit_flags_i[1]),
       .voter_err_i           (unit_flags_i[2]),

@@ -55,11 +55,13 @@ module pdl_compare_matrix
     logic test_same;
     cmp_vec_t test_pattern;
 
+    // An entry that is not enabled compares its first core with itself, so its code is
+    // the healthy pair in every cycle and the error unit can check it in the background.
     // An enabled entry never takes both sides from one core, so a stuck test control
     // cannot hide a divergence of a group. The pattern still reaches it and shows as a
     // mismatch.
     assign selected = err_cmp_test_active_i && (err_cmp_test_entry_i == ENTRY);
-    assign test_same = selected && !seq_cmp_enable_i[e];
+    assign test_same = !seq_cmp_enable_i[e];
     assign test_pattern = selected ? err_cmp_test_pattern_i : '0;
 
     pdl_comparator #(

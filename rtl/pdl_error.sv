@@ -13,6 +13,7 @@ module pdl_error
     input  logic                               cmp_err_expect_i,
     input  logic        [NUM_ENTRIES-1:0][1:0] cmp_err_pair_q_i,
     input  entry_mask_t                        cmp_err_enable_q_i,
+    input  logic                               cmp_err_expect_q_i,
     input  err_flags_t                         repl_err_i,
     input  err_flags_t                         port_err_i,
     input  err_flags_t                         voter_err_i,
@@ -62,10 +63,12 @@ module pdl_error
   core_mask_t cst_fail_cores;
   err_flags_t own_flags;
 
+  core_mask_t idle_fail_q;
+
   always_comb begin
     own_flags = '0;
     own_flags[ERR_SELFTEST] = selftest_fail_q;
-    own_flags[ERR_CMP_SELFTEST] = cst_fail_cores;
+    own_flags[ERR_CMP_SELFTEST] = cst_fail_cores | idle_fail_q;
   end
 
   err_flags_t [NUM_INPUTS-1:0] unit_flags;
@@ -126,6 +129,46 @@ module pdl_error
         mismatch_cores[entry_first(entry)]  = 1'b1;
         mismatch_cores[entry_second(entry)] = 1'b1;
       end
+    end
+  end
+
+  // Entries not in use
+  // The matrix feeds an entry that is not enabled its first core on both sides, so both of
+  // its outputs must show the healthy pair in every cycle. The enable travels with the
+  // data through the comparator, so forming, degrading and dissolving need no masking. The
+  // entry under a comparator self-test is skipped in the cycles its pattern reaches each
+  // output, because the self-test judges and reports those cycles itself. We register the
+  // result to keep it off the compare pairs' path to the pins.
+  entry_mask_t cst_selected;
+  entry_mask_t cst_selected_q;
+  entry_mask_t cst_selected_q2;
+  entry_mask_t idle_bad;
+  core_mask_t  idle_cores;
+
+  always_comb begin
+    idle_cores = '0;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      cst_selected[entry] = err_cmp_test_active_o && err_cmp_test_entry_o == 3'(entry);
+      idle_bad[entry] = (!cmp_err_enable_i[entry] && !cst_selected_q[entry]
+          && cmp_err_pair_i[entry] != {cmp_err_expect_i, !cmp_err_expect_i})
+          || (!cmp_err_enable_q_i[entry] && !cst_selected_q2[entry]
+          && cmp_err_pair_q_i[entry] != {cmp_err_expect_q_i, !cmp_err_expect_q_i});
+      if (idle_bad[entry]) begin
+        idle_cores[entry_first(entry)]  = 1'b1;
+        idle_cores[entry_second(entry)] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cst_selected_q <= '0;
+      cst_selected_q2 <= '0;
+      idle_fail_q <= '0;
+    end else begin
+      cst_selected_q <= cst_selected;
+      cst_selected_q2 <= cst_selected_q;
+      idle_fail_q <= idle_cores;
     end
   end
 

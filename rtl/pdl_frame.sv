@@ -385,6 +385,7 @@ module pdl_frame
       .cmp_err_expect_i      (cmp_expect_comb),
       .cmp_err_pair_q_i      (cmp_pair_q),
       .cmp_err_enable_q_i    (cmp_enable_q),
+      .cmp_err_expect_q_i    (cmp_expect_q),
       .repl_err_i            (repl_err),
       .port_err_i            (port_err),
       .voter_err_i           (voter_err),

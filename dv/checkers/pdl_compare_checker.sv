@@ -77,6 +77,7 @@ module pdl_compare_checker
     logic [1:0] pair_comb_prev_q;
     logic match_prev_q;
     logic mismatch_prev_q;
+    logic idle_prev_q;
     logic test_clean_prev_q;
     logic test_injected_prev_q;
     logic enabled_test_prev_q;
@@ -94,6 +95,7 @@ module pdl_compare_checker
         pair_comb_prev_q <= 2'b01;
         match_prev_q <= 1'b0;
         mismatch_prev_q <= 1'b0;
+        idle_prev_q <= 1'b0;
         test_clean_prev_q <= 1'b0;
         test_injected_prev_q <= 1'b0;
         enabled_test_prev_q <= 1'b0;
@@ -102,7 +104,8 @@ module pdl_compare_checker
         enable_comb_prev_q <= cmp_enable_comb_o[e];
         pair_comb_prev_q <= cmp_pair_comb_o[e];
         match_prev_q <= !under_test && same_sides;
-        mismatch_prev_q <= !under_test && !same_sides;
+        mismatch_prev_q <= !under_test && seq_cmp_enable_i[e] && !same_sides;
+        idle_prev_q <= !seq_cmp_enable_i[e] && (!under_test || pattern_zero);
         test_clean_prev_q <= under_test && !seq_cmp_enable_i[e] && pattern_zero;
         test_injected_prev_q <= under_test && !seq_cmp_enable_i[e] && !pattern_zero;
         enabled_test_prev_q <= under_test && seq_cmp_enable_i[e] && pattern_zero && !same_sides;
@@ -123,6 +126,10 @@ module pdl_compare_checker
 
     mismatch_is_flagged :
     assert property (@(posedge clk_i) armed_q && mismatch_prev_q |-> flagged_comb);
+
+    // An entry not in use compares its first core with itself
+    idle_is_healthy :
+    assert property (@(posedge clk_i) armed_q && idle_prev_q |-> healthy_comb);
 
     test_clean_is_healthy :
     assert property (@(posedge clk_i) armed_q && test_clean_prev_q |-> healthy_comb);
