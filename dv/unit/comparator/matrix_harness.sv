@@ -117,7 +117,7 @@ module matrix_harness (
       under_test  = test_active && test_entry == 3'(e);
       first_side  = desk[entry_first(e)];
       second_side = desk[entry_second(e)];
-      if (under_test && !enable[e]) second_side = first_side;
+      if (!enable[e]) second_side = first_side;
       if (under_test) second_side = second_side ^ test_pattern;
       result.mismatch[e] = first_side != second_side;
     end
@@ -254,6 +254,32 @@ module matrix_harness (
     finish_test("random_entries");
   endtask
 
+  // Entries that are not enabled show the healthy pair while their cores run unrelated
+  // code, also in the cycles an entry is enabled or disabled.
+  task automatic test_idle();
+    int unsigned unhealthy;
+    unhealthy = 0;
+    enable = '0;
+    repeat (RANDOM_CYCLES) begin
+      random_cores(0);
+      if ($urandom_range(7) == 0) enable = NUM_ENTRIES'($urandom);
+      step();
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (!expect_comb.enable[e] && pair_comb[e] != {expect_comb_out, !expect_comb_out}) begin
+          unhealthy++;
+        end
+        if (!expect_q.enable[e] && expect_q.check[e]
+            && pair_q[e] != {expect_q_out, !expect_q_out}) begin
+          unhealthy++;
+        end
+      end
+    end
+    if (unhealthy != 0) report($sformatf("%0d unhealthy codes of entries not in use", unhealthy));
+    idle();
+    repeat (2) step();
+    finish_test("idle_entries");
+  endtask
+
   // Test controls land on the selected entry only, and an enabled entry keeps its own
   // second side.
   task automatic test_routing();
@@ -344,6 +370,7 @@ module matrix_harness (
     test_reset();
     if (!only_selftest_i) begin
       test_random();
+      test_idle();
       test_routing();
     end
     test_selftest();

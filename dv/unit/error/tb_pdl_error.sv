@@ -37,7 +37,10 @@ module tb_pdl_error;
   entry_mask_t enable_comb;
   logic expect_comb;
   logic [NUM_ENTRIES-1:0][1:0] pair_q;
+  logic [NUM_ENTRIES-1:0][1:0] pair_q_reg;
+  entry_mask_t pair_q_bad;
   entry_mask_t enable_q;
+  logic expect_q;
   err_flags_t [NUM_UNITS-1:0] unit_err;
   core_mask_t named;
   seq_stat_t stat;
@@ -65,6 +68,7 @@ module tb_pdl_error;
       .cmp_err_expect_i      (expect_comb),
       .cmp_err_pair_q_i      (pair_q),
       .cmp_err_enable_q_i    (enable_q),
+      .cmp_err_expect_q_i    (expect_q),
       .repl_err_i            (unit_err[0]),
       .port_err_i            (unit_err[1]),
       .voter_err_i           (unit_err[2]),
@@ -98,8 +102,13 @@ module tb_pdl_error;
   int unsigned stuck_position[NUM_ENTRIES];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) expect_comb <= 1'b1;
-    else expect_comb <= ~expect_comb;
+    if (!rst_n) begin
+      expect_comb <= 1'b1;
+      expect_q <= 1'b0;
+    end else begin
+      expect_comb <= ~expect_comb;
+      expect_q <= expect_comb;
+    end
   end
 
   always_comb begin
@@ -118,9 +127,9 @@ module tb_pdl_error;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cst_stage <= '0;
-      pair_q <= {NUM_ENTRIES{2'b01}};
-      enable_q <= '0;
+      cst_stage  <= '0;
+      pair_q_reg <= {NUM_ENTRIES{2'b01}};
+      enable_q   <= '0;
     end else begin
       for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
         logic selected;
@@ -132,8 +141,16 @@ module tb_pdl_error;
         end
         cst_stage[entry] <= selected && (injected || stuck_mismatch[entry]);
       end
-      pair_q   <= pair_comb;
-      enable_q <= enable_comb;
+      pair_q_reg <= pair_comb;
+      enable_q   <= enable_comb;
+    end
+  end
+
+  // A registered pair can be spoiled on its own, as a fault after the comparator's last
+  // register would
+  always_comb begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      pair_q[entry] = pair_q_bad[entry] ? {expect_q, expect_q} : pair_q_reg[entry];
     end
   end
 
@@ -491,6 +508,7 @@ module tb_pdl_error;
     entry_mask_t  mismatch;
     entry_mask_t  code;
     err_flags_t   fast;
+    core_mask_t   idle_cores;
     group_table_t table_value;
 
     last_fire_cycle = cycle;
@@ -503,11 +521,15 @@ module tb_pdl_error;
     mismatch = '0;
     code = '0;
     fast = '0;
+    idle_cores = '0;
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       force_kind[entry] = staged_pairs[entry];
       if (staged_enable[entry]) begin
         mismatch[entry] = staged_pairs[entry] == PAIR_ZERO || staged_pairs[entry] == PAIR_ONE;
         code[entry] = staged_pairs[entry] == PAIR_CODE;
+      end else if (staged_pairs[entry] inside {PAIR_ZERO, PAIR_ONE, PAIR_CODE}) begin
+        idle_cores[entry_first(entry)]  = 1'b1;
+        idle_cores[entry_second(entry)] = 1'b1;
       end
       if (mismatch[entry] && !voted_then(entry)) begin
         fast[ERR_MISMATCH][entry_first(entry)]  = 1'b1;
@@ -549,6 +571,9 @@ module tb_pdl_error;
             FLAG_BOUND);
     end
 
+    // A bad code of an entry not in use is registered once more than a unit flag
+    if (idle_cores != '0) owe(0, ports_of_mask(idle_cores, table_value), FLAG_BOUND + 1);
+
     // Sticky status and first record
     // The fast flags show on the pins a cycle before the registered ones, so they are
     // recorded first, stamped with the fire cycle.
@@ -589,6 +614,18 @@ module tb_pdl_error;
           for (int core = NUM_CORES - 1; core >= 0; core--) begin
             if (total[source][core]) model_first_core = core_idx_t'(core);
           end
+        end
+      end
+    end
+
+    if (idle_cores != '0) begin
+      model_sticky[ERR_CMP_SELFTEST] = 1'b1;
+      if (!model_first_valid) begin
+        model_first_valid  = 1;
+        model_first_source = ERR_CMP_SELFTEST;
+        model_first_stamp  = cycle + 2;
+        for (int core = NUM_CORES - 1; core >= 0; core--) begin
+          if (idle_cores[core]) model_first_core = core_idx_t'(core);
         end
       end
     end
@@ -765,10 +802,14 @@ module tb_pdl_error;
     if (expect_fail) owe(0, entry_cores, CST_CYCLES + 8);
     repeat (3) @(negedge clk);
     if (err_stat.cst_busy) begin
+      bit reported_before;
+      reported_before = err_stat.sticky[ERR_CMP_SELFTEST];
       check(seq_req.cst_busy == entry_cores, "cst_busy does not name the entry's cores");
       while (err_stat.cst_busy) begin
         @(negedge clk);
         check(seq_req.safe == '0 && seq_req.isolate == '0, "self-test reached the reaction");
+        check(reported_before || !err_stat.sticky[ERR_CMP_SELFTEST] || !err_stat.cst_busy,
+              "entry under self-test reported by the idle check");
         check(cycle < started + CST_CYCLES + 12, "self-test does not end");
       end
       check(cycle >= started + CST_CYCLES, "self-test ended early");
@@ -800,6 +841,7 @@ module tb_pdl_error;
     win_req = '0;
     stuck_mismatch = '0;
     stuck_equal = '0;
+    pair_q_bad = '0;
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       force_kind[entry] = PAIR_NONE;
       stuck_position[entry] = 0;
@@ -845,6 +887,50 @@ module tb_pdl_error;
         pair_scenario(entry, PAIR_ZERO, table_kind_e'(kind), 0);
         pair_scenario(entry, PAIR_HEALTHY, table_kind_e'(kind), 1);
       end
+    end
+
+    // Entries not in use: a bad code of an idle entry beside a running pair names the
+    // entry's cores with ERR_CMP_SELFTEST and leaves the pair running
+    begin
+      group_table_t table_value;
+      table_value = free_table();
+      add_group(table_value, 0, 4'b0011, GROUP_LOCKED);
+      set_table(table_value);
+      clear_stage();
+      stage_pair(entry_index(0, 2), PAIR_CODE, 0);
+      fire();
+      check_outcome("bad code of an idle entry beside a pair");
+      check(err_stat.sticky[ERR_CMP_SELFTEST] && !err_stat.sticky[ERR_CMP_CODE],
+            "idle entry's bad code must raise ERR_CMP_SELFTEST only");
+      check(seen_safe == '0 && seen_isolate == '0, "idle entry's bad code reached the reaction");
+      check(err_stat.integrity == 4'b0111, $sformatf(
+            "idle entry (0,2) lit ports %b, expected 0111", err_stat.integrity));
+      clear_all();
+
+      // The registered pair alone, as a fault behind the comparator's last register
+      set_table(table_value);
+      clear_stage();
+      @(negedge clk);
+      pair_q_bad[entry_index(2, 3)] = 1'b1;
+      owe(0, 4'b1100, FLAG_BOUND + 1);
+      model_sticky[ERR_CMP_SELFTEST] = 1'b1;
+      model_first_valid = 1;
+      model_first_source = ERR_CMP_SELFTEST;
+      model_first_core = 2'd2;
+      model_first_stamp = cycle + 2;
+      expect_safe = '0;
+      expect_isolate = '0;
+      @(negedge clk);
+      pair_q_bad = '0;
+      check_outcome("bad registered code of an idle entry");
+      clear_all();
+
+      // Healthy idle entries while the table changes under them
+      repeat (40) begin
+        set_table(make_table(table_kind_e'($urandom_range(NUM_KINDS - 1))));
+        repeat ($urandom_range(1, 5)) @(negedge clk);
+      end
+      check(err_stat.sticky == '0, "healthy idle entries raised an error");
     end
 
     // Several sources in one cycle
