@@ -100,7 +100,8 @@ module pdl_cover
     SELFTEST_CMP_PASS,
     SELFTEST_CMP_REFUSED,
     SELFTEST_CORE_PASS,
-    SELFTEST_CORE_FAIL
+    SELFTEST_CORE_FAIL,
+    SELFTEST_CMP_IDLE
   } selftest_e;
 
   typedef enum int {
@@ -325,6 +326,7 @@ module pdl_cover
       bins cmp_refused = {SELFTEST_CMP_REFUSED};
       bins core_pass = {SELFTEST_CORE_PASS};
       bins core_fail = {SELFTEST_CORE_FAIL};
+      bins cmp_idle = {SELFTEST_CMP_IDLE};
     }
   endgroup
 
@@ -552,6 +554,7 @@ module pdl_cover
     if (model.cst_refused && !cst_refused_q) selftest_cover.sample(SELFTEST_CMP_REFUSED);
     if ((model.selftest_pass & ~selftest_pass_q) != 0) selftest_cover.sample(SELFTEST_CORE_PASS);
     if ((model.selftest_fail & ~selftest_fail_q) != 0) selftest_cover.sample(SELFTEST_CORE_FAIL);
+    if (raised[ERR_CMP_SELFTEST] && !model.cst_fail) selftest_cover.sample(SELFTEST_CMP_IDLE);
 
     // Firewall commits
     // A copy moves the model's change stamp. Without a group the model copies in the cycle

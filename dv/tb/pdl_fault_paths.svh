@@ -27,3 +27,6 @@
 // Expiry pulses of the observer timers to the sequencer, and the sequencer state they follow
 `define PDL_NET_OBSERVER_EXPIRE u_frame.obs_seq
 `define PDL_NET_SEQ_STAT u_frame.seq_stat
+
+// Stage-1 group registers of one compare entry's comparator
+`define PDL_NET_CMP_GROUP(ENTRY) u_frame.u_compare_matrix.g_entry[ENTRY].u_comparator.group_pair_q
