@@ -5,7 +5,8 @@ Design review
 The plan was reviewed twice before design work (rows DR and R2), and the finished frame
 was reviewed once more against its code and tests (rows R3). Each row is a case that broke
 the design, with the fix and the test or run that covers it. Rows R3-6 to R3-10 were
-found by the tests that the R3 review asked for.
+found by the tests that the R3 review asked for, and row FS-1 by the stuck-at fault
+simulation.
 
 .. list-table::
    :header-rows: 1
@@ -316,3 +317,17 @@ found by the tests that the R3 review asked for.
      - top_random_heartbeat, top_random_no_majority_core, top_random_fw_copy,
        top_random_fw_stage, top_random_exit_error, unit_observer, unit_regs, unit_error,
        unit_firewall
+   * - FS-1
+     - Stuck-at faults inside a compare entry that is not enabled change its outputs from
+       the first cycle out of reset, but nothing looked at an entry before a group enabled
+       it. Nine of the 80 sampled compare-matrix faults were caught only when a pair first
+       used entry 0, far beyond the detection bound counted from that first change
+       (``make faultsim``).
+     - serious
+     - An entry that is not enabled compares its first core with itself, so its code is
+       always the healthy pair. The error unit checks the unregistered and registered
+       outputs of every such entry, skips the entry under a comparator self-test while its
+       pattern is in the pipeline, and raises ERR_CMP_SELFTEST on the entry's cores, which
+       is reported only.
+     - top_cmp_idle, unit_comparator (idle_entries), unit_error, make -C formal detect,
+       make mutants (M32, M33)

@@ -307,7 +307,9 @@ fixes belong in the RTL.
        pins of port 0 show the error at cycle 152 or 153, and the first effect follows at
        154 or 155.
      - Caught before the effect, but the bound runs from the first deviation of an entry
-       that was not in use. Nothing checks an entry before it is enabled.
+       that was not in use. Nothing checked an entry before it was enabled. The error unit
+       now checks unused entries in the background (design review FS-1), which this run
+       predates.
    * - firewall sets
      - 3
      - A shadow-set input bit stuck at 1 is copied into the active set at the commit, and a

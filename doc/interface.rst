@@ -1120,7 +1120,8 @@ dissolves. In the table, members means the members of the group concerned.
    * - 14
      - ERR_CMP_SELFTEST
      - integrity
-     - A comparator self-test fails.
+     - A comparator self-test fails, or a compare entry that is not in use shows a code
+       other than the healthy pair (see `Background check of unused entries`_).
      - the entry's cores
      - within 3 cycles
    * - 15
@@ -1204,6 +1205,8 @@ Reaction
      - Safe state. The error is an availability error.
    * - Any error on a free core
      - Reported only.
+   * - Comparator self-test error (source 14), also on a member of a group
+     - Reported only. The entry is never one that a group compares with.
    * - Barrier or drain timer, join abandoned
      - The join ends without a group. Availability error.
    * - Reset, release, exit or quiesce timer of a group
@@ -1338,6 +1341,25 @@ walking one is XORed into the second input, one bit position per injected cycle,
 must match on all clean cycles and mismatch on all injected ones. CST_STATUS.busy clears
 within 700 cycles of the start, and then either pass or fail is set. A fail raises
 ERR_CMP_SELFTEST. The mismatches that the test provokes do not reach the reaction.
+
+Background check of unused entries
+----------------------------------
+
+A compare entry that is not enabled takes both comparator inputs from its first core, with
+no pattern unless it is under a comparator self-test. Its code is therefore the healthy
+alternating pair in every cycle, whatever its two cores do, and the error unit checks it
+at both outputs of the entry, the unregistered pair and the registered one. A fault inside
+an unused entry is found this way as soon as it changes the entry's outputs, rather than
+when a group later enables the entry.
+
+A wrong code raises ERR_CMP_SELFTEST on the entry's two cores. For example, a stuck net in
+entry 1 while the pair {0,1} runs on entry 0 names cores 0 and 2, so the integrity pins of
+ports 0, 1 and 2 show the error. The pair keeps running, because the entry is not one it
+uses (see `Reaction`_). The entry under a comparator self-test is left to the test in the
+cycles its pattern reaches each output, so a failing test is reported once, by the test.
+An entry's enable travels through the comparator with its data, so an entry that is
+enabled or disabled as a group forms, degrades, dissolves or runs its exit tail is always
+judged by the enable its data was compared under.
 
 Core self-test and rejoin
 -------------------------

@@ -236,8 +236,9 @@ Resets and self-tests
      - top_reset_frame, top_reset_warm, top_timer_quiesce
    * - ``cg_selftest.selftest``
      - comparator self-test passed, comparator self-test refused, core self-test passed,
-       core self-test failed
-     - top_cst_refused, top_safe_release_selftest
+       core self-test failed, bad code of a compare entry not in use
+     - top_cst_refused, top_safe_release_selftest, top_cmp_idle (simulator runs only, the
+       bin is new since the last ``make coverage``)
 
 Corner cases
 ============
