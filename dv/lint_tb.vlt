@@ -37,6 +37,7 @@ lint_off -rule UNDRIVEN -file "*dv/model/pdl_ref_model.svh" -match "*platform_re
 lint_off -rule SYNCASYNCNET -file "*dv/tb/pdl_frame_tb.sv"
 
 // The top-level fault tests force these registers from the testbench to raise firewall
-// parity and sequencer copy errors, which lint sees as a second driver
+// parity, sequencer copy and idle compare-entry errors, which lint sees as a second driver
 lint_off -rule MULTIDRIVEN -file "*rtl/pdl_firewall.sv" -match "*active_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/pdl_seq_copy.sv" -match "*stored_state_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/pdl_comparator.sv" -match "*group_pair_q*"
