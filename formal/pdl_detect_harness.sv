@@ -100,14 +100,18 @@ module pdl_detect_harness
   always_comb assume (!(test_active && test_entry < 3'(NUM_ENTRIES) && cmp_enable_i[test_entry]));
 
   pdl_detect_props u_props (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .core_out_i (core_out_i),
-      .core_ctrl_i(core_ctrl_i),
-      .desk_cmp_i (desk_cmp),
-      .enable_i   (cmp_enable_i),
-      .table_i    (seq_stat_i.table_q),
-      .integrity_i(integrity_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .core_out_i   (core_out_i),
+      .core_ctrl_i  (core_ctrl_i),
+      .desk_cmp_i   (desk_cmp),
+      .enable_i     (cmp_enable_i),
+      .table_i      (seq_stat_i.table_q),
+      .phase_i      (u_matrix.phase_q),
+      .expect_comb_i(expect_comb),
+      .expect_q_i   (expect_q),
+      .idle_fail_i  (u_error.idle_fail_q),
+      .integrity_i  (integrity_o)
   );
 `endif
 

@@ -9,6 +9,10 @@ module pdl_detect_props
     input core_cmp_t    [NUM_CORES-1:0]      desk_cmp_i,
     input entry_mask_t                       enable_i,
     input group_table_t                      table_i,
+    input logic                              phase_i,
+    input logic                              expect_comb_i,
+    input logic                              expect_q_i,
+    input core_mask_t                        idle_fail_i,
     input logic         [NUM_CORES-1:0][1:0] integrity_i
 );
 
@@ -162,6 +166,17 @@ module pdl_detect_props
     core_divergence_shown :
     assert property (@(posedge clk_i) !rst_ni || !core_want[port] || integrity_i[port] == 2'b00);
   end
+
+  // Entries not in use never report in a healthy matrix, whatever the enables and self-tests
+  // do. The phase relations make the property inductive.
+  expect_comb_against_phase :
+  assert property (@(posedge clk_i) !rst_ni || expect_comb_i != phase_i);
+
+  expect_q_with_phase :
+  assert property (@(posedge clk_i) !rst_ni || expect_q_i == phase_i);
+
+  idle_entries_quiet :
+  assert property (@(posedge clk_i) !rst_ni || idle_fail_i == '0);
 
   // Reachability of the checks above
   matrix_divergence_reached :

@@ -11,10 +11,12 @@ module pdl_detect_sva
     input group_table_t                      table_i,
     input logic                              test_active_i,
     input logic         [          2:0]      test_entry_i,
+    input core_mask_t                        idle_fail_i,
     input logic         [NUM_CORES-1:0][1:0] integrity_i
 );
 
-  localparam int unsigned NUM_CHECKS = 2 * NUM_ENTRIES;
+  localparam int unsigned NUM_CHECKS = 2 * NUM_ENTRIES + 1;
+  localparam int unsigned IDLE_CHECK = 2 * NUM_ENTRIES;
 
   // Per check: cycles it was triggered and cycles it failed, read by the testbench
   int unsigned hits[NUM_CHECKS] = '{default: 0};
@@ -124,6 +126,7 @@ module pdl_detect_sva
         if (matrix_diverge[e] && paired_now[e]) hits[e]++;
         if (core_diverge[e] && paired_now[e]) hits[NUM_ENTRIES+e]++;
       end
+      if (enable_i != '1) hits[IDLE_CHECK]++;
     end
   end
 
@@ -143,6 +146,14 @@ module pdl_detect_sva
       failures[NUM_ENTRIES+e]++;
       $error("entry %0d: core divergence not on the pins four cycles after the leader", e);
     end
+  end
+
+  // Entries not in use never report in a healthy matrix
+  idle_entries_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_fail_i == '0)
+  else begin
+    failures[IDLE_CHECK]++;
+    $error("an entry not in use reported a bad code");
   end
 
   // Environment of the proof
@@ -166,5 +177,6 @@ bind pdl_detect_harness pdl_detect_sva u_detect_sva (
     .table_i      (seq_stat_i.table_q),
     .test_active_i(test_active),
     .test_entry_i (test_entry),
+    .idle_fail_i  (u_error.idle_fail_q),
     .integrity_i  (integrity_o)
 );
