@@ -70,6 +70,7 @@ module pdl_detect_harness
       .obs_err_i             (unit_flags_i[5]),
       .fw_err_i              (unit_flags_i[6]),
       .voter_err_named_i     (voter_named_i),
+      .voter_err_live_i      ('0),
       .seq_err_stat_i        (seq_stat_i),
       .regs_err_cfg_i        (cfg_i),
       .regs_err_cmd_i        (cmd_i),

@@ -22,6 +22,7 @@ module pdl_error
     input  err_flags_t                         obs_err_i,
     input  err_flags_t                         fw_err_i,
     input  core_mask_t                         voter_err_named_i,
+    input  core_mask_t                         voter_err_live_i,
     input  seq_stat_t                          seq_err_stat_i,
     // Shared structs: we read the self-test settings and our own commands only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -217,41 +218,13 @@ module pdl_error
 
   // Live members for the first record
   // The voter names a no-majority on every core its group was formed with, so that the
-  // isolated members' ports light. The record names the lowest live member, so we drop the
-  // cores that are isolated or were outvoted while their group stands. The outvoted mask
-  // covers the cycles before the table shows the isolation.
-  core_mask_t in_group;
-  core_mask_t outvoted_q;
-  core_mask_t dropped;
+  // isolated members' ports light. The record names the lowest member still voting, which
+  // the voter gives us for the judged cycle. A fault that leaves no voting core named keeps
+  // the voter's cores, so the error is still recorded.
   core_mask_t majority_live;
 
-  always_comb begin
-    in_group = '0;
-    dropped  = outvoted_q;
-    for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      in_group[core] = seq_err_stat_i.table_q.core[core].member;
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        if (seq_err_stat_i.table_q.group[group].state != GROUP_NONE
-            && seq_err_stat_i.table_q.group[group].members[core]) begin
-          in_group[core] = 1'b1;
-        end
-      end
-      if (seq_err_stat_i.table_q.core[core].isolated) dropped[core] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outvoted_q <= '0;
-    end else begin
-      outvoted_q <= voter_fast[ERR_OUTVOTE] | (outvoted_q & in_group);
-    end
-  end
-
-  // A fault that leaves no live core named keeps the voter's cores, so the error is still
-  // recorded.
-  assign majority_live = ((voter_fast[ERR_NO_MAJORITY] & ~dropped) != '0)
-      ? voter_fast[ERR_NO_MAJORITY] & ~dropped : voter_fast[ERR_NO_MAJORITY];
+  assign majority_live = ((voter_fast[ERR_NO_MAJORITY] & voter_err_live_i) != '0)
+      ? voter_fast[ERR_NO_MAJORITY] & voter_err_live_i : voter_fast[ERR_NO_MAJORITY];
 
   // Flags for the status and the first record
   // The first record takes the fast flags in the cycle they are raised, so every stamp is

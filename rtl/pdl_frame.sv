@@ -145,6 +145,7 @@ module pdl_frame
   slot_t voter_path_select;
   err_flags_t voter_err;
   core_mask_t voter_seq_named;
+  core_mask_t voter_err_live;
 
   axi_req_t vote_port_req;
   req_par_t vote_port_par;
@@ -300,6 +301,7 @@ module pdl_frame
       .voter_path_push_o  (voter_path_push),
       .voter_path_select_o(voter_path_select),
       .voter_err_o        (voter_err),
+      .voter_err_live_o   (voter_err_live),
       .voter_seq_named_o  (voter_seq_named)
   );
 
@@ -394,6 +396,7 @@ module pdl_frame
       .obs_err_i             (obs_err),
       .fw_err_i              (fw_err),
       .voter_err_named_i     (voter_seq_named),
+      .voter_err_live_i      (voter_err_live),
       .seq_err_stat_i        (seq_stat),
       .regs_err_cfg_i        (regs_cfg),
       .regs_err_cmd_i        (regs_cmd),

@@ -20,6 +20,7 @@ module pdl_voter
     output logic                               voter_path_push_o,
     output slot_t                              voter_path_select_o,
     output err_flags_t                         voter_err_o,
+    output core_mask_t                         voter_err_live_o,
     output core_mask_t                         voter_seq_named_o
 );
 
@@ -127,6 +128,9 @@ module pdl_voter
     end
     majority_cores = group_seen_q ? group_cores : voting_cores;
   end
+
+  // Members still voting, for the error unit's first record of a no-majority
+  assign voter_err_live_o = voting_cores;
 
   // Error flags
   always_comb begin

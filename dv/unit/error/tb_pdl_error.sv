@@ -43,6 +43,7 @@ module tb_pdl_error;
   logic expect_q;
   err_flags_t [NUM_UNITS-1:0] unit_err;
   core_mask_t named;
+  core_mask_t voting;
   seq_stat_t stat;
   cfg_t cfg;
   cmd_t cmd;
@@ -77,6 +78,7 @@ module tb_pdl_error;
       .obs_err_i             (unit_err[5]),
       .fw_err_i              (unit_err[6]),
       .voter_err_named_i     (named),
+      .voter_err_live_i      (voting),
       .seq_err_stat_i        (stat),
       .regs_err_cfg_i        (cfg),
       .regs_err_cmd_i        (cmd),
@@ -516,7 +518,11 @@ module tb_pdl_error;
     total = '0;
     for (int unit = 0; unit <= NUM_UNITS; unit++) total |= staged_flags[unit];
     for (int unit = 0; unit < NUM_UNITS; unit++) unit_err[unit] = staged_flags[unit];
-    named = staged_flags[UNIT_NAMED][ERR_OUTVOTE];
+    named  = staged_flags[UNIT_NAMED][ERR_OUTVOTE];
+    voting = ~model_outvoted;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (table_value.core[core].isolated) voting[core] = 1'b0;
+    end
     enable_comb = staged_enable;
     mismatch = '0;
     code = '0;
@@ -636,6 +642,7 @@ module tb_pdl_error;
     @(negedge clk);
     unit_err = '0;
     named = '0;
+    voting = '0;
     for (int entry = 0; entry < NUM_ENTRIES; entry++) force_kind[entry] = PAIR_NONE;
     enable_comb = group_entries(stat.table_q);
   endtask
@@ -835,6 +842,7 @@ module tb_pdl_error;
     enable_comb = '0;
     unit_err = '0;
     named = '0;
+    voting = '0;
     stat = '0;
     cfg = '0;
     cmd = '0;
