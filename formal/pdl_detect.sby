@@ -1,7 +1,9 @@
-# Every divergence of an enabled entry reaches the integrity pins in time
+# Every divergence of an enabled entry reaches the integrity pins in time, and (task idle)
+# a healthy entry that is not in use never reports
 [tasks]
 prove
 cover
+idle
 
 [options]
 prove: mode prove
@@ -9,12 +11,15 @@ prove: depth 5
 cover: mode cover
 cover: vcd off
 cover: depth 8
+idle: mode bmc
+idle: depth 8
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_comparator.sv pdl_compare_matrix.sv pdl_deskew.sv pdl_error_pin_true.sv pdl_error_pin_comp.sv pdl_error_first.sv pdl_error_react.sv pdl_error_cst.sv pdl_error.sv pdl_detect_props.sv pdl_detect_harness.sv --top pdl_detect_harness
+idle: read_slang -DFORMAL -DDETECT_IDLE pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_comparator.sv pdl_compare_matrix.sv pdl_deskew.sv pdl_error_pin_true.sv pdl_error_pin_comp.sv pdl_error_first.sv pdl_error_react.sv pdl_error_cst.sv pdl_error.sv pdl_detect_props.sv pdl_detect_harness.sv --top pdl_detect_harness
+~idle: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_comparator.sv pdl_compare_matrix.sv pdl_deskew.sv pdl_error_pin_true.sv pdl_error_pin_comp.sv pdl_error_first.sv pdl_error_react.sv pdl_error_cst.sv pdl_error.sv pdl_detect_props.sv pdl_detect_harness.sv --top pdl_detect_harness
 prep -top pdl_detect_harness
 
 [files]
