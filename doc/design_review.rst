@@ -329,5 +329,5 @@ simulation.
        outputs of every such entry, skips the entry under a comparator self-test while its
        pattern is in the pipeline, and raises ERR_CMP_SELFTEST on the entry's cores, which
        is reported only.
-     - top_cmp_idle, unit_comparator (idle_entries), unit_error, make -C formal detect,
-       make mutants (M32, M33)
+     - top_cmp_idle, unit_comparator (idle_entries), unit_error, ``detect.idle`` (bounded,
+       depth 8), make mutants (M32, M33)
