@@ -5,7 +5,7 @@ Design review
 The plan was reviewed twice before design work (rows DR and R2), and the finished frame
 was reviewed once more against its code and tests (rows R3). Each row is a case that broke
 the design, with the fix and the test or run that covers it. Rows R3-6 to R3-10 were
-found by the tests that the R3 review asked for, and rows FS-1 to FS-3 by the escapes of the
+found by the tests that the R3 review asked for, and rows FS-1 to FS-4 by the escapes of the
 first ``make faultsim`` run.
 
 .. list-table::
@@ -346,3 +346,17 @@ first ``make faultsim`` run.
        every cycle, and the port compares its count of AWs in the stage with the stage's
        busy flag (ERR_FW_COPY on the port's core).
      - top_fwp_stage_set, top_fwp_stage_control, unit_firewall, unit_port
+   * - FS-4
+     - Stuck-at faults inside a compare entry that is not enabled change its outputs from
+       the first cycle out of reset, but nothing looked at an entry before a group enabled
+       it. Nine of the 80 sampled compare-matrix faults were caught only when a pair first
+       used entry 0, far beyond the detection bound counted from that first change
+       (``make faultsim``).
+     - serious
+     - An entry that is not enabled compares its first core with itself, so its code is
+       always the healthy pair. The error unit checks the unregistered and registered
+       outputs of every such entry, skips the entry under a comparator self-test while its
+       pattern is in the pipeline, and raises ERR_CMP_SELFTEST on the entry's cores, which
+       is reported only.
+     - top_cmp_idle, unit_comparator (idle_entries), unit_error, ``detect.idle`` (bounded,
+       depth 8), make mutants (M39, M40)

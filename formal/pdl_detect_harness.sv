@@ -61,6 +61,7 @@ module pdl_detect_harness
       .cmp_err_expect_i      (expect_comb),
       .cmp_err_pair_q_i      (pair_q),
       .cmp_err_enable_q_i    (enable_q),
+      .cmp_err_expect_q_i    (expect_q),
       .repl_err_i            (unit_flags_i[0]),
       .port_err_i            (unit_flags_i[1]),
       .voter_err_i           (unit_flags_i[2]),
@@ -69,6 +70,7 @@ module pdl_detect_harness
       .obs_err_i             (unit_flags_i[5]),
       .fw_err_i              (unit_flags_i[6]),
       .voter_err_named_i     (voter_named_i),
+      .voter_err_live_i      ('0),
       .seq_err_stat_i        (seq_stat_i),
       .regs_err_cfg_i        (cfg_i),
       .regs_err_cmd_i        (cmd_i),
@@ -99,14 +101,18 @@ module pdl_detect_harness
   always_comb assume (!(test_active && test_entry < 3'(NUM_ENTRIES) && cmp_enable_i[test_entry]));
 
   pdl_detect_props u_props (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .core_out_i (core_out_i),
-      .core_ctrl_i(core_ctrl_i),
-      .desk_cmp_i (desk_cmp),
-      .enable_i   (cmp_enable_i),
-      .table_i    (seq_stat_i.table_q),
-      .integrity_i(integrity_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .core_out_i   (core_out_i),
+      .core_ctrl_i  (core_ctrl_i),
+      .desk_cmp_i   (desk_cmp),
+      .enable_i     (cmp_enable_i),
+      .table_i      (seq_stat_i.table_q),
+      .phase_i      (u_matrix.phase_q),
+      .expect_comb_i(expect_comb),
+      .expect_q_i   (expect_q),
+      .idle_fail_i  (u_error.idle_fail_q),
+      .integrity_i  (integrity_o)
   );
 `endif
 

@@ -9,6 +9,10 @@ module pdl_detect_props
     input core_cmp_t    [NUM_CORES-1:0]      desk_cmp_i,
     input entry_mask_t                       enable_i,
     input group_table_t                      table_i,
+    input logic                              phase_i,
+    input logic                              expect_comb_i,
+    input logic                              expect_q_i,
+    input core_mask_t                        idle_fail_i,
     input logic         [NUM_CORES-1:0][1:0] integrity_i
 );
 
@@ -147,6 +151,7 @@ module pdl_detect_props
     end
   end
 
+`ifndef DETECT_IDLE
   // A divergence of the aligned core outputs is one at the matrix input
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_align
     core_divergence_reaches_matrix :
@@ -169,5 +174,19 @@ module pdl_detect_props
 
   core_divergence_reached :
   cover property (@(posedge clk_i) rst_ni && core_want != '0);
+`else
+  // Entries not in use never report in a healthy matrix, whatever the enables and self-tests
+  // do. This is a bounded task of its own, outside CI, because its induction step had not
+  // finished after 13 minutes, probably on the parity of the 342-bit bundles that a healthy
+  // code rests on. The phase relations are what an induction would need.
+  expect_comb_against_phase :
+  assert property (@(posedge clk_i) !rst_ni || expect_comb_i != phase_i);
+
+  expect_q_with_phase :
+  assert property (@(posedge clk_i) !rst_ni || expect_q_i == phase_i);
+
+  idle_entries_quiet :
+  assert property (@(posedge clk_i) !rst_ni || idle_fail_i == '0);
+`endif
 
 endmodule

@@ -146,6 +146,7 @@ module pdl_frame
   slot_t voter_path_select;
   err_flags_t voter_err;
   core_mask_t voter_seq_named;
+  core_mask_t voter_err_live;
 
   axi_req_t vote_port_req;
   req_par_t vote_port_par;
@@ -303,6 +304,7 @@ module pdl_frame
       .voter_path_push_o  (voter_path_push),
       .voter_path_select_o(voter_path_select),
       .voter_err_o        (voter_err),
+      .voter_err_live_o   (voter_err_live),
       .voter_seq_named_o  (voter_seq_named)
   );
 
@@ -388,6 +390,7 @@ module pdl_frame
       .cmp_err_expect_i      (cmp_expect_comb),
       .cmp_err_pair_q_i      (cmp_pair_q),
       .cmp_err_enable_q_i    (cmp_enable_q),
+      .cmp_err_expect_q_i    (cmp_expect_q),
       .repl_err_i            (repl_err),
       .port_err_i            (port_err),
       .voter_err_i           (voter_err),
@@ -396,6 +399,7 @@ module pdl_frame
       .obs_err_i             (obs_err),
       .fw_err_i              (fw_err),
       .voter_err_named_i     (voter_seq_named),
+      .voter_err_live_i      (voter_err_live),
       .seq_err_stat_i        (seq_stat),
       .regs_err_cfg_i        (regs_cfg),
       .regs_err_cmd_i        (regs_cmd),

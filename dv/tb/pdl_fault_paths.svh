@@ -35,3 +35,5 @@
 `define PDL_NET_FW_STAGE_SET(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.active_set
 `define PDL_NET_FW_FRESH_C(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.u_decision_complement.fresh_stored_q
 `define PDL_NET_FW_STAGE_OUT(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.decide_q
+// Stage-1 group registers of one compare entry's comparator
+`define PDL_NET_CMP_GROUP(ENTRY) u_frame.u_compare_matrix.g_entry[ENTRY].u_comparator.group_pair_q

@@ -586,6 +586,7 @@ module pdl_frame_tb;
   `include "top_exit_race.svh"
   `include "top_random.svh"
   `include "top_fw_protect.svh"
+  `include "top_cmp_idle.svh"
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -613,6 +614,7 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(exit_race_tests)
   `PDL_TEST_GROUP(random_tests)
   `PDL_TEST_GROUP(fw_protect_tests)
+  `PDL_TEST_GROUP(cmp_idle_tests)
 
   task automatic run_test(string name);
     test_go = 1;
