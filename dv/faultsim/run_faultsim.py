@@ -3,11 +3,15 @@
 
 import argparse
 import concurrent.futures
+import functools
 import hashlib
+import heapq
+import itertools
 import json
 import math
 import os
 import random
+import resource
 import re
 import shutil
 import subprocess
@@ -56,6 +60,17 @@ CLASSES = [
 ]
 GOOD = {"detected without effect", "detected before effect", "detected during or after effect",
         "not detected without effect"}
+
+# A fault replayed in several tests takes the first class of this list that any of its tests
+# gives. An effect at the ports ranks above a latent fault.
+SEVERITY = ["not detected with effect", "detected during or after effect",
+            "not detected without effect", "detected before effect", "detected without effect"]
+
+# Replayed activated faults per unit, and the activating tests each of them runs in
+REPLAY_LIMITS = {"compare_matrix": 250, "voter": 250, "sequencer": 250, "firewall": 250,
+                 "fw_stage": 250}
+TESTS_PER_FAULT = 2
+UNIT_ORDER = ["compare_matrix", "fw_stage", "firewall", "sequencer", "voter"]
 
 NIBBLE = np.full(256, 255, dtype=np.uint8)
 for digit in range(16):
@@ -265,7 +280,7 @@ def run_unit(unit, record, faults, traces=False, slots=4096):
                 if not reset[cycle]:
                     new = (bits[:sim.sims] == 1) & (deviated < 0)
                     deviated[new] = cycle
-            if not traces and (deviated[1:len(batch) + 1] >= 0).all():
+            if not traces and batch and (deviated[1:len(batch) + 1] >= 0).all():
                 break
         first[begin:begin + len(batch)] = deviated[1:len(batch) + 1]
         if traces:
@@ -370,6 +385,11 @@ def classify(golden, faulty, first, bound, ended_early):
     return kind, effect, detection
 
 
+@functools.lru_cache(maxsize=64)
+def good_inputs(path):
+    return read_record(path)["in"]
+
+
 def replay_one(args, job):
     folder = job["folder"]
     shutil.rmtree(folder, ignore_errors=True)
@@ -391,7 +411,7 @@ def replay_one(args, job):
     unit_record = probe_path(folder, job["instance"])
     if unit_record.exists():
         seen = read_record(unit_record)["in"]
-        good = read_record(job["record"])["in"]
+        good = good_inputs(job["record"])
         rows = min(len(seen), len(good))
         differ = np.flatnonzero((seen[:rows] != good[:rows]).any(axis=1))
         horizon = int(differ[0]) if len(differ) else None
@@ -399,6 +419,8 @@ def replay_one(args, job):
         path.unlink()
     return job, {"ports": ports, "horizon": horizon, "seconds": time.monotonic() - started,
                  "passed": f"TEST PASSED {job['test']}" in text}, None
+
+
 
 
 def wilson(successes, count, z=1.96):
@@ -410,96 +432,138 @@ def wilson(successes, count, z=1.96):
     return max(0.0, centre - half), min(1.0, centre + half)
 
 
-def unit_work(build, name, fault_limit, replay_limit, seed):
-    """Good-machine check, activation and the replay files of one unit, in a process of its own."""
-    started = time.monotonic()
-    args = argparse.Namespace(build=build)
-    unit = Unit(args, name)
-    notes = [f"{name}: {unit.netlist.cells} cells, {len(unit.sites)} fault sites per instance, "
-             f"{unit.netlist.uncollapsed} faults before collapsing, {len(unit.excluded)} sites "
-             f"without a simulated line"]
-    if unit.undriven:
-        notes.append(f"{name}: outputs not driven in the netlist: {', '.join(unit.undriven[:8])}")
-    records = {}
-    for label, instance in unit.instances:
-        for test, seed_number, _ in TESTS:
-            path = probe_path(build / "record" / f"{test}_s{seed_number}", instance)
-            record = read_record(path)
-            if record["in_width"] != unit.in_width or record["out_width"] != unit.out_width:
-                return {"error": f"{label}: record widths {record['in_width']}/"
-                                 f"{record['out_width']} against netlist {unit.in_width}/"
-                                 f"{unit.out_width}"}
-            records[(label, test)] = (record, path)
+# Work of the unit processes. A process keeps the units it has built, because Kyupy takes
+# seconds to read and schedule the larger ones.
 
-    # Good machine first
-    for label, _ in unit.instances:
-        for test, _, _ in TESTS:
-            try:
-                run_unit(unit, records[(label, test)][0], [], slots=64)
-            except GoodMachineError as error:
-                return {"error": f"good-machine check on {test}: {error}"}
-    notes.append(f"{name}: the fault-free netlist reproduces the RTL outputs in every test")
+UNIT_CACHE = {}
 
-    # Activation at the unit boundary
-    rng = random.Random(f"{seed}:{name}")
-    faults = unit.faults
-    sampled = len(faults) > fault_limit
-    if sampled:
-        faults = sorted(rng.sample(faults, fault_limit))
-    first = np.full((len(faults), len(TESTS)), -1, dtype=np.int64)
-    for column, (test, _, _) in enumerate(TESTS):
-        for instance_index, (label, _) in enumerate(unit.instances):
-            rows = [row for row, fault in enumerate(faults) if fault[0] == instance_index]
-            if not rows:
-                continue
+
+def load_unit(build, name, fault_limit, seed):
+    """The unit, its simulated faults (a sample beyond fault_limit) and the random state after
+    that draw, which the replay draw goes on from."""
+    key = (str(build), name, fault_limit, seed)
+    if key not in UNIT_CACHE:
+        unit = Unit(argparse.Namespace(build=build), name)
+        rng = random.Random(f"{seed}:{name}")
+        faults = unit.faults
+        sampled = len(faults) > fault_limit
+        if sampled:
+            faults = sorted(rng.sample(faults, fault_limit))
+        UNIT_CACHE[key] = (unit, faults, sampled, rng.getstate())
+    return UNIT_CACHE[key]
+
+
+def load_record(build, unit, column, instance_index):
+    test, seed_number, _ = TESTS[column]
+    label, instance = unit.instances[instance_index]
+    path = probe_path(build / "record" / f"{test}_s{seed_number}", instance)
+    record = read_record(path)
+    if record["in_width"] != unit.in_width or record["out_width"] != unit.out_width:
+        raise GoodMachineError(f"{label} in {test}: record widths {record['in_width']}/"
+                               f"{record['out_width']} against netlist {unit.in_width}/"
+                               f"{unit.out_width}")
+    return record, path
+
+
+def activation_task(build, name, column, fault_limit, seed):
+    """Good-machine check and first deviation of every simulated fault in one test."""
+    started = time.process_time()
+    unit, faults, sampled, state = load_unit(build, name, fault_limit, seed)
+    test = TESTS[column][0]
+    first = np.full(len(faults), -1, dtype=np.int64)
+    notes = []
+    for instance_index, (label, _) in enumerate(unit.instances):
+        rows = [row for row, fault in enumerate(faults) if fault[0] == instance_index]
+        try:
+            record, _ = load_record(build, unit, column, instance_index)
+            run_unit(unit, record, [], slots=64)
             tick = time.monotonic()
-            try:
-                found, _, _ = run_unit(unit, records[(label, test)][0],
-                                       [faults[row] for row in rows])
-            except GoodMachineError as error:
-                return {"error": f"fault simulation on {test}: {error}"}
-            first[rows, column] = found
-            notes.append(f"{label} {test}: {int((found >= 0).sum())} of {len(rows)} faults "
-                         f"change a unit output ({time.monotonic() - tick:.0f} s)")
-
-    # Replay files of the picked activated faults, in the first test that activates each
-    active = [row for row in range(len(faults)) if (first[row] >= 0).any()]
-    replay_sampled = len(active) > replay_limit
-    picked = sorted(rng.sample(active, replay_limit)) if replay_sampled else active
-    folder = build / "replay_input" / name
-    shutil.rmtree(folder, ignore_errors=True)
-    folder.mkdir(parents=True)
-    groups = {}
-    for row in picked:
-        column = int(np.flatnonzero(first[row] >= 0)[0])
-        groups.setdefault((column, faults[row][0]), []).append(row)
-    jobs = []
-    for (column, instance_index), rows in sorted(groups.items()):
-        test, seed_number, bound = TESTS[column]
-        label, instance = unit.instances[instance_index]
-        record, path = records[(label, test)]
-        _, traces, _ = run_unit(unit, record, [faults[row] for row in rows], traces=True,
-                                slots=64)
-        for row, trace in zip(rows, traces):
-            start = int(first[row, column])
-            lines = faulty_vectors(unit, record, trace, start)
-            text = f"{start}\n" + "\n".join(lines) + "\n"
-            key = hashlib.sha1((label + test + text).encode()).hexdigest()
-            replay_file = folder / f"{key}.txt"
-            replay_file.write_text(text)
-            jobs.append({"unit": label, "instance": instance, "test": test, "seed": seed_number,
-                         "bound": bound, "first": start, "row": row, "unit_name": name,
-                         "key": key, "file": str(replay_file), "record": str(path),
-                         "fault": unit.describe(faults[row])})
-    np.savez(build / f"activation_{name}.npz", faults=np.array(faults), first=first)
-    notes.append(f"{name}: done in {time.monotonic() - started:.0f} s")
-    return {"name": name, "notes": notes, "cells": unit.netlist.cells,
+            if rows:
+                first[rows], _, _ = run_unit(unit, record, [faults[row] for row in rows])
+        except GoodMachineError as error:
+            return {"error": f"good-machine check on {test}: {error}"}
+        notes.append(f"{label} {test}: {int((first[rows] >= 0).sum())} of {len(rows)} faults "
+                     f"change a unit output ({time.monotonic() - tick:.0f} s)")
+    return {"name": name, "column": column, "first": first, "notes": notes, "state": state,
+            "seconds": time.process_time() - started, "cells": unit.netlist.cells,
             "instances": len(unit.instances),
             "uncollapsed": unit.netlist.uncollapsed * len(unit.instances),
             "collapsed": len(unit.faults), "excluded": len(unit.excluded) * len(unit.instances),
-            "simulated": len(faults), "sampled": sampled, "activated": len(active),
-            "not_activated": len(faults) - len(active), "replay_sampled": replay_sampled,
-            "jobs": jobs}
+            "sites": len(unit.sites), "simulated": len(faults), "sampled": sampled,
+            "undriven": unit.undriven}
+
+
+def trace_task(build, name, column, rows, starts, fault_limit, seed):
+    """Replay files of the given faults in one test: the unit's faulty outputs from each fault's
+    first deviation in that test to the end of the record."""
+    started = time.process_time()
+    unit, faults, _, _ = load_unit(build, name, fault_limit, seed)
+    test, seed_number, bound = TESTS[column]
+    folder = build / "replay_input" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    jobs = []
+    by_instance = {}
+    for row, start in zip(rows, starts):
+        by_instance.setdefault(faults[row][0], []).append((row, start))
+    for instance_index, entries in sorted(by_instance.items()):
+        label, instance = unit.instances[instance_index]
+        try:
+            record, path = load_record(build, unit, column, instance_index)
+        except GoodMachineError as error:
+            return {"error": str(error)}
+        # Every fault's trace is a full copy of the outputs, so a batch is written out before
+        # the next one is simulated.
+        for begin in range(0, len(entries), 63):
+            batch = entries[begin:begin + 63]
+            _, traces, _ = run_unit(unit, record, [faults[row] for row, _ in batch],
+                                    traces=True, slots=64)
+            for (row, start), trace in zip(batch, traces):
+                lines = faulty_vectors(unit, record, trace, start)
+                text = f"{start}\n" + "\n".join(lines) + "\n"
+                key = hashlib.sha1((label + test + text).encode()).hexdigest()
+                replay_file = folder / f"{key}.txt"
+                replay_file.write_text(text)
+                jobs.append({"unit": label, "instance": instance, "test": test, "column": column,
+                             "seed": seed_number, "bound": bound, "first": start, "row": row,
+                             "unit_name": name, "key": key, "file": str(replay_file),
+                             "record": str(path), "fault": unit.describe(faults[row])})
+            del traces
+    return {"name": name, "column": column, "jobs": jobs, "seconds": time.process_time() - started}
+
+
+def parse_limits(text, names):
+    """A replay limit for every unit, or unit=limit pairs over the defaults."""
+    limits = dict(REPLAY_LIMITS)
+    if text:
+        if "=" not in text:
+            return {name: int(text) for name in names}
+        for pair in text.split(","):
+            name, value = pair.split("=")
+            if name not in UNITS:
+                fail(f"no unit {name} in --replay-limit")
+            limits[name] = int(value)
+    return limits
+
+
+def pick_replays(name, first, state, limit, tests_per_fault, seed):
+    """The sampled activated faults of a unit and, for each, the tests it is replayed in: the
+    first test that activates it and further activating tests drawn at random."""
+    rng = random.Random()
+    rng.setstate(state)
+    active = [row for row in range(len(first)) if (first[row] >= 0).any()]
+    sampled = len(active) > limit
+    picked = sorted(rng.sample(active, limit)) if sampled else active
+    test_rng = random.Random(f"{seed}:{name}:tests")
+    plan = {}
+    for row in picked:
+        columns = [int(column) for column in np.flatnonzero(first[row] >= 0)]
+        more = test_rng.sample(columns[1:], min(tests_per_fault - 1, len(columns) - 1))
+        plan[row] = [columns[0]] + sorted(more)
+    return active, sampled, plan
+
+
+def worst(outcomes):
+    return min(outcomes, key=lambda outcome: SEVERITY.index(outcome["class"]))
 
 
 def main():
@@ -510,64 +574,195 @@ def main():
     parser.add_argument("--units", default=",".join(UNITS))
     parser.add_argument("--fault-limit", type=int, default=4095,
                         help="collapsed faults simulated per unit, a random sample beyond it")
-    parser.add_argument("--replay-limit", type=int, default=80,
-                        help="activated faults replayed into the frame per unit, sampled beyond it")
+    parser.add_argument("--replay-limit", default="",
+                        help="activated faults replayed per unit, sampled beyond it: one number "
+                             "for every unit or unit=number pairs over the defaults")
+    parser.add_argument("--tests-per-fault", type=int, default=TESTS_PER_FAULT,
+                        help="activating tests each replayed fault runs in at most")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--timeout", type=int, default=300)
     args = parser.parse_args()
     args.build = Path(args.build).resolve()
     args.sim = str(Path(args.sim).resolve()) if "/" in args.sim else args.sim
+    names = args.units.split(",")
+    for name in names:
+        if name not in UNITS:
+            fail(f"no unit {name}")
+    limits = parse_limits(args.replay_limit, names)
+    if args.tests_per_fault < 1:
+        fail("--tests-per-fault must be 1 or more")
     started = time.monotonic()
 
     record_tests(args)
-    names = args.units.split(",")
-    results = {}
-    with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(unit_work, args.build, name, args.fault_limit, args.replay_limit,
-                               args.seed): name for name in names}
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            if "error" in result:
-                fail(result["error"])
-            for note in result["notes"]:
-                log(note)
-            results[result["name"]] = result
-
-    # Identical faulty output streams give identical replays, so one run serves them all
-    jobs = [job for name in names for job in results[name]["jobs"]]
-    distinct = {}
-    for job in jobs:
-        distinct.setdefault(job["key"], job)
-    log(f"replaying {len(distinct)} distinct output streams for {len(jobs)} activated faults")
+    timing = {"recording": time.monotonic() - started}
     golden_ports = {}
     for test, seed, _ in TESTS:
         golden_ports[test] = read_ports(args.build / "record" / f"{test}_s{seed}")
         if golden_ports[test] is None:
             fail(f"no port record of {test}")
+    shutil.rmtree(args.build / "replay_input", ignore_errors=True)
     shutil.rmtree(args.build / "replay", ignore_errors=True)
-    for index, job in enumerate(distinct.values()):
-        job["folder"] = args.build / "replay" / f"{index:05d}"
-    outcomes = {}
-    replay_seconds = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(replay_one, args, job) for job in distinct.values()]
-        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
-            job, result, problem = future.result()
-            if problem:
-                fail(f"replay of {job['unit']} in {job['test']} from cycle {job['first']}: "
-                     f"{problem} ({job['folder']})")
-            golden = golden_ports[job["test"]]
-            ended_early = len(result["ports"]["sm_pins"]["out"]) < len(golden["sm_pins"]["out"])
-            outcomes[job["key"]] = classify(golden, result["ports"], job["first"], job["bound"],
-                                            ended_early) + (result["horizon"],)
-            replay_seconds.append(result["seconds"])
-            if done % 25 == 0:
-                log(f"replayed {done} of {len(distinct)}")
+    (args.build / "replays.jsonl").unlink(missing_ok=True)
 
-    # Classes and figures
+    # Every step runs in a thread of one pool of --jobs threads, so no more than --jobs
+    # simulations or Kyupy processes run at a time. Kyupy work goes on in the process pool.
+    processes = concurrent.futures.ProcessPoolExecutor(args.jobs)
+    threads = concurrent.futures.ThreadPoolExecutor(args.jobs)
+
+    def in_process(function, *words):
+        return processes.submit(function, *words).result()
+
+    def stop(message):
+        threads.shutdown(wait=False, cancel_futures=True)
+        processes.shutdown(wait=False, cancel_futures=True)
+        fail(message)
+
+    # Work waits in a queue ordered by step and, for replays, by round: every fault's first
+    # test comes before any fault's second, so a run cut short still holds a random sample of
+    # whole first rounds. Only --jobs pieces are handed to the pool at a time.
+    queue = []
+    order = itertools.count()
+    pending = {}
+
+    def enqueue(priority, tag, function, *words):
+        heapq.heappush(queue, (priority, next(order), tag, function, words))
+
+    def dispatch():
+        while queue and len(pending) < args.jobs:
+            _, _, tag, function, words = heapq.heappop(queue)
+            pending[threads.submit(function, *words)] = tag
+
+    # Larger units first, so their activation is not left to the end
+    for name in sorted(names, key=lambda name: UNIT_ORDER.index(name)):
+        for column in range(len(TESTS)):
+            enqueue((0,), ("activation", name, column), in_process, activation_task, args.build,
+                    name, column, args.fault_limit, args.seed)
+    dispatch()
+
+    activation = {name: {} for name in names}
+    results = {}
+    plans = {}
+    replay_jobs = []
+    distinct = {}
+    outcomes = {}
+    seconds = {"activation": {name: 0.0 for name in names}, "traces": {name: 0.0 for name in names}}
+    replay_seconds = []
+    last_kyupy = None
+
+    draw = random.Random(f"{args.seed}:order")
+    while pending:
+        done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        for future in done:
+            kind, name, detail = pending.pop(future)
+            try:
+                result = future.result()
+            except BaseException as error:
+                stop(f"{kind} of {name}: {error!r}")
+            if kind in ("activation", "traces") and "error" in result:
+                stop(f"{name}: {result['error']}")
+
+            if kind == "activation":
+                activation[name][detail] = result
+                seconds["activation"][name] += result["seconds"]
+                for note in result["notes"]:
+                    log(note)
+                if len(activation[name]) < len(TESTS):
+                    continue
+                parts = [activation[name][column] for column in range(len(TESTS))]
+                first = np.stack([part["first"] for part in parts], axis=1)
+                active, replay_sampled, plan = pick_replays(
+                    name, first, parts[0]["state"], limits[name], args.tests_per_fault,
+                    args.seed)
+                info = parts[0]
+                results[name] = {key: info[key] for key in (
+                    "cells", "instances", "uncollapsed", "collapsed", "excluded", "simulated",
+                    "sampled")}
+                results[name].update({"activated": len(active),
+                                      "not_activated": info["simulated"] - len(active),
+                                      "replay_sampled": replay_sampled})
+                plans[name] = plan
+                log(f"{name}: {info['cells']} cells, {info['sites']} fault sites per instance, "
+                    f"{info['uncollapsed']} faults before collapsing, {info['excluded']} sites "
+                    f"without a simulated line, {len(active)} of {info['simulated']} simulated "
+                    f"faults activated, {len(plan)} replayed in "
+                    f"{sum(len(columns) for columns in plan.values())} runs")
+                if info["undriven"]:
+                    log(f"{name}: outputs not driven in the netlist: "
+                        f"{', '.join(info['undriven'][:8])}")
+                np.savez(args.build / f"activation_{name}.npz", first=first)
+                for column in range(len(TESTS)):
+                    rows = [row for row, columns in sorted(plan.items()) if column in columns]
+                    if rows:
+                        starts = [int(first[row, column]) for row in rows]
+                        enqueue((1,), ("traces", name, column), in_process, trace_task,
+                                args.build, name, column, rows, starts, args.fault_limit,
+                                args.seed)
+
+            elif kind == "traces":
+                seconds["traces"][name] += result["seconds"]
+                last_kyupy = time.monotonic() - started
+                for job in result["jobs"]:
+                    replay_jobs.append(job)
+                    if job["key"] in distinct:
+                        continue
+                    job["folder"] = args.build / "replay" / f"{len(distinct):05d}"
+                    distinct[job["key"]] = job
+                    rounds = plans[name][job["row"]]
+                    enqueue((2, rounds.index(job["column"]), draw.random()),
+                            ("replay", name, job["key"]), replay_one, args, job)
+
+            else:
+                job, replay, problem = result
+                if problem:
+                    stop(f"replay of {job['unit']} in {job['test']} from cycle {job['first']}: "
+                         f"{problem} ({job['folder']})")
+                golden = golden_ports[job["test"]]
+                ended_early = len(replay["ports"]["sm_pins"]["out"]) < \
+                    len(golden["sm_pins"]["out"])
+                kind_of, effect, detection = classify(golden, replay["ports"], job["first"],
+                                                      job["bound"], ended_early)
+                outcomes[job["key"]] = {"class": kind_of, "effect": effect,
+                                        "detection": detection, "horizon": replay["horizon"]}
+                # One line per replay as it ends, so a run that is stopped can still be read
+                with open(args.build / "replays.jsonl", "a") as stream:
+                    stream.write(json.dumps({
+                        "unit_name": name, "unit": job["fault"][0], "site": job["fault"][1],
+                        "polarity": job["fault"][2], "test": job["test"],
+                        "round": plans[name][job["row"]].index(job["column"]),
+                        "first_deviation": job["first"], "class": kind_of, "effect": effect,
+                        "detection": detection, "inputs_changed": replay["horizon"]}) + "\n")
+                if kind_of == "not detected with effect":
+                    label, where, polarity = job["fault"]
+                    log(f"escape in {job['test']}: {label} {where} {polarity}, first deviation "
+                        f"{job['first']}, effect {effect[0]} at {', '.join(effect[1][:3])}")
+                replay_seconds.append(replay["seconds"])
+                if len(outcomes) % 100 == 0:
+                    log(f"replayed {len(outcomes)} distinct output streams "
+                        f"({time.monotonic() - started:.0f} s)")
+        dispatch()
+    threads.shutdown()
+    simulator_cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
+    timing["simulator_cpu"] = simulator_cpu.ru_utime + simulator_cpu.ru_stime
+    processes.shutdown()
+    timing["kyupy_done"] = last_kyupy
+    timing["activation_cpu"] = seconds["activation"]
+    timing["traces_cpu"] = seconds["traces"]
+    timing["replays"] = len(distinct)
+    timing["replay_seconds"] = sum(replay_seconds)
+    log(f"replayed {len(distinct)} distinct output streams for {len(replay_jobs)} fault and test "
+        f"pairs")
+
+    # Each fault takes the worst class of its tests
+    per_fault = {}
+    for job in replay_jobs:
+        outcome = dict(outcomes[job["key"]], test=job["test"], first=job["first"],
+                       column=job["column"])
+        per_fault.setdefault((job["unit_name"], job["row"]), (job, []))[1].append(outcome)
+
     report = {"tests": [{"test": test, "seed": seed, "bound": bound} for test, seed, bound in TESTS],
-              "seed": args.seed, "fault_limit": args.fault_limit,
-              "replay_limit": args.replay_limit, "units": {}, "escapes": [], "faults": []}
+              "seed": args.seed, "fault_limit": args.fault_limit, "replay_limits": limits,
+              "tests_per_fault": args.tests_per_fault, "severity": SEVERITY, "units": {},
+              "escapes": [], "faults": []}
     lines = []
     total_good = total_replayed = 0
     any_sample = False
@@ -576,21 +771,34 @@ def main():
         counts = {kind: 0 for kind in CLASSES}
         counts["not activated"] = result["not_activated"]
         horizons = []
-        for job in result["jobs"]:
-            kind, effect, detection, horizon = outcomes[job["key"]]
-            counts[kind] += 1
-            if horizon is not None:
-                horizons.append(horizon - job["first"])
+        several = differ = later = 0
+        for row in sorted(plans[name]):
+            job, tried = per_fault[(name, row)]
+            tried.sort(key=lambda outcome: outcome["column"])
+            chosen = worst(tried)
+            counts[chosen["class"]] += 1
+            several += len(tried) > 1
+            differ += len({outcome["class"] for outcome in tried}) > 1
+            later += chosen["class"] not in GOOD and tried[0]["class"] in GOOD
+            for outcome in tried:
+                if outcome["horizon"] is not None:
+                    horizons.append(outcome["horizon"] - outcome["first"])
+            label, where, polarity = job["fault"]
             report["faults"].append({
-                "unit": job["fault"][0], "site": job["fault"][1], "polarity": job["fault"][2],
-                "test": job["test"], "first_deviation": job["first"], "class": kind,
-                "effect": effect, "detection": detection, "inputs_changed": horizon})
-            if kind == "not detected with effect":
-                label, where, polarity = job["fault"]
+                "unit": label, "site": where, "polarity": polarity, "class": chosen["class"],
+                "worst_test": chosen["test"],
+                "tests": [{"test": outcome["test"], "first_deviation": outcome["first"],
+                           "class": outcome["class"], "effect": outcome["effect"],
+                           "detection": outcome["detection"],
+                           "inputs_changed": outcome["horizon"]} for outcome in tried]})
+            if chosen["class"] == "not detected with effect":
                 report["escapes"].append({
-                    "unit": label, "site": where, "polarity": polarity, "test": job["test"],
-                    "first_deviation": job["first"], "effect": effect[0],
-                    "reached": effect[1], "detection": detection})
+                    "unit": label, "site": where, "polarity": polarity, "test": chosen["test"],
+                    "first_deviation": chosen["first"], "effect": chosen["effect"][0],
+                    "reached": chosen["effect"][1], "detection": chosen["detection"],
+                    "escaped_in": [outcome["test"] for outcome in tried
+                                   if outcome["class"] == "not detected with effect"],
+                    "tests": len(tried)})
         replayed = sum(counts[kind] for kind in CLASSES[1:])
         good = sum(counts[kind] for kind in GOOD)
         sampled = result["sampled"] or result["replay_sampled"]
@@ -598,35 +806,51 @@ def main():
         low, high = wilson(good, replayed)
         total_good += good
         total_replayed += replayed
-        report["units"][name] = {
-            key: result[key] for key in ("cells", "instances", "uncollapsed", "collapsed",
-                                         "excluded", "simulated", "sampled", "activated",
-                                         "replay_sampled")}
+        report["units"][name] = dict(result)
         report["units"][name].update({
-            "replayed": replayed, "classes": counts, "good": good,
+            "replay_limit": limits[name], "replayed": replayed, "classes": counts, "good": good,
             "figure": good / replayed if replayed else None, "interval": [low, high],
+            "replayed_in_several_tests": several, "classes_differ_between_tests": differ,
+            "missed_in_first_test_only": later,
             "inputs_unchanged_cycles_min": min(horizons) if horizons else None,
             "replays_with_input_change": len(horizons)})
         lines.append(f"{name}: " + ", ".join(f"{kind} {counts[kind]}" for kind in CLASSES))
+        lines.append(f"{name}: {several} of {replayed} faults replayed in more than one test, "
+                     f"{differ} with classes that differ between tests, {later} escaping only in "
+                     f"a test after the first; the unit's inputs changed in {len(horizons)} "
+                     f"replays")
         if replayed:
             lines.append(f"{name}: {100 * good / replayed:.1f} percent of {replayed} replayed "
                          f"activated faults detected in time or without effect"
                          + (f" (sample, 95 percent interval {100 * low:.1f} to {100 * high:.1f})"
                             if sampled else ""))
     report["seconds"] = time.monotonic() - started
+    timing["total"] = report["seconds"]
+    report["timing"] = timing
     report["replay_seconds_mean"] = sum(replay_seconds) / max(1, len(replay_seconds))
     log("")
     for line in lines:
         log(line)
     log("")
-    log("Faults not detected but with an effect:")
-    for escape in report["escapes"]:
+    log("Faults not detected but with an effect, by unit and site:")
+    for escape in sorted(report["escapes"], key=lambda escape: (escape["unit"], escape["site"],
+                                                                escape["polarity"])):
         detection = escape["detection"]
         log(f"  {escape['unit']}: {escape['site']} {escape['polarity']}, first unit deviation "
             f"cycle {escape['first_deviation']} in {escape['test']}, effect cycle "
             f"{escape['effect']} at {', '.join(escape['reached'][:3])}"
             + (f", detected cycle {detection[0]} ({detection[1]})" if detection else
-               ", not detected"))
+               ", not detected")
+            + f", escaped in {len(escape['escaped_in'])} of {escape['tests']} tests")
+    log("")
+    log(f"time: recording {timing['recording']:.0f} s, Kyupy done at {last_kyupy or 0:.0f} s "
+        f"(activation " + ", ".join(f"{name} {value:.0f}" for name, value in
+                                    seconds["activation"].items())
+        + " s of CPU; replay files " + ", ".join(f"{name} {value:.0f}" for name, value in
+                                                  seconds["traces"].items())
+        + f" s), {len(replay_seconds)} replays of {report['replay_seconds_mean']:.1f} s on "
+        f"average, simulator CPU {timing['simulator_cpu']:.0f} s, {report['seconds']:.0f} s in "
+        f"all on {args.jobs} jobs")
     if total_replayed == 0:
         fail("no activated fault was replayed")
     figure = total_good / total_replayed
