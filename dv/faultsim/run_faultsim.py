@@ -71,6 +71,7 @@ REPLAY_LIMITS = {"compare_matrix": 250, "voter": 250, "sequencer": 250, "firewal
                  "fw_stage": 250}
 TESTS_PER_FAULT = 2
 UNIT_ORDER = ["compare_matrix", "fw_stage", "firewall", "sequencer", "voter"]
+TRACE_BYTES = 300_000_000
 
 NIBBLE = np.full(256, 255, dtype=np.uint8)
 for digit in range(16):
@@ -511,12 +512,14 @@ def trace_task(build, name, column, rows, starts, fault_limit, seed):
             record, path = load_record(build, unit, column, instance_index)
         except GoodMachineError as error:
             return {"error": str(error)}
-        # Every fault's trace is a full copy of the outputs, so a batch is written out before
-        # the next one is simulated.
-        for begin in range(0, len(entries), 63):
-            batch = entries[begin:begin + 63]
+        # Every fault's trace is a full copy of the outputs, so the batch is as large as about
+        # 300 MB of traces allows, and written out before the next one is simulated.
+        size = TRACE_BYTES // max(1, len(record["out"]) * unit.out_width)
+        size = max(63, min(4095, (size + 1) // 64 * 64 - 1))
+        for begin in range(0, len(entries), size):
+            batch = entries[begin:begin + size]
             _, traces, _ = run_unit(unit, record, [faults[row] for row, _ in batch],
-                                    traces=True, slots=64)
+                                    traces=True, slots=len(batch) + 1)
             for (row, start), trace in zip(batch, traces):
                 lines = faulty_vectors(unit, record, trace, start)
                 text = f"{start}\n" + "\n".join(lines) + "\n"
