@@ -134,9 +134,17 @@ Effect at the ports
 An activated fault is carried to the ports by a replay. The netlist's faulty outputs, from the
 first deviation to the end of the recorded test, are written to a file and the test is run
 again in the simulator with ``dv/faultsim/replay.f``, whose module forces the unit's outputs
-to those values from the first deviation on and never releases them. Each fault is replayed
-in the first test of the workload that activates it, and the run ends after the last
-recorded cycle. Faults whose faulty output streams are identical share one replay.
+to those values from the first deviation on and never releases them. The run ends after the
+last recorded cycle. Faults whose faulty output streams in a test are identical share one
+replay.
+
+A fault is replayed in the first test of the workload that activates it and in one more
+activating test drawn at random, where there is one. Each test is classified on its own, from
+that test's first deviation, and the fault takes the worse of the two classes. From worst to
+best the order is: not detected with effect, detected during or after effect, not detected
+without effect, detected before effect, detected without effect. An effect at the ports thus
+ranks above a latent fault. The report gives, per unit, how many faults ran in two tests, how
+many got different classes in them, and how many escaped only in the second.
 
 The replay is open-loop. The forced outputs are computed from the good run's unit inputs,
 so they are exact only until the frame's reaction reaches the unit's own inputs. The replay
@@ -162,10 +170,55 @@ share of activated faults that are detected in time or have no effect.
 Sampling
 --------
 
-A unit with more than 4,095 collapsed faults has a random sample of 4,095 simulated, and
-at most 80 activated faults of each unit are replayed, drawn at random. Both draws use
-Python's ``random`` seeded with ``2026:<unit>``. Where a figure comes from a sample, it is an
-estimate and its 95 percent Wilson interval is given.
+A unit with more than 4,095 collapsed faults has a random sample of 4,095 simulated. Of the
+activated faults of each unit, 250 are drawn at random and replayed, all of them where fewer
+are activated. Both draws use Python's ``random`` seeded with ``2026:<unit>``, and the second
+test of each fault is drawn with the seed ``2026:<unit>:tests``. Where a figure comes from a
+sample, it is an estimate and its 95 percent Wilson interval is given.
+
+The size of the replay sample is set by the run time. A replay is a full simulator run of its
+test, and most of its cost is building the frame, so every replay costs about the same
+whatever the length of the test. Kyupy's cost goes with the cycles of the workload and the
+size of the netlist, and only weakly with the number of faults in a pass. The replays
+therefore take most of a run. We aim at about 40 minutes on 6 jobs of an otherwise idle
+machine, which we expect to hold about 2,500 replays, and spend them on 250 faults per unit in
+up to two tests rather than on 500 faults in one. With 250 faults and no escape, the interval
+of a unit starts at 98.5 percent, and one escape gives 97.8 to 99.9. A larger sample narrows
+this slowly, while a second test finds escapes that a one-test replay misses at any sample
+size. The 4,095 simulated faults are kept. Every unit has several hundred activated faults
+among them, and a draw from a random sample is still a random sample of the unit's faults.
+
+.. list-table:: Steps of a run
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Step
+     - Cost grows with
+     - Runs in parallel by
+   * - synthesis of the five units
+     - cells
+     - unit, one after another
+   * - recording of the seven tests
+     - tests
+     - test
+   * - good-machine check and activation
+     - cycles of the test and lines of the netlist
+     - unit and test
+   * - replay files
+     - cycles of the test, and the width of the unit's outputs
+     - unit and test
+   * - replays
+     - replayed faults and their tests
+     - fault and test
+
+``make faultsim FAULTSIM_JOBS=6`` runs up to six simulations or Kyupy processes at a time,
+two by default. The good-machine check, activation and replay files run in one process per
+unit and test, the larger units first, and replays start as soon as a unit's files are
+written. Replays of every fault's first test go ahead of any second test. Each replay's class
+is added to ``replays.jsonl`` in the build folder as it ends, and escapes are printed at
+once, so a run that is stopped can still be read. The run ends by printing the time spent in
+each step, so the sample can be sized again from the last run with ``FAULTSIM_ARGS``, for
+example ``FAULTSIM_ARGS="--replay-limit compare_matrix=400 --tests-per-fault 1"``.
 
 The run fails if the good machine differs from the RTL, if a recording or replay run does not
 complete, or if the figure of any unit, or the pooled figure, is under 99 percent. It writes
@@ -348,11 +401,11 @@ fixes belong in the RTL.
 What this run does not show
 ===========================
 
-- The figures come from samples: 4,095 collapsed faults per unit (all 2,348 of the voter)
-  and 80 replayed activated faults per unit. They are estimates with wide intervals, and a
-  rare escape can be missed.
-- The replay is open-loop once the unit's inputs change, and a fault is replayed in one
-  test only. A fault that is harmless in its first activating test can still have an
+- The figures come from samples: 4,095 collapsed faults per unit (all of the voter's) and
+  250 replayed activated faults per unit. They are estimates, and a rare escape can be
+  missed.
+- The replay is open-loop once the unit's inputs change, and a fault is replayed in two of
+  its activating tests at most. A fault that is harmless in both can still have an
   undetected effect in another.
 - The simulation starts from the reset state. A reset or set pin stuck inactive shows only
   if the test resets the frame again, and a fault that only affects the first reset is not
