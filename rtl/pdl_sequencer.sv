@@ -38,8 +38,6 @@ module pdl_sequencer
 
   localparam int unsigned STATE_W = $bits(seq_state_t);
   localparam int unsigned CTRL_W = $bits(seq_ctrl_t);
-  localparam int unsigned EVENT_W = $bits(seq_event_t);
-  localparam int unsigned PAIRS_W = STATE_W + CTRL_W + EVENT_W;
 
   // Table copies
   // The status shows the table and the join masks, the rest of the state stays inside
@@ -49,7 +47,7 @@ module pdl_sequencer
   seq_state_t stored_a;
   seq_state_t stored_b;
   seq_ctrl_t  ctrl_a;
-  // Copy B's decoded controls feed only the fields formed from both copies
+  // The lock rail of copy B is taken from its stored complement
   /* verilator lint_off UNUSEDSIGNAL */
   seq_ctrl_t  ctrl_b;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -108,52 +106,95 @@ module pdl_sequencer
       .event_o             (event_b)
   );
 
-  // Copy compare: every state and control flop of A against its complement in B, and the
-  // decisions of this cycle against the inverted decisions of B
-  // The window answers and the boundary and regroup pulses follow the cores' handshakes of
-  // this cycle, so they join a small tree at the root instead of the bottom of the large one.
-  localparam int unsigned ERR_W = $bits(err_flags_t);
-  localparam int unsigned LATE_W = EVENT_W - ERR_W;
-  localparam int unsigned EARLY_W = PAIRS_W - LATE_W;
+  // Copy compare: every state and control flop of A against its complement in B, this
+  // cycle's decisions of A against the inverted decisions of B, and every output as driven
+  // against the same output formed from B alone
+  // The outputs are compared after their last gate, so a stuck output net shows as well. The
+  // window answers and the boundary and regroup pulses follow the cores' handshakes of this
+  // cycle, so they join a small tree at the root instead of the bottom of the large one.
+  localparam int unsigned ERR_W = $bits(event_a.err);
+  localparam int unsigned ANSWER_W = $bits(event_a.answer);
+  localparam int unsigned PULSE_W = $bits(event_a.boundary) + $bits(event_a.regroup);
+  localparam int unsigned CONTROL_OUT_W = $bits(seq_port_ctrl_o) + $bits(seq_core_ctrl_o);
+  localparam int unsigned DATAPATH_OUT_W = $bits(seq_vote_ctrl_o) + $bits(seq_cmp_enable_o);
+  localparam int unsigned STATUS_OUT_W = $bits(seq_port_status_o) + $bits(seq_stat_o);
+  localparam int unsigned OUT_W = CONTROL_OUT_W + DATAPATH_OUT_W + STATUS_OUT_W;
+  localparam int unsigned EARLY_W = STATE_W + CTRL_W + ERR_W;
+  localparam int unsigned LATE_W = PULSE_W + ANSWER_W;
+  localparam int unsigned CTRL_AT = STATE_W;
+  localparam int unsigned ERR_AT = CTRL_AT + CTRL_W;
+  localparam int unsigned ANSWER_AT = PULSE_W;
 
-  logic [PAIRS_W-1:0][1:0] copy_pairs;
+  // Copy B's state feeds only its view of the status
+  /* verilator lint_off UNUSEDSIGNAL */
+  seq_state_t state_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [OUT_W-1:0] outputs_a;
+  logic [OUT_W-1:0] outputs_b;
+  logic [ERR_W-1:0] errors_a;
+  logic [ERR_W-1:0] errors_b;
+  logic [ANSWER_W-1:0] answers_a;
+  logic [ANSWER_W-1:0] answers_b;
+  logic [EARLY_W-1:0][1:0] copy_early_pairs;
+  logic [OUT_W-1:0][1:0] copy_output_pairs;
+  logic [LATE_W-1:0][1:0] copy_late_pairs;
   logic [1:0] copy_early_pair;
-  logic [LATE_W:0][1:0] copy_root_pairs;
+  logic [1:0] copy_output_pair;
+  logic [LATE_W+1:0][1:0] copy_root_pairs;
   logic [1:0] copy_pair;
   logic copy_error;
 
+  assign state_b   = ~stored_b;
+
+  assign errors_a  = event_a.err;
+  assign errors_b  = event_b.err;
+  assign answers_a = seq_port_win_o;
+  assign answers_b = event_b.answer;
+
   for (genvar i = 0; i < STATE_W; i++) begin : gen_state_pair
-    assign copy_pairs[i] = {stored_a[i], stored_b[i]};
+    assign copy_early_pairs[i] = {stored_a[i], stored_b[i]};
   end
 
   for (genvar i = 0; i < CTRL_W; i++) begin : gen_ctrl_pair
-    assign copy_pairs[STATE_W+i] = {stored_ctrl_a[i], stored_ctrl_b[i]};
+    assign copy_early_pairs[CTRL_AT+i] = {stored_ctrl_a[i], stored_ctrl_b[i]};
   end
 
-  // The error flags sit between the pulses below and the answers above
-  for (genvar i = 0; i < ERR_W; i++) begin : gen_event_pair
-    assign copy_pairs[STATE_W+CTRL_W+i] = {event_a[2+i], ~event_b[2+i]};
+  for (genvar i = 0; i < ERR_W; i++) begin : gen_err_pair
+    assign copy_early_pairs[ERR_AT+i] = {errors_a[i], ~errors_b[i]};
   end
 
-  for (genvar i = 0; i < 2; i++) begin : gen_pulse_pair
-    assign copy_pairs[EARLY_W+i] = {event_a[i], ~event_b[i]};
+  for (genvar i = 0; i < OUT_W; i++) begin : gen_output_pair
+    assign copy_output_pairs[i] = {outputs_a[i], ~outputs_b[i]};
   end
 
-  for (genvar i = 0; i < LATE_W - 2; i++) begin : gen_answer_pair
-    assign copy_pairs[EARLY_W+2+i] = {event_a[2+ERR_W+i], ~event_b[2+ERR_W+i]};
+  assign copy_late_pairs[0] = {event_a.boundary, ~event_b.boundary};
+  assign copy_late_pairs[1] = {event_a.regroup, ~event_b.regroup};
+
+  for (genvar i = 0; i < ANSWER_W; i++) begin : gen_answer_pair
+    assign copy_late_pairs[ANSWER_AT+i] = {answers_a[i], ~answers_b[i]};
   end
 
   pdl_two_rail_tree #(
       .NUM_PAIRS(EARLY_W)
   ) u_copy_tree (
-      .pairs_i(copy_pairs[EARLY_W-1:0]),
+      .pairs_i(copy_early_pairs),
       .pair_o (copy_early_pair)
   );
 
-  assign copy_root_pairs = {copy_pairs[PAIRS_W-1:EARLY_W], copy_early_pair};
+  // Kept apart, so that synthesis cannot drop the output compare as implied by the state and
+  // control compare and read the nets before the output gates instead
+  (* keep_hierarchy = "yes" *)
+  pdl_two_rail_tree #(
+      .NUM_PAIRS(OUT_W)
+  ) u_output_tree (
+      .pairs_i(copy_output_pairs),
+      .pair_o (copy_output_pair)
+  );
+
+  assign copy_root_pairs = {copy_late_pairs, copy_output_pair, copy_early_pair};
 
   pdl_two_rail_tree #(
-      .NUM_PAIRS(LATE_W + 1)
+      .NUM_PAIRS(LATE_W + 2)
   ) u_copy_root (
       .pairs_i(copy_root_pairs),
       .pair_o (copy_pair)
@@ -165,44 +206,60 @@ module pdl_sequencer
   core_mask_t drain;
   core_mask_t busy;
   logic drain_idle;
+  logic drain_idle_b;
 
   // A pair port holds its writes while the group's EXIT read waits there. The port's busy
   // counts a handshake only from the next cycle, so without this a write taken in the cycle
   // the exit is granted would still be at the interconnect when the group dissolves. A
   // voted port needs no such hold, the voted path counts a handover as busy at once.
+  core_mask_t exit_waits;
   core_mask_t pair_exit;
+  core_mask_t pair_exit_b;
 
   always_comb begin
     drain = ctrl_a.drain | ctrl_b.drain;
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
       busy[p] = port_seq_stat_i[p].busy;
-      pair_exit[p] = port_seq_win_i[p].valid && port_seq_win_i[p].op == WIN_EXIT &&
+      exit_waits[p] = port_seq_win_i[p].valid && port_seq_win_i[p].op == WIN_EXIT;
+      pair_exit[p] = exit_waits[p] &&
           (ctrl_a.port[p].mode == PORT_PAIR || ctrl_b.port[p].mode == PORT_PAIR);
+      pair_exit_b[p] = exit_waits[p] && ctrl_b.port[p].mode == PORT_PAIR;
     end
-    drain_idle = (drain & busy) == '0;
+    drain_idle   = (drain & busy) == '0;
+    drain_idle_b = (ctrl_b.drain & busy) == '0;
   end
 
   // Controls that open a port, from both copies
+  // The outputs are driven by continuous assignments from these, so that a net forced in a
+  // fault test takes its driven value again when released
+  port_ctrl_t [NUM_CORES-1:0] port_ctrl;
+  core_ctrl_t [NUM_CORES-1:0] core_ctrl;
+  vote_ctrl_t vote_ctrl;
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
-      seq_port_ctrl_o[p].mode = (ctrl_a.port[p].mode == ctrl_b.port[p].mode) ?
+      port_ctrl[p].mode = (ctrl_a.port[p].mode == ctrl_b.port[p].mode) ?
           ctrl_a.port[p].mode : PORT_QUIET;
-      seq_port_ctrl_o[p].hold = ctrl_a.port[p].hold || ctrl_b.port[p].hold ||
+      port_ctrl[p].hold = ctrl_a.port[p].hold || ctrl_b.port[p].hold ||
           (drain[p] && drain_idle) || pair_exit[p];
-      seq_port_ctrl_o[p].flush = ctrl_a.port[p].flush || ctrl_b.port[p].flush;
-      seq_port_ctrl_o[p].clear = ctrl_a.port[p].clear || ctrl_b.port[p].clear;
+      port_ctrl[p].flush = ctrl_a.port[p].flush || ctrl_b.port[p].flush;
+      port_ctrl[p].clear = ctrl_a.port[p].clear || ctrl_b.port[p].clear;
 
-      seq_core_ctrl_o[p] = ctrl_a.core[p];
-      seq_core_ctrl_o[p].warm_reset = ctrl_a.core[p].warm_reset || ctrl_b.core[p].warm_reset;
+      core_ctrl[p] = ctrl_a.core[p];
+      core_ctrl[p].warm_reset = ctrl_a.core[p].warm_reset || ctrl_b.core[p].warm_reset;
 
       seq_port_lock_o[p] = {ctrl_a.locked[p], stored_ctrl_b.locked[p]};
     end
 
-    seq_vote_ctrl_o = ctrl_a.vote;
-    seq_vote_ctrl_o.hold_write = ctrl_a.vote.hold_write || ctrl_b.vote.hold_write;
-    seq_vote_ctrl_o.hold_read = ctrl_a.vote.hold_read || ctrl_b.vote.hold_read;
-    seq_vote_ctrl_o.flush = ctrl_a.vote.flush || ctrl_b.vote.flush;
+    vote_ctrl = ctrl_a.vote;
+    vote_ctrl.hold_write = ctrl_a.vote.hold_write || ctrl_b.vote.hold_write;
+    vote_ctrl.hold_read = ctrl_a.vote.hold_read || ctrl_b.vote.hold_read;
+    vote_ctrl.flush = ctrl_a.vote.flush || ctrl_b.vote.flush;
   end
+
+  assign seq_port_ctrl_o = port_ctrl;
+  assign seq_core_ctrl_o = core_ctrl;
+  assign seq_vote_ctrl_o = vote_ctrl;
 
   // The exit tail's compares of the held slot-1 tap and after a dissolve come registered
   // from the state, off the decode
@@ -213,40 +270,78 @@ module pdl_sequencer
   // Pulses and error flags
   logic boundary_q;
   logic regroup_q;
+  logic boundary_b_q;
+  logic regroup_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      boundary_q <= 1'b0;
-      regroup_q  <= 1'b0;
-      seq_err_o  <= '0;
+      boundary_q   <= 1'b0;
+      regroup_q    <= 1'b0;
+      boundary_b_q <= 1'b0;
+      regroup_b_q  <= 1'b0;
+      seq_err_o    <= '0;
     end else begin
-      boundary_q <= event_a.boundary;
-      regroup_q  <= event_a.regroup;
-      seq_err_o  <= event_a.err;
+      boundary_q   <= event_a.boundary;
+      regroup_q    <= event_a.regroup;
+      boundary_b_q <= event_b.boundary;
+      regroup_b_q  <= event_b.regroup;
+      seq_err_o    <= event_a.err;
       if (copy_error) seq_err_o[ERR_CTRL_COPY] <= '1;
     end
   end
 
   // State for the other units
-  always_comb begin
-    seq_stat_o = '0;
-    seq_stat_o.table_q = state_a.table_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seq_stat_t stat_of(seq_state_t state, logic boundary, logic regroup);
+    seq_stat_t stat;
+    stat = '0;
+    stat.table_q = state.table_q;
     // A group whose BUSY answer still waits at its port is in EXIT to everyone else
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if (state_a.exit_waiting[g]) seq_stat_o.table_q.group[g].state = GROUP_EXIT;
+      if (state.exit_waiting[g]) stat.table_q.group[g].state = GROUP_EXIT;
     end
-    seq_stat_o.join_state = state_a.join_state;
-    seq_stat_o.join_size = state_a.join_size;
-    seq_stat_o.call = state_a.call;
-    seq_stat_o.snapshot = state_a.snapshot;
-    seq_stat_o.arrived = state_a.arrived;
-    seq_stat_o.accepted = state_a.accepted;
-    seq_stat_o.join_refused = state_a.join_refused;
-    seq_stat_o.join_opened = state_a.join_opened;
-    seq_stat_o.untested = state_a.untested;
-    seq_stat_o.held = state_a.held;
-    seq_stat_o.boundary = boundary_q;
-    seq_stat_o.regroup = regroup_q;
+    stat.join_state = state.join_state;
+    stat.join_size = state.join_size;
+    stat.call = state.call;
+    stat.snapshot = state.snapshot;
+    stat.arrived = state.arrived;
+    stat.accepted = state.accepted;
+    stat.join_refused = state.join_refused;
+    stat.join_opened = state.join_opened;
+    stat.untested = state.untested;
+    stat.held = state.held;
+    stat.boundary = boundary;
+    stat.regroup = regroup;
+    return stat;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign seq_stat_o = stat_of(state_a, boundary_q, regroup_q);
+
+  // Outputs as driven, and the same outputs formed from copy B alone
+  port_ctrl_t  [NUM_CORES-1:0] port_ctrl_b;
+  entry_mask_t                 cmp_enable_b;
+  seq_stat_t                   stat_b;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      port_ctrl_b[p] = ctrl_b.port[p];
+      port_ctrl_b[p].hold = ctrl_b.port[p].hold || (ctrl_b.drain[p] && drain_idle_b) ||
+          pair_exit_b[p];
+    end
   end
+
+  assign cmp_enable_b = ctrl_b.cmp_enable | state_b.tail_compare;
+  assign stat_b = stat_of(state_b, boundary_b_q, regroup_b_q);
+
+  assign outputs_a = {
+    seq_port_ctrl_o,
+    seq_core_ctrl_o,
+    seq_vote_ctrl_o,
+    seq_cmp_enable_o,
+    seq_port_status_o,
+    seq_stat_o
+  };
+  assign outputs_b = {port_ctrl_b, ctrl_b.core, ctrl_b.vote, cmp_enable_b, ctrl_b.status, stat_b};
 
 endmodule

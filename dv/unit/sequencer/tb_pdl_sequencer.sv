@@ -651,6 +651,98 @@ module tb_pdl_sequencer;
     check(seq_err[ERR_CTRL_COPY] == '0, "compare clean again");
   endtask
 
+  // Stuck output nets, each against copy B's value of that output
+  task automatic expect_output_flagged(string what);
+    tick();
+    check(seq_err[ERR_CTRL_COPY] == '1, $sformatf("ERR_CTRL_COPY for stuck %s", what));
+  endtask
+
+  task automatic expect_output_clean(string what);
+    tick(2);
+    check(seq_err[ERR_CTRL_COPY] == '0, $sformatf("compare clean after %s", what));
+  endtask
+
+  // Each output is forced whole to its value at the start with one field changed. The values
+  // are static because a force keeps reading them.
+  win_rsp_t    [NUM_CORES-1:0] stuck_answers;
+  win_status_t [NUM_CORES-1:0] stuck_status;
+  entry_mask_t                 stuck_enable;
+  vote_ctrl_t                  stuck_vote;
+  core_ctrl_t  [NUM_CORES-1:0] stuck_core;
+  port_ctrl_t  [NUM_CORES-1:0] stuck_port;
+  seq_stat_t                   stuck_stat;
+
+  task automatic test_output_copy();
+    // The bound checker sees the stuck outputs too
+    $assertoff(0, dut);
+
+    stuck_answers = seq_port_win;
+    stuck_answers[2].data[9] = !stuck_answers[2].data[9];
+    force dut.seq_port_win_o = stuck_answers;
+    expect_output_flagged("window answer data bit");
+    release dut.seq_port_win_o;
+    expect_output_clean("window answer data bit");
+
+    stuck_status = seq_port_status;
+    stuck_status[3].reserved[40] = 1'b1;
+    force dut.seq_port_status_o = stuck_status;
+    expect_output_flagged("status reserved bit");
+    release dut.seq_port_status_o;
+    expect_output_clean("status reserved bit");
+
+    stuck_status = seq_port_status;
+    stuck_status[1].core = 2'd0;
+    force dut.seq_port_status_o = stuck_status;
+    expect_output_flagged("status core index");
+    release dut.seq_port_status_o;
+    expect_output_clean("status core index");
+
+    stuck_enable = seq_cmp_enable;
+    stuck_enable[NUM_ENTRIES-1] = !stuck_enable[NUM_ENTRIES-1];
+    force dut.seq_cmp_enable_o = stuck_enable;
+    expect_output_flagged("compare enable");
+    release dut.seq_cmp_enable_o;
+    expect_output_clean("compare enable");
+
+    stuck_vote = seq_vote_ctrl;
+    stuck_vote.active = !stuck_vote.active;
+    force dut.seq_vote_ctrl_o = stuck_vote;
+    expect_output_flagged("voted path active");
+    release dut.seq_vote_ctrl_o;
+    expect_output_clean("voted path active");
+
+    stuck_core = seq_core_ctrl;
+    stuck_core[2].source = ~stuck_core[2].source;
+    force dut.seq_core_ctrl_o = stuck_core;
+    expect_output_flagged("core source");
+    release dut.seq_core_ctrl_o;
+    expect_output_clean("core source");
+
+    stuck_port = seq_port_ctrl;
+    stuck_port[1].hold = !stuck_port[1].hold;
+    force dut.seq_port_ctrl_o = stuck_port;
+    expect_output_flagged("port hold");
+    release dut.seq_port_ctrl_o;
+    expect_output_clean("port hold");
+
+    stuck_stat = seq_stat;
+    stuck_stat.held[0] = !stuck_stat.held[0];
+    force dut.seq_stat_o = stuck_stat;
+    expect_output_flagged("held mask");
+    release dut.seq_stat_o;
+    expect_output_clean("held mask");
+
+    stuck_stat = seq_stat;
+    stuck_stat.table_q.group[1].state = GROUP_SAFE;
+    force dut.seq_stat_o = stuck_stat;
+    expect_output_flagged("group state");
+    release dut.seq_stat_o;
+    expect_output_clean("group state");
+
+    tick(4);
+    $asserton(0, dut);
+  endtask
+
   // Random operations, checked by the bound checker and the port models
   task automatic test_random(int unsigned rounds);
     int unsigned errors_before;
@@ -758,6 +850,7 @@ module tb_pdl_sequencer;
     test_safe();
     test_isolation();
     test_copy_error();
+    test_output_copy();
     frame_reset();
     tick(12);
     test_release_after_rejoin();
