@@ -27,3 +27,8 @@
 // Expiry pulses of the observer timers to the sequencer, and the sequencer state they follow
 `define PDL_NET_OBSERVER_EXPIRE u_frame.obs_seq
 `define PDL_NET_SEQ_STAT u_frame.seq_stat
+
+// A data bit of a window answer and a reserved bit of a STATUS word, where they leave the
+// sequencer
+`define PDL_NET_SEQ_ANSWER_BIT u_frame.u_sequencer.seq_port_win_o[1].data[40]
+`define PDL_NET_SEQ_STATUS_BIT u_frame.u_sequencer.seq_port_status_o[2].reserved[30]

@@ -584,6 +584,7 @@ module pdl_frame_tb;
   `include "top_review2.svh"
   `include "top_exit_tail.svh"
   `include "top_random.svh"
+  `include "top_seq_outputs.svh"
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -609,10 +610,11 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(review2_tests)
   `PDL_TEST_GROUP(exit_tail_tests)
   `PDL_TEST_GROUP(random_tests)
+  `PDL_TEST_GROUP(seq_output_tests)
 
   task automatic run_test(string name);
     test_go = 1;
-    wait (groups_done == 9);
+    wait (groups_done == 10);
     if (!test_found) tb_error($sformatf("unknown test %s", name));
   endtask
 

@@ -1,0 +1,54 @@
+// Stuck sequencer outputs, caught by the copy check at the nets that leave the unit
+
+typedef enum int unsigned {
+  SEQ_OUTPUT_ANSWER,
+  SEQ_OUTPUT_STATUS
+} seq_output_e;
+
+// Two pairs hold every core, then one output bit is stuck at 1 for two cycles. Neither bit is
+// read in that time, so the error is the only effect.
+task automatic test_seq_output(seq_output_e kind);
+  longint unsigned now;
+  boot(PROG_JOINER, PROG_JOINER, PROG_JOINER, PROG_JOINER);
+  cycles(40);
+  join_by_apb(4'b0011, 2, PROG_LOCKED_ENDLESS);
+  wait_group(0, GROUP_LOCKED);
+  join_by_apb(4'b1100, 2, PROG_LOCKED_ENDLESS);
+  wait_group(1, GROUP_LOCKED);
+  cycles(60);
+
+  @(negedge clk);
+  now = cycle + 1;
+  model.internal_fault(ERR_CTRL_COPY, '1, now, now + 5);
+  $assertoff(0, pdl_frame_tb.u_frame);
+  if (kind == SEQ_OUTPUT_ANSWER) force `PDL_NET_SEQ_ANSWER_BIT = 1'b1;
+  else force `PDL_NET_SEQ_STATUS_BIT = 1'b1;
+  cycles(2);
+  @(negedge clk);
+  if (kind == SEQ_OUTPUT_ANSWER) release `PDL_NET_SEQ_ANSWER_BIT;
+  else release `PDL_NET_SEQ_STATUS_BIT;
+  fork
+    begin
+      cycles(FAULT_SETTLE_CYCLES);
+      $asserton(0, pdl_frame_tb.u_frame);
+    end
+  join_none
+
+  wait_group(0, GROUP_SAFE, 100);
+  wait_group(1, GROUP_SAFE, 100);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_CTRL_COPY));
+  reg_expect(REG_ERR_PORT, 32'h0000_000F);
+  reg_expect(REG_ERR_FIRST, error_record(ERR_CTRL_COPY, 0));
+  recover(0, 4'b0011, PROG_SELFTEST_OK);
+  recover(1, 4'b1100, PROG_SELFTEST_OK);
+  wait_until_idle();
+endtask
+
+task automatic seq_output_tests(string name, output bit found);
+  found = 1;
+  case (name)
+    "top_seq_output_answer": test_seq_output(SEQ_OUTPUT_ANSWER);
+    "top_seq_output_status": test_seq_output(SEQ_OUTPUT_STATUS);
+    default: found = 0;
+  endcase
+endtask
