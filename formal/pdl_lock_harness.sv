@@ -21,10 +21,18 @@ module pdl_lock_harness
     output seq_stat_t                       stat_o
 );
 
+  // Requests arrive with their parity, as the ports form it
+  logic [NUM_CORES-1:0] port_win_par;
+
+  for (genvar p = 0; p < NUM_CORES; p++) begin : gen_request_parity
+    assign port_win_par[p] = win_parity(port_win_i[p]);
+  end
+
   pdl_sequencer u_sequencer (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .port_seq_win_i      (port_win_i),
+      .port_seq_win_par_i  (port_win_par),
       .seq_port_win_o      (win_o),
       .port_seq_stat_i     (port_stat_i),
       .vote_seq_busy_i     (vote_busy_i),

@@ -110,6 +110,7 @@ module pdl_frame
 
   axi_rsp_t [NUM_CORES-1:0] port_core_rsp;
   win_req_t [NUM_CORES-1:0] port_ctrl_win;
+  logic [NUM_CORES-1:0] port_ctrl_win_par;
   port_stat_t [NUM_CORES-1:0] port_ctrl_stat;
   core_mask_t port_err_parity;
   core_mask_t port_err_fw_copy;
@@ -232,6 +233,7 @@ module pdl_frame
         .fw_port_refuse_all_i(fw_refuse_all),
         .seq_port_status_i   (seq_port_status[port]),
         .port_ctrl_win_o     (port_ctrl_win[port]),
+        .port_ctrl_win_par_o (port_ctrl_win_par[port]),
         .seq_port_win_i      (seq_port_win[port]),
         .err_port_win_i      (err_port_win[port]),
         .port_ctrl_stat_o    (port_ctrl_stat[port]),
@@ -326,6 +328,7 @@ module pdl_frame
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .port_seq_win_i      (port_ctrl_win),
+      .port_seq_win_par_i  (port_ctrl_win_par),
       .seq_port_win_o      (seq_port_win),
       .port_seq_stat_i     (port_ctrl_stat),
       .vote_seq_busy_i     (vote_seq_busy),

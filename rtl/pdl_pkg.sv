@@ -210,6 +210,11 @@ package pdl_pkg;
     logic [63:0] data;
   } win_req_t;
 
+  // Even parity that a window request carries beside it from the port to the sequencer
+  function automatic logic win_parity(win_req_t request);
+    return ^request;
+  endfunction
+
   // One-cycle answer, control units to port
   typedef struct packed {
     logic valid;

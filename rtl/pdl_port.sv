@@ -27,6 +27,7 @@ module pdl_port
     input  logic              fw_port_refuse_all_i,
     input  win_status_t       seq_port_status_i,
     output win_req_t          port_ctrl_win_o,
+    output logic              port_ctrl_win_par_o,
     input  win_rsp_t          seq_port_win_i,
     input  win_rsp_t          err_port_win_i,
     output port_stat_t        port_ctrl_stat_o,
@@ -556,6 +557,10 @@ module pdl_port
       .seq_port_win_i    (seq_port_win_i),
       .err_port_win_i    (err_port_win_i)
   );
+
+  // The sequencer checks the window request against this parity, so a stuck request bit
+  // between here and its two table copies shows as an error
+  assign port_ctrl_win_par_o = win_parity(port_ctrl_win_o);
 
   // Outgoing payload parity
   logic aw_parity_bad;

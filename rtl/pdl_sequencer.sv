@@ -2,10 +2,12 @@
 // table, with the reactions to safe state and isolation.
 //
 // The whole state is held by two copies that each run their own next-state logic, copy B in
-// complement form. Both are compared every cycle through a two-rail tree. Window answers,
-// status and most datapath controls come from copy A, while the port mode, hold and flush
-// and the core warm reset are formed from both copies so that one fault cannot let a request
-// out of a port. The lock rails take one rail from each copy.
+// complement form. Both are compared every cycle through a two-rail tree, and so is every
+// output as it leaves the unit against the same output formed from copy B alone. Window
+// answers, status and most datapath controls come from copy A, while the port mode, hold and
+// flush and the core warm reset are formed from both copies so that one fault cannot let a
+// request out of a port. The lock rails take one rail from each copy, and the window requests
+// are checked against the parity their ports send with them.
 module pdl_sequencer
   import pdl_pkg::*;
   import pdl_seq_pkg::*;
@@ -14,6 +16,7 @@ module pdl_sequencer
     input logic rst_ni,
 
     input  win_req_t   [NUM_CORES-1:0] port_seq_win_i,
+    input  logic       [NUM_CORES-1:0] port_seq_win_par_i,
     output win_rsp_t   [NUM_CORES-1:0] seq_port_win_o,
     input  port_stat_t [NUM_CORES-1:0] port_seq_stat_i,
     input  logic                       vote_seq_busy_i,
@@ -202,6 +205,18 @@ module pdl_sequencer
 
   assign copy_error = copy_pair[1] == copy_pair[0];
 
+  // Window requests against the parity each port sends with its request. Both copies read
+  // the same request, so a stuck request bit is found only here.
+  logic [NUM_CORES-1:0] request_parity_bad;
+  logic request_error;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      request_parity_bad[p] = win_parity(port_seq_win_i[p]) != port_seq_win_par_i[p];
+    end
+    request_error = request_parity_bad != '0;
+  end
+
   // Drain completion holds the members' requests in the cycle it is seen
   core_mask_t drain;
   core_mask_t busy;
@@ -286,7 +301,7 @@ module pdl_sequencer
       boundary_b_q <= event_b.boundary;
       regroup_b_q  <= event_b.regroup;
       seq_err_o    <= event_a.err;
-      if (copy_error) seq_err_o[ERR_CTRL_COPY] <= '1;
+      if (copy_error || request_error) seq_err_o[ERR_CTRL_COPY] <= '1;
     end
   end
 

@@ -55,6 +55,7 @@ bind pdl_sequencer pdl_fs_probe #(
         {
           rst_ni,
           port_seq_win_i,
+          port_seq_win_par_i,
           port_seq_stat_i,
           vote_seq_busy_i,
           core_seq_exit_i,
@@ -85,6 +86,7 @@ bind pdl_sequencer pdl_fs_probe #(
     .in_i({
       rst_ni,
       port_seq_win_i,
+      port_seq_win_par_i,
       port_seq_stat_i,
       vote_seq_busy_i,
       core_seq_exit_i,

@@ -5,6 +5,7 @@
   logic rst_ni;
 
   win_req_t [NUM_CORES-1:0] port_seq_win;
+  logic [NUM_CORES-1:0] port_seq_win_par;
   win_rsp_t [NUM_CORES-1:0] seq_port_win;
   port_stat_t [NUM_CORES-1:0] port_seq_stat;
   logic vote_seq_busy;
@@ -32,6 +33,7 @@
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .port_seq_win_i      (port_seq_win),
+      .port_seq_win_par_i  (port_seq_win_par),
       .seq_port_win_o      (seq_port_win),
       .port_seq_stat_i     (port_seq_stat),
       .vote_seq_busy_i     (vote_seq_busy),
@@ -52,6 +54,11 @@
       .seq_stat_o          (seq_stat),
       .seq_err_o           (seq_err)
   );
+
+  // Request parity as the ports form it
+  for (genvar p = 0; p < NUM_CORES; p++) begin : gen_request_parity
+    assign port_seq_win_par[p] = win_parity(port_seq_win[p]);
+  end
 
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
