@@ -32,3 +32,6 @@
 // sequencer
 `define PDL_NET_SEQ_ANSWER_BIT u_frame.u_sequencer.seq_port_win_o[1].data[40]
 `define PDL_NET_SEQ_STATUS_BIT u_frame.u_sequencer.seq_port_status_o[2].reserved[30]
+
+// A data bit of a window request where the sequencer reads it
+`define PDL_NET_SEQ_REQUEST_BIT u_frame.u_sequencer.port_seq_win_i[1].data[40]

@@ -1,12 +1,13 @@
-// Stuck sequencer outputs, caught by the copy check at the nets that leave the unit
+// Stuck sequencer outputs and a stuck window request bit at the sequencer's input
 
 typedef enum int unsigned {
   SEQ_OUTPUT_ANSWER,
-  SEQ_OUTPUT_STATUS
+  SEQ_OUTPUT_STATUS,
+  SEQ_INPUT_REQUEST
 } seq_output_e;
 
-// Two pairs hold every core, then one output bit is stuck at 1 for two cycles. Neither bit is
-// read in that time, so the error is the only effect.
+// Two pairs hold every core, then one bit is stuck at 1 for two cycles. No window access
+// waits in that time, so the error is the only effect.
 task automatic test_seq_output(seq_output_e kind);
   longint unsigned now;
   boot(PROG_JOINER, PROG_JOINER, PROG_JOINER, PROG_JOINER);
@@ -21,12 +22,18 @@ task automatic test_seq_output(seq_output_e kind);
   now = cycle + 1;
   model.internal_fault(ERR_CTRL_COPY, '1, now, now + 5);
   $assertoff(0, pdl_frame_tb.u_frame);
-  if (kind == SEQ_OUTPUT_ANSWER) force `PDL_NET_SEQ_ANSWER_BIT = 1'b1;
-  else force `PDL_NET_SEQ_STATUS_BIT = 1'b1;
+  case (kind)
+    SEQ_OUTPUT_ANSWER: force `PDL_NET_SEQ_ANSWER_BIT = 1'b1;
+    SEQ_OUTPUT_STATUS: force `PDL_NET_SEQ_STATUS_BIT = 1'b1;
+    default: force `PDL_NET_SEQ_REQUEST_BIT = 1'b1;
+  endcase
   cycles(2);
   @(negedge clk);
-  if (kind == SEQ_OUTPUT_ANSWER) release `PDL_NET_SEQ_ANSWER_BIT;
-  else release `PDL_NET_SEQ_STATUS_BIT;
+  case (kind)
+    SEQ_OUTPUT_ANSWER: release `PDL_NET_SEQ_ANSWER_BIT;
+    SEQ_OUTPUT_STATUS: release `PDL_NET_SEQ_STATUS_BIT;
+    default: release `PDL_NET_SEQ_REQUEST_BIT;
+  endcase
   fork
     begin
       cycles(FAULT_SETTLE_CYCLES);
@@ -49,6 +56,7 @@ task automatic seq_output_tests(string name, output bit found);
   case (name)
     "top_seq_output_answer": test_seq_output(SEQ_OUTPUT_ANSWER);
     "top_seq_output_status": test_seq_output(SEQ_OUTPUT_STATUS);
+    "top_seq_input_request": test_seq_output(SEQ_INPUT_REQUEST);
     default: found = 0;
   endcase
 endtask

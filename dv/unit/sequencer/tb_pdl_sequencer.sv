@@ -671,6 +671,7 @@ module tb_pdl_sequencer;
   core_ctrl_t  [NUM_CORES-1:0] stuck_core;
   port_ctrl_t  [NUM_CORES-1:0] stuck_port;
   seq_stat_t                   stuck_stat;
+  win_req_t    [NUM_CORES-1:0] stuck_requests;
 
   task automatic test_output_copy();
     // The bound checker sees the stuck outputs too
@@ -738,6 +739,28 @@ module tb_pdl_sequencer;
     expect_output_flagged("group state");
     release dut.seq_stat_o;
     expect_output_clean("group state");
+
+    tick(4);
+    $asserton(0, dut);
+  endtask
+
+  // A request bit stuck where the sequencer reads it, for both copies at once
+  task automatic test_request_parity();
+    $assertoff(0, dut);
+
+    stuck_requests = port_seq_win;
+    stuck_requests[1].data[17] = !stuck_requests[1].data[17];
+    force dut.port_seq_win_i = stuck_requests;
+    expect_output_flagged("request data bit");
+    release dut.port_seq_win_i;
+    expect_output_clean("request data bit");
+
+    stuck_requests = port_seq_win;
+    stuck_requests[3].valid = !stuck_requests[3].valid;
+    force dut.port_seq_win_i = stuck_requests;
+    expect_output_flagged("request valid");
+    release dut.port_seq_win_i;
+    expect_output_clean("request valid");
 
     tick(4);
     $asserton(0, dut);
@@ -851,6 +874,7 @@ module tb_pdl_sequencer;
     test_isolation();
     test_copy_error();
     test_output_copy();
+    test_request_parity();
     frame_reset();
     tick(12);
     test_release_after_rejoin();
