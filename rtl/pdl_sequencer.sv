@@ -245,36 +245,26 @@ module pdl_sequencer
   end
 
   // Controls that open a port, from both copies
-  // The outputs are driven by continuous assignments from these, so that a net forced in a
-  // fault test takes its driven value again when released
-  port_ctrl_t [NUM_CORES-1:0] port_ctrl;
-  core_ctrl_t [NUM_CORES-1:0] core_ctrl;
-  vote_ctrl_t vote_ctrl;
-
   always_comb begin
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
-      port_ctrl[p].mode = (ctrl_a.port[p].mode == ctrl_b.port[p].mode) ?
+      seq_port_ctrl_o[p].mode = (ctrl_a.port[p].mode == ctrl_b.port[p].mode) ?
           ctrl_a.port[p].mode : PORT_QUIET;
-      port_ctrl[p].hold = ctrl_a.port[p].hold || ctrl_b.port[p].hold ||
+      seq_port_ctrl_o[p].hold = ctrl_a.port[p].hold || ctrl_b.port[p].hold ||
           (drain[p] && drain_idle) || pair_exit[p];
-      port_ctrl[p].flush = ctrl_a.port[p].flush || ctrl_b.port[p].flush;
-      port_ctrl[p].clear = ctrl_a.port[p].clear || ctrl_b.port[p].clear;
+      seq_port_ctrl_o[p].flush = ctrl_a.port[p].flush || ctrl_b.port[p].flush;
+      seq_port_ctrl_o[p].clear = ctrl_a.port[p].clear || ctrl_b.port[p].clear;
 
-      core_ctrl[p] = ctrl_a.core[p];
-      core_ctrl[p].warm_reset = ctrl_a.core[p].warm_reset || ctrl_b.core[p].warm_reset;
+      seq_core_ctrl_o[p] = ctrl_a.core[p];
+      seq_core_ctrl_o[p].warm_reset = ctrl_a.core[p].warm_reset || ctrl_b.core[p].warm_reset;
 
       seq_port_lock_o[p] = {ctrl_a.locked[p], stored_ctrl_b.locked[p]};
     end
 
-    vote_ctrl = ctrl_a.vote;
-    vote_ctrl.hold_write = ctrl_a.vote.hold_write || ctrl_b.vote.hold_write;
-    vote_ctrl.hold_read = ctrl_a.vote.hold_read || ctrl_b.vote.hold_read;
-    vote_ctrl.flush = ctrl_a.vote.flush || ctrl_b.vote.flush;
+    seq_vote_ctrl_o = ctrl_a.vote;
+    seq_vote_ctrl_o.hold_write = ctrl_a.vote.hold_write || ctrl_b.vote.hold_write;
+    seq_vote_ctrl_o.hold_read = ctrl_a.vote.hold_read || ctrl_b.vote.hold_read;
+    seq_vote_ctrl_o.flush = ctrl_a.vote.flush || ctrl_b.vote.flush;
   end
-
-  assign seq_port_ctrl_o = port_ctrl;
-  assign seq_core_ctrl_o = core_ctrl;
-  assign seq_vote_ctrl_o = vote_ctrl;
 
   // The exit tail's compares of the held slot-1 tap and after a dissolve come registered
   // from the state, off the decode

@@ -28,10 +28,10 @@
 `define PDL_NET_OBSERVER_EXPIRE u_frame.obs_seq
 `define PDL_NET_SEQ_STAT u_frame.seq_stat
 
-// A data bit of a window answer and a reserved bit of a STATUS word, where they leave the
-// sequencer
-`define PDL_NET_SEQ_ANSWER_BIT u_frame.u_sequencer.seq_port_win_o[1].data[40]
-`define PDL_NET_SEQ_STATUS_BIT u_frame.u_sequencer.seq_port_status_o[2].reserved[30]
+// The low data bit of a window answer and the call bit of a STATUS word, where they leave
+// the sequencer. Both can change, so synthesis keeps their compare.
+`define PDL_NET_SEQ_ANSWER_BIT u_frame.u_sequencer.seq_port_win_o[1].data[0]
+`define PDL_NET_SEQ_STATUS_BIT u_frame.u_sequencer.seq_port_status_o[2].call
 
-// A data bit of a window request where the sequencer reads it
-`define PDL_NET_SEQ_REQUEST_BIT u_frame.u_sequencer.port_seq_win_i[1].data[40]
+// The parity that port 1 sends with its window request to the sequencer
+`define PDL_NET_SEQ_REQUEST_PARITY u_frame.port_ctrl_win_par[1]

@@ -1,14 +1,14 @@
-// Stuck sequencer outputs and a stuck window request bit at the sequencer's input
+// Stuck sequencer outputs, and a window request that disagrees with its parity
 
 typedef enum int unsigned {
   SEQ_OUTPUT_ANSWER,
   SEQ_OUTPUT_STATUS,
-  SEQ_INPUT_REQUEST
-} seq_output_e;
+  SEQ_REQUEST_PARITY
+} seq_fault_e;
 
 // Two pairs hold every core, then one bit is stuck at 1 for two cycles. No window access
 // waits in that time, so the error is the only effect.
-task automatic test_seq_output(seq_output_e kind);
+task automatic test_seq_fault(seq_fault_e kind);
   longint unsigned now;
   boot(PROG_JOINER, PROG_JOINER, PROG_JOINER, PROG_JOINER);
   cycles(40);
@@ -25,14 +25,14 @@ task automatic test_seq_output(seq_output_e kind);
   case (kind)
     SEQ_OUTPUT_ANSWER: force `PDL_NET_SEQ_ANSWER_BIT = 1'b1;
     SEQ_OUTPUT_STATUS: force `PDL_NET_SEQ_STATUS_BIT = 1'b1;
-    default: force `PDL_NET_SEQ_REQUEST_BIT = 1'b1;
+    default: force `PDL_NET_SEQ_REQUEST_PARITY = 1'b1;
   endcase
   cycles(2);
   @(negedge clk);
   case (kind)
     SEQ_OUTPUT_ANSWER: release `PDL_NET_SEQ_ANSWER_BIT;
     SEQ_OUTPUT_STATUS: release `PDL_NET_SEQ_STATUS_BIT;
-    default: release `PDL_NET_SEQ_REQUEST_BIT;
+    default: release `PDL_NET_SEQ_REQUEST_PARITY;
   endcase
   fork
     begin
@@ -54,9 +54,9 @@ endtask
 task automatic seq_output_tests(string name, output bit found);
   found = 1;
   case (name)
-    "top_seq_output_answer": test_seq_output(SEQ_OUTPUT_ANSWER);
-    "top_seq_output_status": test_seq_output(SEQ_OUTPUT_STATUS);
-    "top_seq_input_request": test_seq_output(SEQ_INPUT_REQUEST);
+    "top_seq_output_answer": test_seq_fault(SEQ_OUTPUT_ANSWER);
+    "top_seq_output_status": test_seq_fault(SEQ_OUTPUT_STATUS);
+    "top_seq_request_parity": test_seq_fault(SEQ_REQUEST_PARITY);
     default: found = 0;
   endcase
 endtask

@@ -673,30 +673,36 @@ module tb_pdl_sequencer;
   seq_stat_t                   stuck_stat;
   win_req_t    [NUM_CORES-1:0] stuck_requests;
 
+  task automatic expect_output_clean_after_reset(string what);
+    frame_reset();
+    tick(FRAME_RESET_CYCLES + 4);
+    check(seq_err[ERR_CTRL_COPY] == '0, $sformatf("compare clean after %s", what));
+  endtask
+
   task automatic test_output_copy();
     // The bound checker sees the stuck outputs too
     $assertoff(0, dut);
 
     stuck_answers = seq_port_win;
-    stuck_answers[2].data[9] = !stuck_answers[2].data[9];
+    stuck_answers[2].data[0] = !stuck_answers[2].data[0];
     force dut.seq_port_win_o = stuck_answers;
     expect_output_flagged("window answer data bit");
     release dut.seq_port_win_o;
     expect_output_clean("window answer data bit");
 
     stuck_status = seq_port_status;
-    stuck_status[3].reserved[40] = 1'b1;
+    stuck_status[3].size = ~stuck_status[3].size;
     force dut.seq_port_status_o = stuck_status;
-    expect_output_flagged("status reserved bit");
+    expect_output_flagged("status size");
     release dut.seq_port_status_o;
-    expect_output_clean("status reserved bit");
+    expect_output_clean("status size");
 
     stuck_status = seq_port_status;
-    stuck_status[1].core = 2'd0;
+    stuck_status[1].call = !stuck_status[1].call;
     force dut.seq_port_status_o = stuck_status;
-    expect_output_flagged("status core index");
+    expect_output_flagged("status call");
     release dut.seq_port_status_o;
-    expect_output_clean("status core index");
+    expect_output_clean("status call");
 
     stuck_enable = seq_cmp_enable;
     stuck_enable[NUM_ENTRIES-1] = !stuck_enable[NUM_ENTRIES-1];
@@ -704,27 +710,6 @@ module tb_pdl_sequencer;
     expect_output_flagged("compare enable");
     release dut.seq_cmp_enable_o;
     expect_output_clean("compare enable");
-
-    stuck_vote = seq_vote_ctrl;
-    stuck_vote.active = !stuck_vote.active;
-    force dut.seq_vote_ctrl_o = stuck_vote;
-    expect_output_flagged("voted path active");
-    release dut.seq_vote_ctrl_o;
-    expect_output_clean("voted path active");
-
-    stuck_core = seq_core_ctrl;
-    stuck_core[2].source = ~stuck_core[2].source;
-    force dut.seq_core_ctrl_o = stuck_core;
-    expect_output_flagged("core source");
-    release dut.seq_core_ctrl_o;
-    expect_output_clean("core source");
-
-    stuck_port = seq_port_ctrl;
-    stuck_port[1].hold = !stuck_port[1].hold;
-    force dut.seq_port_ctrl_o = stuck_port;
-    expect_output_flagged("port hold");
-    release dut.seq_port_ctrl_o;
-    expect_output_clean("port hold");
 
     stuck_stat = seq_stat;
     stuck_stat.held[0] = !stuck_stat.held[0];
@@ -739,6 +724,29 @@ module tb_pdl_sequencer;
     expect_output_flagged("group state");
     release dut.seq_stat_o;
     expect_output_clean("group state");
+
+    // These three are driven from a procedural block, and a released variable keeps its
+    // forced value until the block runs again, so a frame reset changes its inputs first
+    stuck_vote = seq_vote_ctrl;
+    stuck_vote.active = !stuck_vote.active;
+    force dut.seq_vote_ctrl_o = stuck_vote;
+    expect_output_flagged("voted path active");
+    release dut.seq_vote_ctrl_o;
+    expect_output_clean_after_reset("voted path active");
+
+    stuck_core = seq_core_ctrl;
+    stuck_core[2].source = ~stuck_core[2].source;
+    force dut.seq_core_ctrl_o = stuck_core;
+    expect_output_flagged("core source");
+    release dut.seq_core_ctrl_o;
+    expect_output_clean_after_reset("core source");
+
+    stuck_port = seq_port_ctrl;
+    stuck_port[1].hold = !stuck_port[1].hold;
+    force dut.seq_port_ctrl_o = stuck_port;
+    expect_output_flagged("port hold");
+    release dut.seq_port_ctrl_o;
+    expect_output_clean_after_reset("port hold");
 
     tick(4);
     $asserton(0, dut);
