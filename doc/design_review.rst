@@ -5,7 +5,8 @@ Design review
 The plan was reviewed twice before design work (rows DR and R2), and the finished frame
 was reviewed once more against its code and tests (rows R3). Each row is a case that broke
 the design, with the fix and the test or run that covers it. Rows R3-6 to R3-10 were
-found by the tests that the R3 review asked for.
+found by the tests that the R3 review asked for. Rows FS were found by the fault
+simulation of the safety units (``make faultsim``).
 
 .. list-table::
    :header-rows: 1
@@ -316,3 +317,40 @@ found by the tests that the R3 review asked for.
      - top_random_heartbeat, top_random_no_majority_core, top_random_fw_copy,
        top_random_fw_stage, top_random_exit_error, unit_observer, unit_regs, unit_error,
        unit_firewall
+   * - FS-1
+     - ``make faultsim`` found a stuck STATUS output bit of the sequencer that changed a
+       core's window answer with no error. The window answers, the STATUS words and most
+       datapath controls are driven from table copy A alone, and the copy check compared
+       the copies' state, controls and decisions but not the nets that leave the unit, so
+       a stuck output net or a stuck gate after the compare went unseen.
+     - serious
+     - Every output is compared after its last gate against the same output formed from
+       copy B, in a tree kept apart in synthesis so that it is not dropped as implied by
+       the state compare. A mismatch raises ERR_CTRL_COPY. Output bits that are constant
+       (the reserved STATUS bits, the core index, the unused answer data bits) are not
+       covered, see FS-4.
+     - unit_sequencer (test_output_copy), top_seq_output_answer, top_seq_output_status
+   * - FS-2
+     - ``make faultsim`` found a stuck window request bit at the sequencer's input that
+       changed a core's window answer with no error. Both table copies read the same
+       request, so they stayed equal.
+     - serious
+     - Each port sends the even parity of its window request, and the sequencer raises
+       ERR_CTRL_COPY when a request and its parity disagree.
+     - unit_sequencer (test_request_parity), top_seq_request_parity
+   * - FS-3
+     - The copy check took the pulses, error flags and answers out of the event word by
+       fixed offsets that held only for the field order of the event type.
+     - minor
+     - The pairs are formed from the named fields, with widths taken by ``$bits``.
+     - unit_sequencer (test_copy_error, test_output_copy)
+   * - FS-4
+     - In the netlist that ``make faultsim`` synthesizes for the sequencer alone, about 480
+       output bits (the reserved STATUS bits, the core index of each STATUS word and the
+       unused data bits of the window answers) are tie cells driven out through buffers.
+       A stuck buffer changes a STATUS read or an answer, and no compare inside the
+       sequencer can see it, because synthesis folds a compare of two constants away.
+     - minor
+     - None yet. The constant bits could be left out of the sequencer's outputs and
+       formed by the port, where the frame's own synthesis folds them into the read data.
+     - none

@@ -343,7 +343,10 @@ fixes belong in the RTL.
      - 2
      - A stuck window-request input bit and a stuck status output bit change a core's
        window answer (cycles 4,260 and 151), with no error.
-     - Window answers and status come from table copy A only.
+     - Window answers and status come from table copy A only. Since this run the
+       sequencer compares each output after its last gate with table copy B and checks
+       each window request against a parity from its port, though constant output bits
+       stay unchecked (design review FS-4).
 
 What this run does not show
 ===========================

@@ -1096,7 +1096,9 @@ dissolves. In the table, members means the members of the group concerned.
    * - 10
      - ERR_CTRL_COPY
      - integrity
-     - The two copies of group control state disagree.
+     - The two copies of group control state disagree, an output of the sequencer differs
+       from the same output formed from the second copy, or a window request does not
+       match its parity (see below).
      - all cores
      - within 3 cycles
    * - 11
@@ -1171,6 +1173,27 @@ dissolves. In the table, members means the members of the group concerned.
      - An accepted core got a platform warm reset request before the reset step.
      - accepted cores
      - within 3 cycles
+
+Sequencer copy check
+--------------------
+
+The sequencer holds the group table and its registered controls twice, the second copy in
+complement form, and each copy runs its own next-state logic. In every cycle the sequencer
+compares the two copies' state and controls, the decisions of the cycle (window answers,
+error flags, boundary and regroup pulses), and every output it drives to the other units
+against the same output formed from the second copy alone. The compare reads each output
+after its last gate, so a stuck output net disagrees with the second copy as well. The
+outputs compared are the window answers, the STATUS words, the port and core controls, the
+voted path controls, the compare enables and the sequencer state that the registers, the
+error unit and the firewall read.
+
+Both copies read the same window requests, so each port sends the even parity of its
+request (valid bit, operation and data) beside it. The sequencer checks every request
+against its parity in every cycle, whether or not the request is valid.
+
+A disagreement or a parity error raises ERR_CTRL_COPY in the next cycle. The sequencer's
+own error flags and the lock rails are not part of this compare. The lock rails come one
+from each copy and are checked as a complementary pair (see Safety-manager pins).
 
 Detection bounds
 ----------------
