@@ -122,10 +122,11 @@ module pdl_sequencer
   localparam int unsigned DATAPATH_OUT_W = $bits(seq_vote_ctrl_o) + $bits(seq_cmp_enable_o);
   localparam int unsigned STATUS_OUT_W = $bits(seq_port_status_o) + $bits(seq_stat_o);
   localparam int unsigned OUT_W = CONTROL_OUT_W + DATAPATH_OUT_W + STATUS_OUT_W;
-  localparam int unsigned EARLY_W = STATE_W + CTRL_W + ERR_W;
+  localparam int unsigned EARLY_W = STATE_W + CTRL_W + ERR_W + NUM_CORES;
   localparam int unsigned LATE_W = PULSE_W + ANSWER_W;
   localparam int unsigned CTRL_AT = STATE_W;
   localparam int unsigned ERR_AT = CTRL_AT + CTRL_W;
+  localparam int unsigned REQUEST_AT = ERR_AT + ERR_W;
   localparam int unsigned ANSWER_AT = PULSE_W;
 
   // Copy B's state feeds only its view of the status
@@ -137,13 +138,15 @@ module pdl_sequencer
   logic [ERR_W-1:0] errors_a;
   logic [ERR_W-1:0] errors_b;
   logic [ANSWER_W-1:0] answers_a;
+  logic [NUM_CORES-1:0] request_parity;
   logic [ANSWER_W-1:0] answers_b;
   logic [EARLY_W-1:0][1:0] copy_early_pairs;
   logic [OUT_W-1:0][1:0] copy_output_pairs;
   logic [LATE_W-1:0][1:0] copy_late_pairs;
   logic [1:0] copy_early_pair;
   logic [1:0] copy_output_pair;
-  logic [LATE_W+1:0][1:0] copy_root_pairs;
+  logic [1:0] copy_checked_pair;
+  logic [LATE_W:0][1:0] copy_root_pairs;
   logic [1:0] copy_pair;
   logic copy_error;
 
@@ -164,6 +167,13 @@ module pdl_sequencer
 
   for (genvar i = 0; i < ERR_W; i++) begin : gen_err_pair
     assign copy_early_pairs[ERR_AT+i] = {errors_a[i], ~errors_b[i]};
+  end
+
+  // Both copies read the same window request, so a stuck request bit shows only against the
+  // parity its port sends with it
+  for (genvar p = 0; p < NUM_CORES; p++) begin : gen_request_pair
+    assign request_parity[p] = win_parity(port_seq_win_i[p]);
+    assign copy_early_pairs[REQUEST_AT+p] = {request_parity[p], ~port_seq_win_par_i[p]};
   end
 
   for (genvar i = 0; i < OUT_W; i++) begin : gen_output_pair
@@ -194,28 +204,24 @@ module pdl_sequencer
       .pair_o (copy_output_pair)
   );
 
-  assign copy_root_pairs = {copy_late_pairs, copy_output_pair, copy_early_pair};
+  // The early and output results meet first, so the late decisions pass as few cells as
+  // before the output compare was added
+  pdl_two_rail_cell u_copy_checked (
+      .left_i (copy_early_pair),
+      .right_i(copy_output_pair),
+      .pair_o (copy_checked_pair)
+  );
+
+  assign copy_root_pairs = {copy_late_pairs, copy_checked_pair};
 
   pdl_two_rail_tree #(
-      .NUM_PAIRS(LATE_W + 2)
+      .NUM_PAIRS(LATE_W + 1)
   ) u_copy_root (
       .pairs_i(copy_root_pairs),
       .pair_o (copy_pair)
   );
 
   assign copy_error = copy_pair[1] == copy_pair[0];
-
-  // Window requests against the parity each port sends with its request. Both copies read
-  // the same request, so a stuck request bit is found only here.
-  logic [NUM_CORES-1:0] request_parity_bad;
-  logic request_error;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_CORES; p++) begin
-      request_parity_bad[p] = win_parity(port_seq_win_i[p]) != port_seq_win_par_i[p];
-    end
-    request_error = request_parity_bad != '0;
-  end
 
   // Drain completion holds the members' requests in the cycle it is seen
   core_mask_t drain;
@@ -291,7 +297,7 @@ module pdl_sequencer
       boundary_b_q <= event_b.boundary;
       regroup_b_q  <= event_b.regroup;
       seq_err_o    <= event_a.err;
-      if (copy_error || request_error) seq_err_o[ERR_CTRL_COPY] <= '1;
+      if (copy_error) seq_err_o[ERR_CTRL_COPY] <= '1;
     end
   end
 
