@@ -361,7 +361,7 @@ fixes belong in the RTL.
        154 or 155.
      - Caught before the effect, but the bound runs from the first deviation of an entry
        that was not in use. Nothing checked an entry before it was enabled. The error unit
-       now checks unused entries in the background (design review FS-1), which this run
+       now checks unused entries in the background (design review FS-4), which this run
        predates.
    * - firewall sets
      - 3
@@ -403,7 +403,10 @@ fixes belong in the RTL.
      - 2
      - A stuck window-request input bit and a stuck status output bit change a core's
        window answer (cycles 4,260 and 151), with no error.
-     - Window answers and status come from table copy A only.
+     - Window answers and status come from table copy A only. Since this run the
+       sequencer compares each output after its last gate with table copy B and checks
+       each window request against a parity from its port, though constant output bits
+       stay unchecked (design review FS-8).
 
 What this run does not show
 ===========================

@@ -37,3 +37,10 @@
 `define PDL_NET_FW_STAGE_OUT(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.decide_q
 // Stage-1 group registers of one compare entry's comparator
 `define PDL_NET_CMP_GROUP(ENTRY) u_frame.u_compare_matrix.g_entry[ENTRY].u_comparator.group_pair_q
+// The low data bit of a window answer and the call bit of a STATUS word, where they leave
+// the sequencer. Both can change, so synthesis keeps their compare.
+`define PDL_NET_SEQ_ANSWER_BIT u_frame.u_sequencer.seq_port_win_o[1].data[0]
+`define PDL_NET_SEQ_STATUS_BIT u_frame.u_sequencer.seq_port_status_o[2].call
+
+// The parity that port 1 sends with its window request to the sequencer
+`define PDL_NET_SEQ_REQUEST_PARITY u_frame.port_ctrl_win_par[1]

@@ -651,6 +651,129 @@ module tb_pdl_sequencer;
     check(seq_err[ERR_CTRL_COPY] == '0, "compare clean again");
   endtask
 
+  // Stuck output nets, each against copy B's value of that output
+  task automatic expect_output_flagged(string what);
+    tick();
+    check(seq_err[ERR_CTRL_COPY] == '1, $sformatf("ERR_CTRL_COPY for stuck %s", what));
+  endtask
+
+  task automatic expect_output_clean(string what);
+    tick(2);
+    check(seq_err[ERR_CTRL_COPY] == '0, $sformatf("compare clean after %s", what));
+  endtask
+
+  // Each output is forced whole to its value at the start with one field changed. The values
+  // are static because a force keeps reading them.
+  win_rsp_t    [NUM_CORES-1:0] stuck_answers;
+  win_status_t [NUM_CORES-1:0] stuck_status;
+  entry_mask_t                 stuck_enable;
+  vote_ctrl_t                  stuck_vote;
+  core_ctrl_t  [NUM_CORES-1:0] stuck_core;
+  port_ctrl_t  [NUM_CORES-1:0] stuck_port;
+  seq_stat_t                   stuck_stat;
+  win_req_t    [NUM_CORES-1:0] stuck_requests;
+
+  task automatic expect_output_clean_after_reset(string what);
+    frame_reset();
+    tick(FRAME_RESET_CYCLES + 4);
+    check(seq_err[ERR_CTRL_COPY] == '0, $sformatf("compare clean after %s", what));
+  endtask
+
+  task automatic test_output_copy();
+    // The bound checker sees the stuck outputs too
+    $assertoff(0, dut);
+
+    stuck_answers = seq_port_win;
+    stuck_answers[2].data[0] = !stuck_answers[2].data[0];
+    force dut.seq_port_win_o = stuck_answers;
+    expect_output_flagged("window answer data bit");
+    release dut.seq_port_win_o;
+    expect_output_clean("window answer data bit");
+
+    stuck_status = seq_port_status;
+    stuck_status[3].size = ~stuck_status[3].size;
+    force dut.seq_port_status_o = stuck_status;
+    expect_output_flagged("status size");
+    release dut.seq_port_status_o;
+    expect_output_clean("status size");
+
+    stuck_status = seq_port_status;
+    stuck_status[1].call = !stuck_status[1].call;
+    force dut.seq_port_status_o = stuck_status;
+    expect_output_flagged("status call");
+    release dut.seq_port_status_o;
+    expect_output_clean("status call");
+
+    stuck_enable = seq_cmp_enable;
+    stuck_enable[NUM_ENTRIES-1] = !stuck_enable[NUM_ENTRIES-1];
+    force dut.seq_cmp_enable_o = stuck_enable;
+    expect_output_flagged("compare enable");
+    release dut.seq_cmp_enable_o;
+    expect_output_clean("compare enable");
+
+    stuck_stat = seq_stat;
+    stuck_stat.held[0] = !stuck_stat.held[0];
+    force dut.seq_stat_o = stuck_stat;
+    expect_output_flagged("held mask");
+    release dut.seq_stat_o;
+    expect_output_clean("held mask");
+
+    stuck_stat = seq_stat;
+    stuck_stat.table_q.group[1].state = GROUP_SAFE;
+    force dut.seq_stat_o = stuck_stat;
+    expect_output_flagged("group state");
+    release dut.seq_stat_o;
+    expect_output_clean("group state");
+
+    // These three are driven from a procedural block, and a released variable keeps its
+    // forced value until the block runs again, so a frame reset changes its inputs first
+    stuck_vote = seq_vote_ctrl;
+    stuck_vote.active = !stuck_vote.active;
+    force dut.seq_vote_ctrl_o = stuck_vote;
+    expect_output_flagged("voted path active");
+    release dut.seq_vote_ctrl_o;
+    expect_output_clean_after_reset("voted path active");
+
+    stuck_core = seq_core_ctrl;
+    stuck_core[2].source = ~stuck_core[2].source;
+    force dut.seq_core_ctrl_o = stuck_core;
+    expect_output_flagged("core source");
+    release dut.seq_core_ctrl_o;
+    expect_output_clean_after_reset("core source");
+
+    stuck_port = seq_port_ctrl;
+    stuck_port[1].hold = !stuck_port[1].hold;
+    force dut.seq_port_ctrl_o = stuck_port;
+    expect_output_flagged("port hold");
+    release dut.seq_port_ctrl_o;
+    expect_output_clean_after_reset("port hold");
+
+    tick(4);
+    $asserton(0, dut);
+  endtask
+
+  // A request bit stuck where the sequencer reads it, for both copies at once
+  task automatic test_request_parity();
+    $assertoff(0, dut);
+
+    stuck_requests = port_seq_win;
+    stuck_requests[1].data[17] = !stuck_requests[1].data[17];
+    force dut.port_seq_win_i = stuck_requests;
+    expect_output_flagged("request data bit");
+    release dut.port_seq_win_i;
+    expect_output_clean("request data bit");
+
+    stuck_requests = port_seq_win;
+    stuck_requests[3].valid = !stuck_requests[3].valid;
+    force dut.port_seq_win_i = stuck_requests;
+    expect_output_flagged("request valid");
+    release dut.port_seq_win_i;
+    expect_output_clean("request valid");
+
+    tick(4);
+    $asserton(0, dut);
+  endtask
+
   // Random operations, checked by the bound checker and the port models
   task automatic test_random(int unsigned rounds);
     int unsigned errors_before;
@@ -758,6 +881,8 @@ module tb_pdl_sequencer;
     test_safe();
     test_isolation();
     test_copy_error();
+    test_output_copy();
+    test_request_parity();
     frame_reset();
     tick(12);
     test_release_after_rejoin();
