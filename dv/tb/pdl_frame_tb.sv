@@ -592,12 +592,14 @@ module pdl_frame_tb;
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
   bit test_go;
+  int unsigned groups_total;
   int unsigned groups_done;
   bit test_found;
 
   `define PDL_TEST_GROUP(GROUP) \
     initial begin \
       bit found; \
+      groups_total++; \
       wait (test_go); \
       GROUP(test_name, found); \
       if (found) test_found = 1; \
@@ -620,7 +622,7 @@ module pdl_frame_tb;
 
   task automatic run_test(string name);
     test_go = 1;
-    wait (groups_done == 10);
+    wait (groups_done == groups_total);
     if (!test_found) tb_error($sformatf("unknown test %s", name));
   endtask
 
