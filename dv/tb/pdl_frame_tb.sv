@@ -580,14 +580,20 @@ module pdl_frame_tb;
   `include "top_triple.svh"
   `include "top_firewall.svh"
   `include "top_errors.svh"
+  // The tests that force nets inside the units need the RTL hierarchy, so a run on a netlist
+  // (PDL_NETLIST) leaves them out
+`ifndef PDL_NETLIST
   `include "top_review.svh"
   `include "top_review2.svh"
+`endif
   `include "top_exit_tail.svh"
   `include "top_exit_race.svh"
   `include "top_random.svh"
+`ifndef PDL_NETLIST
   `include "top_fw_protect.svh"
   `include "top_cmp_idle.svh"
   `include "top_seq_outputs.svh"
+`endif
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -611,14 +617,18 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(triple_tests)
   `PDL_TEST_GROUP(firewall_tests)
   `PDL_TEST_GROUP(error_tests)
+`ifndef PDL_NETLIST
   `PDL_TEST_GROUP(review_tests)
   `PDL_TEST_GROUP(review2_tests)
+`endif
   `PDL_TEST_GROUP(exit_tail_tests)
   `PDL_TEST_GROUP(exit_race_tests)
   `PDL_TEST_GROUP(random_tests)
+`ifndef PDL_NETLIST
   `PDL_TEST_GROUP(fw_protect_tests)
   `PDL_TEST_GROUP(cmp_idle_tests)
   `PDL_TEST_GROUP(seq_output_tests)
+`endif
 
   task automatic run_test(string name);
     test_go = 1;
