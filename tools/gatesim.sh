@@ -12,6 +12,7 @@ mkdir -p "$build"
 # The kit's functional cell models with their timing checks off, then the netlist and the check
 {
   echo "-nospecify"
+  echo "+define+PDL_NETLIST"
   echo "$root/rtl/pdl_pkg.sv"
   echo "$root/rtl/pdl_seq_pkg.sv"
   for model in "$cells"/*RVT*.v "$cells/empty.v"; do
