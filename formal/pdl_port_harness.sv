@@ -50,7 +50,9 @@ module pdl_port_harness
       .err_port_win_i      (err_win_i),
       .port_ctrl_stat_o    (stat_o),
       .port_err_parity_o   (),
-      .port_err_fw_copy_o  ()
+      .port_err_fw_copy_o  (),
+      .port_err_fw_parity_o(),
+      .port_ctrl_win_par_o ()
   );
 
   // Request source of the port
@@ -180,9 +182,9 @@ module pdl_port_harness
       .local_write_answered_i(u_port.u_local.write_q.answered),
       .local_write_select_i(u_port.local_write_select),
       .local_read_answered_i(u_port.u_local.read_q.answered),
-      .fw_stage_count_i(2'(u_port.u_fw_stage.capture_valid_q) +
-                        2'(u_port.u_fw_stage.compare_valid_q) +
-                        2'(u_port.u_fw_stage.decide_valid_q)),
+      .fw_stage_count_i(2'(u_port.u_fw_stage.ctrl_true.capture_valid) +
+                        2'(u_port.u_fw_stage.ctrl_true.compare_valid) +
+                        2'(u_port.u_fw_stage.ctrl_true.decide_valid)),
       .reads_open_i(u_port.reads_open_q),
       .writes_open_i(u_port.writes_open_q),
       .read_room_i(u_port.read_room_q),
