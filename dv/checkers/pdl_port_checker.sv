@@ -198,11 +198,13 @@ module pdl_port_checker
     end
   end
 
-  // Region hit of an address against the current active set
-  function automatic logic region_hit(granule_t granule);
+  // Region hit of an address against an active set
+  // The set is an argument so that the assertion passes its sampled value. A body that read
+  // the port directly would see the set after a copy at the same edge.
+  function automatic logic region_hit(fw_set_t active, granule_t granule);
     for (int unsigned r = 0; r < NUM_REGIONS; r++) begin
-      if (fw_port_active_i.region[r].enable && granule >= fw_port_active_i.region[r].base &&
-          granule <= fw_port_active_i.region[r].limit)
+      if (active.region[r].enable && granule >= active.region[r].base &&
+          granule <= active.region[r].limit)
         return 1'b1;
     end
     return 1'b0;
@@ -368,7 +370,7 @@ module pdl_port_checker
   region_write_judged :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
       fw_fresh && !fw_head_stale |-> !region_hit(
-      port_noc_req_o.aw.addr[AXI_ADDR_W-1:12]
+      fw_port_active_i, port_noc_req_o.aw.addr[AXI_ADDR_W-1:12]
   ));
 
   fw_mirror_matches :
