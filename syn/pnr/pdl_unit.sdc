@@ -54,7 +54,7 @@ set frame_outputs {
 # port control (bit 2 of its five) is left out, because the sequencer makes it from the
 # port's own window request and busy state in the same cycle.
 set registered_outputs {
-  pdl_port            {port_err_parity_o port_err_fw_copy_o}
+  pdl_port            {port_err_parity_o port_err_fw_copy_o port_err_fw_parity_o}
   pdl_compare_matrix  {cmp_pair_q_o cmp_enable_q_o cmp_expect_q_o cmp_enable_comb_o
                        cmp_expect_comb_o}
   pdl_unit_vote       {vote_port_req_o vote_port_par_o}
@@ -83,20 +83,22 @@ set registered_inputs {
   pdl_observer        {regs_obs_cfg_i seq_obs_stat_i}
   pdl_error           {cmp_err_pair_q_i cmp_err_enable_q_i cmp_err_enable_i cmp_err_expect_i
                        seq_err_i obs_err_i fw_err_i seq_err_stat_i regs_err_cfg_i
-                       regs_err_cmd_i}
+                       regs_err_cmd_i cmp_err_expect_q_i}
   pdl_regs            {seq_regs_stat_i err_regs_stat_i fw_regs_stat_i}
 }
 
-# Long outputs and the inputs that receive them late
+# Long outputs and the inputs that receive them late. The replication's window ready is
+# not long, but it reaches the sequencer through the frame's exit count, which the
+# sequencer sees late, so it is due when that input expects it.
 set late_outputs {
   pdl_sequencer       {seq_port_win_o}
-  pdl_unit_vote       {vote_err_o voter_err_o}
-  pdl_unit_replicate  {repl_err_parity_o repl_err_rail_o}
+  pdl_unit_vote       {vote_err_o voter_err_o voter_err_live_o}
+  pdl_unit_replicate  {repl_err_parity_o repl_err_rail_o repl_win_ready_o}
 }
 set late_inputs {
   pdl_port            {seq_port_win_i}
   pdl_sequencer       {core_seq_exit_i core_seq_rfire_i}
-  pdl_error           {vote_err_i voter_err_i repl_err_i}
+  pdl_error           {vote_err_i voter_err_i voter_err_live_i repl_err_i}
 }
 
 # Values that a unit makes from a frame input in the same cycle and hands to other units.

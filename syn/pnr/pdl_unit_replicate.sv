@@ -7,6 +7,7 @@ module pdl_unit_replicate
     input  axi_rsp_t   [NUM_CORES-1:0]       port_repl_rsp_i,
     input  core_sig_t  [NUM_CORES-1:0]       plat_repl_sig_i,
     input  logic       [          2:0]       vote_repl_ready_i,
+    input  core_mask_t                       port_win_ready_i,
     input  axi_rsp_t   [MAX_SLOTS-1:0]       vote_repl_view_i,
     input  core_ctrl_t [NUM_CORES-1:0]       seq_repl_ctrl_i,
     input  axi_addr_t  [NUM_CORES-1:0]       plat_repl_vector_i,
@@ -18,6 +19,7 @@ module pdl_unit_replicate
     output logic       [NUM_CORES-1:0][63:0] repl_core_hart_id_o,
     output core_mask_t                       repl_err_parity_o,
     output core_mask_t                       repl_err_rail_o,
+    output core_mask_t                       repl_win_ready_o,
     input  core_out_t  [NUM_CORES-1:0]       core_desk_out_i,
     input  core_ctrl_t [NUM_CORES-1:0]       seq_desk_ctrl_i,
     output req_par_t   [NUM_CORES-1:0]       desk_port_par_o,
@@ -40,7 +42,9 @@ module pdl_unit_replicate
       .repl_core_vector_o (repl_core_vector_o),
       .repl_core_hart_id_o(repl_core_hart_id_o),
       .repl_err_parity_o  (repl_err_parity_o),
-      .repl_err_rail_o    (repl_err_rail_o)
+      .repl_err_rail_o    (repl_err_rail_o),
+      .port_win_ready_i   (port_win_ready_i),
+      .repl_win_ready_o   (repl_win_ready_o)
   );
 
   pdl_deskew u_deskew (

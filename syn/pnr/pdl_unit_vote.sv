@@ -9,6 +9,7 @@ module pdl_unit_vote
     input  entry_mask_t                        cmp_vote_enable_i,
     input  logic                               cmp_vote_expect_i,
     output err_flags_t                         voter_err_o,
+    output core_mask_t                         voter_err_live_o,
     output core_mask_t                         voter_seq_named_o,
     input  core_cmp_t   [  NUM_CORES-1:0]      desk_vote_cmp_i,
     input  axi_req_t    [  NUM_CORES-1:0]      core_vote_req_i,
@@ -35,6 +36,7 @@ module pdl_unit_vote
       .voter_path_push_o  (voter_path_push),
       .voter_path_select_o(voter_path_select),
       .voter_err_o        (voter_err_o),
+      .voter_err_live_o   (voter_err_live_o),
       .voter_seq_named_o  (voter_seq_named_o)
   );
 
