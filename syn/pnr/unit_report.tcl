@@ -43,6 +43,7 @@ close $handle
 foreach corner $::env(CORNERS) {
   set handle [open $summary a]
   puts $handle [format "setup_%s %.2f" $corner [worst_slack -max -corner $corner]]
+  puts $handle [format "tns_%s %.2f" $corner [total_negative_slack -max -corner $corner]]
   puts $handle [format "hold_%s %.2f" $corner [worst_slack -min -corner $corner]]
   close $handle
   report_checks -path_delay max -corner $corner -format full_clock_expanded \

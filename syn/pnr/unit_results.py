@@ -10,7 +10,7 @@ ROOT = Path(__file__).resolve().parents[2]
 UNITS = ROOT / "syn" / "pnr" / "units.txt"
 CORNERS = ("WC", "BC")
 SUMMARY_KEYS = ["design", "cells", "area", "nets", "routed_nets"] + [
-    f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
+    f"{check}_{corner}" for corner in CORNERS for check in ("setup", "tns", "hold")]
 VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
 
@@ -105,8 +105,8 @@ def unit_row(build, unit, top):
     if equiv["equiv_exit"] != 0:
         misses.append(f"equivalence exit {equiv['equiv_exit']}")
     row = [unit, summary["cells"], summary["area"]]
-    row += [f"{slacks[f'{check}_{corner}']:.1f}" for corner in CORNERS
-            for check in ("setup", "hold")]
+    row += [f"{float(summary[f'{check}_{corner}']):.1f}" for corner in CORNERS
+            for check in ("setup", "tns", "hold")]
     row += [str(drc), f"{routed}/{nets}",
             "equal" if equiv["equiv_exit"] == 0 else f"exit {equiv['equiv_exit']}",
             f"{seconds / 60:.1f}"]
@@ -119,7 +119,8 @@ def main():
     args = parser.parse_args()
     build = Path(args.build).resolve()
 
-    header = ["unit", "cells", "area_um2", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
+    header = ["unit", "cells", "area_um2", "setup_WC", "tns_WC", "hold_WC", "setup_BC",
+              "tns_BC", "hold_BC",
               "drc", "routed", "equivalence", "minutes"]
     print("  ".join(f"{word:>11}" for word in header))
     failed = 0
