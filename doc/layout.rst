@@ -47,7 +47,8 @@ which stands for the clock tree in front of the register at the other end. Clock
 uncertainty is 50 ps for setup and 20 ps for hold. The reset is not buffered before
 placement, so it is a false path until CTS and is timed from then on. The reset vectors
 and hart IDs are quasi-static, as in the frame's constraints. The port lists behind each
-rule are in ``syn/pnr/pdl_unit.sdc``. They hold module port names, so a change of the RTL
+rule are in ``syn/pnr/pdl_unit.sdc``, and a port on none of them is budgeted as logic in
+another unit. They hold module port names, so a change of the RTL
 that keeps the ports needs no change there, and a renamed port stops the run.
 
 ``syn/pnr/unit_results.py`` reads each unit's reports and prints one row per unit. It fails
@@ -55,8 +56,8 @@ when a report or one of its sections is missing, when a line cannot be read, and
 miss. A unit passes with every net routed, no router violation, no negative setup or hold
 slack at either corner, and the equivalence proof passed.
 
-Results of ``make pnr`` (area in square micrometres, slack in ps, time in minutes for
-synthesis, layout and the equivalence proof together):
+Results of ``make pnr NUM_CORES=3`` (area in square micrometres, slack in ps, time in
+minutes for synthesis, layout and the equivalence proof together):
 
 .. list-table:: Results of make pnr
    :header-rows: 1
@@ -65,6 +66,7 @@ synthesis, layout and the equivalence proof together):
      - cells
      - area
      - setup WC
+     - setup TNS WC
      - hold WC
      - setup BC
      - hold BC
@@ -73,120 +75,179 @@ synthesis, layout and the equivalence proof together):
      - equal to RTL
      - time
    * - port, ports 0 and 1
-     - 10,200
-     - 1,313
-     - -235.9
-     - 23.6
-     - -187.5
-     - 8.8
+     - 11,046
+     - 1,485
+     - -256.1
+     - -893.7
+     - 29.9
+     - -199.0
+     - 12.5
      - 0
-     - 12,213 of 12,213
+     - 13,090 of 13,090
+     - proved
+     - 1.9
+   * - port, ports 2 and 3
+     - 10,776
+     - 1,448
+     - -263.5
+     - -888.0
+     - 24.4
+     - -199.0
+     - 10.0
+     - 0
+     - 12,464 of 12,464
+     - proved
+     - 1.9
+   * - replication and deskew
+     - 34,462
+     - 4,424
+     - -209.7
+     - -8,549.5
+     - 22.5
+     - 18.9
+     - 9.0
+     - 0
+     - 37,673 of 37,673
+     - proved
+     - 3.6
+   * - compare matrix
+     - 15,269
+     - 2,012
+     - 26.3
+     - 0
+     - 50.1
+     - 174.7
+     - 12.2
+     - 0
+     - 17,034 of 17,034
+     - proved
+     - 1.7
+   * - voter and voted path
+     - 35,847
+     - 4,940
+     - -452.2
+     - -36,732.9
+     - 34.4
+     - -359.1
+     - 11.0
+     - 0
+     - 37,638 of 37,638
      - proved
      - 3.1
-   * - port, ports 2 and 3
-     - 9,541
-     - 1,254
-     - -233.3
-     - 23.8
-     - -186.9
-     - 10.1
-     - 0
-     - 11,210 of 11,210
-     - proved
-     - 2.7
-   * - replication and deskew
-     - 33,315
-     - 4,393
-     - -242.9
-     - 28.0
-     - 5.1
-     - 10.9
-     - 0
-     - 36,476 of 36,476
-     - proved
-     - 5.3
-   * - compare matrix
-     - 15,303
-     - 2,006
-     - 88.2
-     - 50.8
-     - 206.0
-     - 6.5
-     - 0
-     - 17,081 of 17,081
-     - proved
-     - 1.8
-   * - voter and voted path
-     - 34,891
-     - 4,825
-     - -455.0
-     - 35.5
-     - -358.4
-     - 13.4
-     - 0
-     - 36,673 of 36,673
-     - proved
-     - 3.2
    * - sequencer
-     - 5,376
-     - 628
-     - -453.2
-     - 53.5
-     - -292.4
-     - 6.0
+     - 7,172
+     - 827
+     - -344.7
+     - -9,452.0
+     - 42.5
+     - -240.5
+     - 9.7
      - 0
-     - 6,063 of 6,063
+     - 8,122 of 8,122
      - proved
      - 1.6
    * - firewall region sets
-     - 6,689
-     - 913
-     - 58.8
-     - 17.1
-     - 189.4
-     - 12.6
+     - 5,478
+     - 786
+     - 59.3
      - 0
-     - 7,802 of 7,802
+     - 20.2
+     - 192.3
+     - 9.7
+     - 0
+     - 6,575 of 6,575
      - proved
      - 1.1
    * - observer
-     - 929
-     - 122
-     - 84.5
-     - 22.0
-     - 212.0
-     - 8.2
+     - 940
+     - 123
+     - 86.4
      - 0
-     - 1,169 of 1,169
+     - 24.6
+     - 211.6
+     - 7.4
+     - 0
+     - 1,181 of 1,181
      - proved
      - 0.8
    * - error unit
-     - 4,625
-     - 517
-     - 45.7
-     - 25.7
-     - 180.7
+     - 4,891
+     - 562
+     - 30.4
+     - 0
+     - 25.8
+     - 166.6
      - 6.5
      - 0
-     - 6,005 of 6,005
+     - 6,290 of 6,290
      - proved
-     - 1.1
+     - 0.9
    * - register block
-     - 6,886
-     - 966
-     - 49.3
-     - 32.6
-     - 184.5
-     - 11.5
+     - 7,006
+     - 983
+     - 49.2
      - 0
-     - 7,284 of 7,284
+     - 32.7
+     - 185.8
+     - 11.8
+     - 0
+     - 7,416 of 7,416
      - proved
-     - 2.0
+     - 1.3
 
 Cells are the logic cells after routing, with the clock tree and the repair buffers but
-without taps and fillers. The five misses are all on paths that cross three or more units
-within one clock cycle, so no split of the period closes them at unit level. They are
-listed under known issues.
+without taps and fillers. Five of the ten units meet: the compare matrix, the firewall
+region sets, the observer, the error unit and the register block. The two port units, the
+replication unit, the voter and the sequencer miss setup at WC, and all of them but the
+replication unit miss it at BC too. Every unit is routed without a violation, meets hold at
+both corners and is proved equal to its RTL.
+
+Every miss is on a path that crosses three or more units within one clock cycle, so no
+split of the period closes it at unit level. The worst path of each unit that misses is
+taken from the WC setup report of ``make pnr``:
+
+.. list-table:: Worst setup paths of make pnr at WC
+   :header-rows: 1
+
+   * - unit
+     - path starts at
+     - path ends at
+     - slack (ps)
+   * - port, ports 0 and 1
+     - hold bit of the port control (``seq_port_ctrl_i`` bit 2)
+     - W ready to the core (``port_core_rsp_o``)
+     - -256.1
+   * - port, ports 2 and 3
+     - hold bit of the port control (``seq_port_ctrl_i`` bit 2)
+     - W ready to the core (``port_core_rsp_o``)
+     - -263.5
+   * - replication and deskew
+     - response of a port (``port_repl_rsp_i``)
+     - parity error (``repl_err_parity_o``)
+     - -209.7
+   * - voter and voted path
+     - deskewed compare values (``desk_vote_cmp_i``)
+     - busy flag to the sequencer (``vote_seq_busy_o``)
+     - -452.2
+   * - sequencer
+     - exit count (``core_seq_exit_i``)
+     - window answer (``seq_port_win_o``)
+     - -344.7
+
+In the port, voter and sequencer paths the value passes straight through the unit, and its
+input is seen after its output is due before any logic is counted, because the budgets at
+both ends assume logic on one side only. The hold bit, for example, is made by the
+sequencer from the port's own window request in the same cycle, so it arrives with the
+logic-to-logic budget and the W ready leaves with it again. The port's window ready for the
+exit count (``port_win_ready_o``) misses from the same hold bit. The replication path takes
+13 cells, a selection and a parity tree among them, from a port response to the parity
+error. The sequencer also misses into its
+own registers, from ``core_seq_exit_i`` to the control-copy error flag (``seq_err_o``),
+by -94.1 ps at WC.
+
+At BC the fast-corner library as linked has no timing group for the A-to-Y arc of the XOR2
+and XNOR2 cells, so static timing passes that arc by with a warning. Setup and hold at BC
+are not checked through it.
 
 The gate-level test runs the synthesized frame netlist of ``make synth`` in the simulator
 from unknown values, with the kit's functional cell models and no timing. It runs the
