@@ -2,18 +2,18 @@
 Layout
 ======
 
-The frame has about 103,000 cells, well past the 40,000 that the requirements allow for
-a block laid out whole, so ``make pnr`` lays it out unit by unit. Each unit is synthesized on its own, placed and routed
-by the stock OpenROAD flow scripts for ASAP7 at the slow (WC) and fast (BC) corners, and
-its routed netlist is proved equal to its RTL. All units share one flow setting file
-(``syn/pnr/config.mk``) and one constraint file (``syn/pnr/pdl_unit.sdc``). The units and
-their top modules are listed in ``syn/pnr/units.txt``. Two of them are small wrappers in
-``syn/pnr/`` that put two RTL modules side by side (replication with deskew, and the voter
-with the voted path). The port unit is placed four times but comes in two kinds, ports 0
-and 1 with the voted path and ports 2 and 3 without it, so each kind is laid out once.
-No unit is over 40,000 cells, so none is split further. The frame has no memory macros.
-The synchronizers, the lock pins and the few gates in ``pdl_frame`` itself belong to no
-unit and are not laid out.
+The frame has about 127,000 cells after synthesis (``make synth``), well past the 40,000
+that the requirements allow for a block laid out whole, so ``make pnr`` lays it out unit
+by unit. Each unit is synthesized on its own, placed and routed by the stock OpenROAD flow
+scripts for ASAP7 at the slow (WC) and fast (BC) corners, and its routed netlist is proved
+equal to its RTL. All units share one flow setting file (``syn/pnr/config.mk``) and one
+constraint file (``syn/pnr/pdl_unit.sdc``). The units and their top modules are listed in
+``syn/pnr/units.txt``. Two of them are small wrappers in ``syn/pnr/`` that put two RTL
+modules side by side (replication with deskew, and the voter with the voted path). The
+port unit is placed four times but comes in two kinds, ports 0 and 1 with the voted path
+and ports 2 and 3 without it, so each kind is laid out once. No unit is over 40,000 cells,
+so none is split further. The frame has no memory macros. The synchronizers, the lock pins
+and the few gates in ``pdl_frame`` itself belong to no unit and are not laid out.
 
 Every port of a unit has a minimum and a maximum delay, from these rules:
 
