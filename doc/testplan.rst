@@ -242,11 +242,8 @@ cycles at the pins.
    * - ``cg_exit_race.race``
      - safe state before the answer, safe state after the SUCCESS answer, outvote after
        every member arrived, SAFE_RELEASE of a group that entered the safe state from EXIT
-     - not measured yet (written for top_race_pair_leader, top_race_outvote_slot1,
-       top_dissolve_safe_pending and top_dissolve_timer)
-
-The bins of ``cg_exit_race.race`` were added after the last ``make coverage`` run, which
-therefore neither counts them in the figures under `Holes`_ nor shows which tests hit them.
+     - top_dissolve_safe_pending, top_dissolve_timer, top_tail_pair, top_dissolve_isolate,
+       top_race_outvote_slot0 (the failing top_race_pair runs are not counted)
 
 Resets and self-tests
 =====================
@@ -265,8 +262,7 @@ Resets and self-tests
    * - ``cg_selftest.selftest``
      - comparator self-test passed, comparator self-test refused, core self-test passed,
        core self-test failed, bad code of a compare entry not in use
-     - top_cst_refused, top_safe_release_selftest, top_cmp_idle (simulator runs only, the
-       bin is new since the last ``make coverage``)
+     - top_cst_refused, top_safe_release_selftest, top_cmp_idle
 
 Corner cases
 ============
@@ -310,7 +306,7 @@ The whole corner point is ``cg_corner.corner``.
 Holes
 =====
 
-The last ``make coverage`` run hit 149 of the 155 bins. The six below stay unhit, each
+The last ``make coverage`` run hit 155 of the 160 bins. The five below stay unhit, each
 listed with the same reason in ``dv/coverage_holes.txt``, so ``make coverage`` passes
 while they stay unhit and notes any that a new test reaches.
 
@@ -330,9 +326,6 @@ while they stay unhit and notes any that a new test reaches.
    * - ``cg_error.source.cmp_code``
      - An invalid compare code cannot be caused from the pins, and it is raised only in the
        unit testbenches with forced faults.
-   * - ``cg_error.source.cmp_selftest``
-     - A failing comparator self-test needs a fault in the comparator, and no top-level test
-       forces one.
    * - ``cg_group.members.triple_013``
      - No test forms a triple of cores 0, 1 and 3.
    * - ``cg_group.members.triple_023``
