@@ -5,6 +5,9 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 # Simulator: takes the simulator's own words, exits non-zero on $error or a failed assertion
 SIM := $(TOOLS_DIR)sim.sh
 
+# Simulator of the fault simulation's many short runs, keeping its builds in FAULTSIM_CACHE
+FAULTSIM_SIM := $(TOOLS_DIR)faultsim_sim.sh
+
 # Simulator options for a random initial state of the design
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module pdl_frame
 
