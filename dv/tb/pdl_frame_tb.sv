@@ -587,6 +587,7 @@ module pdl_frame_tb;
   `include "top_random.svh"
   `include "top_fw_protect.svh"
   `include "top_cmp_idle.svh"
+  `include "top_seq_outputs.svh"
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -615,6 +616,7 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(random_tests)
   `PDL_TEST_GROUP(fw_protect_tests)
   `PDL_TEST_GROUP(cmp_idle_tests)
+  `PDL_TEST_GROUP(seq_output_tests)
 
   task automatic run_test(string name);
     test_go = 1;
