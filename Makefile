@@ -66,8 +66,8 @@ faultsim:
 	test -x $(FAULTSIM_PYTHON) || python3 -m venv $(BUILD)/faultsim/venv
 	$(FAULTSIM_PYTHON) -m pip install --quiet kyupy==0.0.5 numba==0.68.1
 	$(TOOLS_DIR)faultsim_synth.sh $(BUILD)/faultsim/netlist
-	$(FAULTSIM_PYTHON) dv/faultsim/run_faultsim.py --sim $(SIM) --build $(BUILD)/faultsim --jobs $(FAULTSIM_JOBS) \
-	  $(FAULTSIM_ARGS)
+	FAULTSIM_CACHE=$(abspath $(BUILD))/faultsim/sim_cache $(FAULTSIM_PYTHON) dv/faultsim/run_faultsim.py \
+	  --sim $(FAULTSIM_SIM) --build $(BUILD)/faultsim --jobs $(FAULTSIM_JOBS) $(FAULTSIM_ARGS)
 
 # Setup must be met in the synthesis report. Hold comes from OpenSTA on the netlist and is
 # reported only, because it is repaired after the clock tree.

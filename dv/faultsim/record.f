@@ -1,2 +1,3 @@
 dv/faultsim/pdl_fs_probe.sv
 dv/faultsim/pdl_fs_bind.sv
+dv/faultsim/pdl_fs_port_bind.sv

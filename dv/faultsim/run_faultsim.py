@@ -24,7 +24,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import liberty_cells  # noqa: E402
 from kernel import FaultSim  # noqa: E402
-from netlist import Netlist  # noqa: E402
+from netlist import Netlist, escape_names, ports  # noqa: E402
+from units import read_units  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 TARGET = 0.99
@@ -41,14 +42,8 @@ TESTS = [
 ]
 
 # Unit, netlist top and its instances: (replay name, instance path below the testbench)
-UNITS = {
-    "compare_matrix": ("pdl_compare_matrix", [("compare_matrix", "u_frame.u_compare_matrix")]),
-    "voter": ("pdl_voter", [("voter", "u_frame.u_voter")]),
-    "sequencer": ("pdl_sequencer", [("sequencer", "u_frame.u_sequencer")]),
-    "firewall": ("pdl_firewall", [("firewall", "u_frame.u_firewall")]),
-    "fw_stage": ("pdl_fw_stage", [(f"fw_stage{port}", f"u_frame.gen_port[{port}].u_port.u_fw_stage")
-                                  for port in range(4)]),
-}
+PORT_LISTS = read_units()
+UNITS = {name: (unit["module"], unit["instances"]) for name, unit in PORT_LISTS.items()}
 
 CLASSES = [
     "not activated",
@@ -162,10 +157,13 @@ def record_tests(args):
             return test, f"the recording run did not pass (exit code {code}), see {folder}/sim.log"
         return test, None
 
+    # The first run builds the simulator's cache on its own
+    results = [one(TESTS[0])]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for test, problem in pool.map(one, TESTS):
-            if problem:
-                fail(f"recording {test}: {problem}")
+        results += list(pool.map(one, TESTS[1:]))
+    for test, problem in results:
+        if problem:
+            fail(f"recording {test}: {problem}")
     log(f"recorded {len(TESTS)} tests")
 
 
@@ -192,6 +190,12 @@ class Unit:
         inputs = [port for direction, port, _ in self.netlist.ports
                   if direction == "input" and port != "clk_i"]
         outputs = [port for direction, port, _ in self.netlist.ports if direction == "output"]
+        # The recorder and the replay take their port order from units.txt
+        listed = PORT_LISTS[name]
+        if inputs != listed["inputs"] or outputs != listed["outputs"]:
+            raise GoodMachineError(
+                f"{name}: the ports of {path.name} differ from units.txt (inputs "
+                f"{' '.join(inputs)}; outputs {' '.join(outputs)})")
         self.in_width = sum(width for _, port, width in self.netlist.ports if port in inputs)
         self.out_width = sum(width for _, port, width in self.netlist.ports if port in outputs)
         self.pi_pos, self.pi_bits = self.netlist.bit_map("input", inputs)
@@ -301,7 +305,11 @@ def faulty_vectors(unit, record, trace, first):
     order. Outputs the netlist does not drive keep their recorded values."""
     outputs = record["out"][first:].copy()
     outputs[:, unit.po_bits] = trace[first:]
-    digits = (record["out_width"] + 3) // 4
+    return hex_lines(outputs, record["out_width"])
+
+
+def hex_lines(outputs, width):
+    digits = (width + 3) // 4
     padded = np.zeros((len(outputs), digits * 4), dtype=np.uint8)
     padded[:, :outputs.shape[1]] = outputs
     nibbles = np.packbits(padded[:, ::-1].reshape(len(outputs), digits, 4), axis=2,
@@ -424,6 +432,84 @@ def replay_one(args, job):
 
 
 
+def first_difference(golden, seen):
+    """The first cycle and port at which two port records differ, or None."""
+    cycles = max(len(golden["sm_pins"]["out"]), len(seen["sm_pins"]["out"]))
+    for cycle in range(cycles):
+        for name in ("port_req", "core_rsp", "sm_pins"):
+            good, bad = golden[name], seen[name]
+            if cycle >= len(good["out"]) or cycle >= len(bad["out"]):
+                return cycle, f"{name}: the record of the {'good' if cycle >= len(good['out']) else 'replayed'} run ends"
+            differ = np.flatnonzero((good["out"][cycle] != bad["out"][cycle])
+                                    | (good["out_x"][cycle] != bad["out_x"][cycle]))
+            if len(differ):
+                bit = int(differ[0])
+                if name == "sm_pins":
+                    group = ["availability", "integrity", "lock", "phase"][min(3, bit // 8)]
+                    where = f"{group} pins, bit {bit}"
+                else:
+                    width = len(good["out"][cycle]) // 4
+                    where = f"port {bit // width}, bit {bit % width}"
+                return cycle, f"{name} {where}"
+    return None
+
+
+def null_replay_check(args, names, golden_ports):
+    """Replays every unit instance's own good outputs in every test, from the first cycle out of
+    reset, so the forced unit must leave the frame's ports and the unit's inputs as they were
+    in the good run. A replay that is not exact in this case cannot be trusted with a fault."""
+    folder = args.build / "null_replay"
+    shutil.rmtree(folder, ignore_errors=True)
+    jobs = []
+    for name in names:
+        for label, instance in UNITS[name][1]:
+            for test, seed, bound in TESTS:
+                path = probe_path(args.build / "record" / f"{test}_s{seed}", instance)
+                if not path.exists():
+                    fail(f"no record of {label} in {test}")
+                record = read_record(path)
+                reset = record["in"][:, record["in_width"] - 1] == 0
+                if not reset.any():
+                    fail(f"{label} in {test}: the record shows no reset")
+                start = int(np.argmax(reset))
+                out_of_reset = np.flatnonzero(~reset[start:])
+                if not len(out_of_reset):
+                    fail(f"{label} in {test}: the record never leaves reset")
+                first = start + int(out_of_reset[0])
+                replay_file = folder / "input" / f"{label}_{test}.txt"
+                replay_file.parent.mkdir(parents=True, exist_ok=True)
+                lines = hex_lines(record["out"][first:], record["out_width"])
+                replay_file.write_text(f"{first} {record['out_width']}\n" + "\n".join(lines)
+                                       + "\n")
+                jobs.append({"unit": label, "instance": instance, "test": test, "seed": seed,
+                             "first": first, "file": str(replay_file), "record": str(path),
+                             "folder": folder / f"{label}_{test}"})
+
+    def one(job):
+        _, replay, problem = replay_one(args, job)
+        if problem:
+            return job, problem
+        found = first_difference(golden_ports[job["test"]], replay["ports"])
+        if found:
+            return job, f"the port record differs from the good run at cycle {found[0]}, {found[1]}"
+        if replay["horizon"] is not None:
+            return job, f"the unit's inputs differ from the good run at cycle {replay['horizon']}"
+        return job, None
+
+    # The first run builds the simulator's cache on its own
+    problems = [one(jobs[0])]
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        problems += list(pool.map(one, jobs[1:]))
+    for job, problem in problems:
+        if problem:
+            log(f"null replay of {job['unit']} in {job['test']} from cycle {job['first']}: "
+                f"{problem} ({job['folder']})")
+    failed = [job for job, problem in problems if problem]
+    if failed:
+        fail(f"{len(failed)} of {len(jobs)} null replays do not reproduce the good run")
+    log(f"null replays: all {len(jobs)} reproduce the good run's ports and unit inputs")
+
+
 def wilson(successes, count, z=1.96):
     if count == 0:
         return 0.0, 1.0
@@ -522,7 +608,7 @@ def trace_task(build, name, column, rows, starts, fault_limit, seed):
                                     traces=True, slots=len(batch) + 1)
             for (row, start), trace in zip(batch, traces):
                 lines = faulty_vectors(unit, record, trace, start)
-                text = f"{start}\n" + "\n".join(lines) + "\n"
+                text = f"{start} {record['out_width']}\n" + "\n".join(lines) + "\n"
                 key = hashlib.sha1((label + test + text).encode()).hexdigest()
                 replay_file = folder / f"{key}.txt"
                 replay_file.write_text(text)
@@ -569,6 +655,25 @@ def worst(outcomes):
     return min(outcomes, key=lambda outcome: SEVERITY.index(outcome["class"]))
 
 
+def check_ports(args, names):
+    """The netlists' ports against units.txt, and the recorder and force list against it."""
+    generator = subprocess.run([sys.executable, str(Path(__file__).resolve().parent / "gen_sv.py"),
+                                "--check"], capture_output=True, text=True)
+    if generator.returncode != 0:
+        fail(generator.stdout.strip() or generator.stderr.strip())
+    for name in names:
+        path = args.build / "netlist" / f"{UNITS[name][0]}.v"
+        if not path.exists():
+            fail(f"no netlist {path}")
+        found = ports(escape_names(path.read_text()))
+        inputs = [port for direction, port, _ in found if direction == "input" and port != "clk_i"]
+        outputs = [port for direction, port, _ in found if direction == "output"]
+        listed = PORT_LISTS[name]
+        if inputs != listed["inputs"] or outputs != listed["outputs"]:
+            fail(f"{name}: the ports of {path.name} differ from units.txt (inputs "
+                 f"{' '.join(inputs)}; outputs {' '.join(outputs)})")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", default=str(ROOT / "tools" / "sim.sh"))
@@ -584,6 +689,8 @@ def main():
                         help="activating tests each replayed fault runs in at most")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--null-replay-only", action="store_true",
+                        help="stop after the recordings and the null replays")
     args = parser.parse_args()
     args.build = Path(args.build).resolve()
     args.sim = str(Path(args.sim).resolve()) if "/" in args.sim else args.sim
@@ -596,6 +703,7 @@ def main():
         fail("--tests-per-fault must be 1 or more")
     started = time.monotonic()
 
+    check_ports(args, names)
     record_tests(args)
     timing = {"recording": time.monotonic() - started}
     golden_ports = {}
@@ -603,6 +711,11 @@ def main():
         golden_ports[test] = read_ports(args.build / "record" / f"{test}_s{seed}")
         if golden_ports[test] is None:
             fail(f"no port record of {test}")
+    null_replay_check(args, names, golden_ports)
+    timing["null_replay"] = time.monotonic() - started - timing["recording"]
+    log(f"time: recording {timing['recording']:.0f} s, null replays {timing['null_replay']:.0f} s")
+    if args.null_replay_only:
+        return
     shutil.rmtree(args.build / "replay_input", ignore_errors=True)
     shutil.rmtree(args.build / "replay", ignore_errors=True)
     (args.build / "replays.jsonl").unlink(missing_ok=True)
