@@ -9,6 +9,7 @@ import heapq
 import itertools
 import json
 import math
+import multiprocessing
 import os
 import random
 import resource
@@ -525,14 +526,18 @@ def wilson(successes, count, z=1.96):
 UNIT_CACHE = {}
 
 
-def load_unit(build, name, fault_limit, seed):
+def load_unit(build, name, fault_limit, seed, sites=""):
     """The unit, its simulated faults (a sample beyond fault_limit) and the random state after
-    that draw, which the replay draw goes on from."""
-    key = (str(build), name, fault_limit, seed)
+    that draw, which the replay draw goes on from. With sites, only the faults whose
+    description matches that expression are simulated."""
+    key = (str(build), name, fault_limit, seed, sites)
     if key not in UNIT_CACHE:
         unit = Unit(argparse.Namespace(build=build), name)
         rng = random.Random(f"{seed}:{name}")
         faults = unit.faults
+        if sites:
+            faults = [fault for fault in faults
+                      if re.search(sites, " ".join(unit.describe(fault)))]
         sampled = len(faults) > fault_limit
         if sampled:
             faults = sorted(rng.sample(faults, fault_limit))
@@ -552,10 +557,10 @@ def load_record(build, unit, column, instance_index):
     return record, path
 
 
-def activation_task(build, name, column, fault_limit, seed):
+def activation_task(build, name, column, fault_limit, seed, sites):
     """Good-machine check and first deviation of every simulated fault in one test."""
     started = time.process_time()
-    unit, faults, sampled, state = load_unit(build, name, fault_limit, seed)
+    unit, faults, sampled, state = load_unit(build, name, fault_limit, seed, sites)
     test = TESTS[column][0]
     first = np.full(len(faults), -1, dtype=np.int64)
     notes = []
@@ -580,11 +585,11 @@ def activation_task(build, name, column, fault_limit, seed):
             "undriven": unit.undriven}
 
 
-def trace_task(build, name, column, rows, starts, fault_limit, seed):
+def trace_task(build, name, column, rows, starts, fault_limit, seed, sites):
     """Replay files of the given faults in one test: the unit's faulty outputs from each fault's
     first deviation in that test to the end of the record."""
     started = time.process_time()
-    unit, faults, _, _ = load_unit(build, name, fault_limit, seed)
+    unit, faults, _, _ = load_unit(build, name, fault_limit, seed, sites)
     test, seed_number, bound = TESTS[column]
     folder = build / "replay_input" / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -689,6 +694,11 @@ def main():
                         help="activating tests each replayed fault runs in at most")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--skip-tests", default="",
+                        help="workload tests left out of this run, separated by commas")
+    parser.add_argument("--sites", default="",
+                        help="simulate only the faults whose description (instance, site and "
+                             "polarity, as the escapes print them) matches this expression")
     parser.add_argument("--null-replay-only", action="store_true",
                         help="stop after the recordings and the null replays")
     args = parser.parse_args()
@@ -699,6 +709,13 @@ def main():
         if name not in UNITS:
             fail(f"no unit {name}")
     limits = parse_limits(args.replay_limit, names)
+    # The unit processes are forked from here, so they see the shortened workload as well
+    skipped = [test for test in args.skip_tests.split(",") if test]
+    for test in skipped:
+        if test not in [entry[0] for entry in TESTS]:
+            fail(f"no workload test {test}")
+        log(f"LEFT OUT of the workload: {test}")
+    TESTS[:] = [entry for entry in TESTS if entry[0] not in skipped]
     if args.tests_per_fault < 1:
         fail("--tests-per-fault must be 1 or more")
     started = time.monotonic()
@@ -722,7 +739,8 @@ def main():
 
     # Every step runs in a thread of one pool of --jobs threads, so no more than --jobs
     # simulations or Kyupy processes run at a time. Kyupy work goes on in the process pool.
-    processes = concurrent.futures.ProcessPoolExecutor(args.jobs)
+    processes = concurrent.futures.ProcessPoolExecutor(
+        args.jobs, mp_context=multiprocessing.get_context("fork"))
     threads = concurrent.futures.ThreadPoolExecutor(args.jobs)
 
     def in_process(function, *words):
@@ -752,7 +770,7 @@ def main():
     for name in sorted(names, key=lambda name: UNIT_ORDER.index(name)):
         for column in range(len(TESTS)):
             enqueue((0,), ("activation", name, column), in_process, activation_task, args.build,
-                    name, column, args.fault_limit, args.seed)
+                    name, column, args.fault_limit, args.seed, args.sites)
     dispatch()
 
     activation = {name: {} for name in names}
@@ -812,7 +830,7 @@ def main():
                         starts = [int(first[row, column]) for row in rows]
                         enqueue((1,), ("traces", name, column), in_process, trace_task,
                                 args.build, name, column, rows, starts, args.fault_limit,
-                                args.seed)
+                                args.seed, args.sites)
 
             elif kind == "traces":
                 seconds["traces"][name] += result["seconds"]
@@ -876,6 +894,7 @@ def main():
         per_fault.setdefault((job["unit_name"], job["row"]), (job, []))[1].append(outcome)
 
     report = {"tests": [{"test": test, "seed": seed, "bound": bound} for test, seed, bound in TESTS],
+              "skipped_tests": [test for test in args.skip_tests.split(",") if test],
               "seed": args.seed, "fault_limit": args.fault_limit, "replay_limits": limits,
               "tests_per_fault": args.tests_per_fault, "severity": SEVERITY, "units": {},
               "escapes": [], "faults": []}
