@@ -63,6 +63,13 @@ The stimulus comes from these top-level tests, run once in the simulator with a 
 (``dv/faultsim/pdl_fs_probe.sv``) bound into every faulted unit and onto the frame's ports
 from the file list ``dv/faultsim/record.f``. The normal tests do not read that list.
 
+Every port of a faulted unit but its clock is listed once, in declaration order, in
+``dv/faultsim/units.txt``. ``dv/faultsim/gen_sv.py`` writes the unit recorders
+(``pdl_fs_bind.sv``) and the replay's forces (``pdl_fs_replay_units.svh``) from that list,
+and both files are committed with it. A run stops before any simulation if a netlist's ports
+differ from the list or if the written files are not what the list gives, so a port added to
+a unit must be added to ``units.txt`` and the generator run again.
+
 .. list-table:: Workload
    :header-rows: 1
    :widths: 40 10 20 30
@@ -138,6 +145,18 @@ to those values from the first deviation on and never releases them. The run end
 last recorded cycle. Faults whose faulty output streams in a test are identical share one
 replay.
 
+The force is one assignment to the concatenation of all the unit's outputs, in the
+recorder's order, so no bit position is written down anywhere. The replay file gives the
+output width, and the replay stops with an error if it differs from the width of that
+concatenation.
+
+Before any fault is replayed, every unit instance is replayed in every test with its own
+good outputs, from the first cycle out of reset (a null replay). The frame's port record must
+then equal the good run's in every cycle, and so must the unit's inputs, or the run fails and
+prints the first differing cycle and port. This catches a force on the wrong bits or in the
+wrong cycle. It cannot show that a force reaches the ports at all, so that was tried by hand
+once, with a single bit changed in a null replay file (see Results).
+
 A fault is replayed in the first test of the workload that activates it and in one more
 activating test drawn at random, where there is one. Each test is classified on its own, from
 that test's first deviation, and the fault takes the worse of the two classes. From worst to
@@ -201,6 +220,9 @@ among them, and a draw from a random sample is still a random sample of the unit
    * - recording of the seven tests
      - tests
      - test
+   * - null replays
+     - unit instances and tests (56 runs)
+     - unit and test
    * - good-machine check and activation
      - cycles of the test and lines of the netlist
      - unit and test
@@ -219,10 +241,20 @@ is added to ``replays.jsonl`` in the build folder as it ends, and escapes are pr
 once, so a run that is stopped can still be read. The run ends by printing the time spent in
 each step, so the sample can be sized again from the last run with ``FAULTSIM_ARGS``, for
 example ``FAULTSIM_ARGS="--replay-limit compare_matrix=400 --tests-per-fault 1"``.
+The simulator keeps its build of the frame in the build folder between runs, which cuts a
+replay to about a third of a full run (``tools/README.rst``).
 
-The run fails if the good machine differs from the RTL, if a recording or replay run does not
-complete, or if the figure of any unit, or the pooled figure, is under 99 percent. It writes
-every replayed fault's class to ``report.json`` in its build folder.
+Three more options serve diagnosis. ``--null-replay-only`` stops after the null replays.
+``--skip-tests`` leaves named workload tests out, and the run prints them and lists them in
+``report.json``. ``--sites`` simulates only the faults whose printed description matches an
+expression, for example ``--units sequencer --tests-per-fault 7 --sites 'seq_stat_o\[16\]'``
+replays every activated fault on that output bit in every test that activates it. Figures
+from such a run are not the unit's figures.
+
+The run fails if a netlist's ports differ from ``units.txt``, if the good machine differs
+from the RTL, if a null replay does not reproduce the good run, if a recording or replay run
+does not complete, or if the figure of any unit, or the pooled figure, is under 99 percent.
+It writes every replayed fault's class to ``report.json`` in its build folder.
 
 Results
 =======
