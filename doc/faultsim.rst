@@ -179,8 +179,11 @@ The frame's ports are compared cycle by cycle with the good run from the first d
   an integrity or availability error shown in the good run is missing. The run of the
   testbench stopping early counts as an effect as well.
 - Detection: an integrity or availability pair of any port shows an error (a value other
-  than the phase pair) in a cycle where the good run's pair shows none. It counts only within
-  the bound after the first deviation, 4 cycles in a pair and 5 in a triple.
+  than the phase pair) in a cycle where the good run's pair shows none, or a lock pair shows
+  00 or 11 (neither free nor locked) where the good run's does not. The lock rails come from
+  the two table copies, so the safety manager decodes such a pair as an error. Detection
+  counts only within the bound after the first deviation, 4 cycles in a pair and 5 in a
+  triple.
 
 A fault detected in time is detected without effect, before its effect, or during or after
 its effect. Any other fault is not detected, with or without effect. The figure is the

@@ -328,6 +328,10 @@ def read_ports(folder):
     return {name: read_record(path) for name, path in paths.items()}
 
 
+def lock_code_bad(pair, phase_pair):
+    return pair != phase_pair and pair != (1 - phase_pair[0], 1 - phase_pair[1])
+
+
 def classify(golden, faulty, first, bound, ended_early):
     """Effect and detection at the frame ports from the first deviating cycle on."""
     cycles = min(len(golden["sm_pins"]["out"]), len(faulty["sm_pins"]["out"]))
@@ -376,6 +380,15 @@ def classify(golden, faulty, first, bound, ended_early):
                         detection = (cycle, f"{group} port {port}")
                         break
                 if detection:
+                    break
+        # The lock rails come from the two table copies, so a lock pair that is neither the
+        # phase pair (free) nor its inverse (locked) is an error the safety manager decodes.
+        if detection is None:
+            good_pair, bad_pair = pin(golden, cycle, "lock"), pin(faulty, cycle, "lock")
+            for port in range(ports):
+                if lock_code_bad(bad_pair[port], phase(faulty, cycle)) and \
+                        not lock_code_bad(good_pair[port], phase(golden, cycle)):
+                    detection = (cycle, f"lock port {port}")
                     break
         if effect is not None and detection is not None:
             break
