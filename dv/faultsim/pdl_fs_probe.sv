@@ -1,7 +1,8 @@
 // Unit boundary recorder for fault simulation, bound into each faulted unit
 //
 // With +FS_RECORD=DIR every rising clock edge writes one line to DIR/<instance path>.txt: the
-// unit's inputs and then its outputs in hex, as the unit's own flops see them at that edge.
+// unit's inputs and then its outputs in binary, as the unit's own flops see them at that edge.
+// Binary keeps a known bit known beside an unknown one, which a hex digit would not.
 // +FS_RECORD_ONLY=PATH keeps the unit recorders other than PATH quiet, frame ports always record.
 module pdl_fs_probe #(
     parameter int unsigned IN_W  = 1,
@@ -29,7 +30,7 @@ module pdl_fs_probe #(
   end
 
   always @(posedge clk_i) begin
-    if (file != 0) $fwrite(file, "%h %h\n", in_i, out_i);
+    if (file != 0) $fwrite(file, "%b %b\n", in_i, out_i);
   end
 
   final begin

@@ -69,12 +69,11 @@ TESTS_PER_FAULT = 2
 UNIT_ORDER = ["compare_matrix", "fw_stage", "firewall", "sequencer", "voter"]
 TRACE_BYTES = 300_000_000
 
-NIBBLE = np.full(256, 255, dtype=np.uint8)
-for digit in range(16):
-    NIBBLE[ord(f"{digit:x}")] = digit
-    NIBBLE[ord(f"{digit:X}")] = digit
+BIT = np.full(256, 255, dtype=np.uint8)
+BIT[ord("0")] = 0
+BIT[ord("1")] = 1
 for unknown in "xXzZ":
-    NIBBLE[ord(unknown)] = 16
+    BIT[ord(unknown)] = 16
 
 
 def log(message):
@@ -100,18 +99,16 @@ def read_record(path):
         fail(f"{path}: a line without exactly two fields")
 
     def bits(column, width):
-        text = np.array([field[column] for field in fields])
-        digits = len(text[0]) if len(text) else 0
-        if any(len(value) != digits for value in text) or digits * 4 < width:
+        text = [field[column] for field in fields]
+        if any(len(value) != width for value in text):
             fail(f"{path}: field widths differ from the header")
-        raw = np.frombuffer("".join(text).encode(), dtype=np.uint8).reshape(len(text), digits)
-        nibbles = NIBBLE[raw]
-        if (nibbles == 255).any():
-            fail(f"{path}: a character that is not a hex digit")
-        unknown = np.repeat(nibbles == 16, 4, axis=1)[:, ::-1][:, :width]
-        nibbles = np.where(nibbles == 16, 0, nibbles)
-        value = np.unpackbits(nibbles[:, :, None], axis=2)[:, :, 4:].reshape(len(text), -1)
-        return value[:, ::-1][:, :width].copy(), unknown.copy()
+        raw = np.frombuffer("".join(text).encode(), dtype=np.uint8).reshape(len(text), width)
+        values = BIT[raw]
+        if (values == 255).any():
+            fail(f"{path}: a character that is not a binary digit")
+        unknown = values == 16
+        values = np.where(unknown, 0, values)
+        return values[:, ::-1].copy(), unknown[:, ::-1].copy()
 
     inputs, input_x = bits(0, in_width)
     outputs, output_x = bits(1, out_width)
