@@ -154,8 +154,10 @@ Before any fault is replayed, every unit instance is replayed in every test with
 good outputs, from the first cycle out of reset (a null replay). The frame's port record must
 then equal the good run's in every cycle, and so must the unit's inputs, or the run fails and
 prints the first differing cycle and port. This catches a force on the wrong bits or in the
-wrong cycle. It cannot show that a force reaches the ports at all, so that was tried by hand
-once, with a single bit changed in a null replay file (see Results).
+wrong cycle. It cannot show that a force reaches the ports at all. That was tried by hand,
+outside ``make faultsim``, with a single bit changed in a null replay file: the copy error
+output of port 0's firewall stage and one lock rail of port 0 from the sequencer each showed
+on the pins of port 0.
 
 A fault is replayed in the first test of the workload that activates it and in one more
 activating test drawn at random, where there is one. Each test is classified on its own, from
@@ -262,8 +264,15 @@ It writes every replayed fault's class to ``report.json`` in its build folder.
 Results
 =======
 
-The figures below are from one run of ``make faultsim`` (19 minutes on 2 cores). It
-misses the target in every unit but the voter.
+The figures below are from one run of ``make faultsim FAULTSIM_JOBS=6
+FAULTSIM_ARGS="--tests-per-fault 1"`` on the RTL of commit 49b2fa0 of the main branch,
+which contains the sequencer's output compare and window request parity. Each replayed
+fault ran in the first test that activates it only, because two tests per fault would not
+have finished in the time available. The run took 21 minutes on 6 jobs of a shared
+machine, of which Kyupy took the first 7, and 905 distinct replays averaged 5.0 s. It
+misses the target in the voter only.
+
+All 56 null replays reproduced the good run's ports and unit inputs in every cycle.
 
 .. list-table:: Faults per unit (``make faultsim``)
    :header-rows: 1
@@ -277,42 +286,42 @@ misses the target in every unit but the voter.
      - Simulated
      - Activated
    * - compare matrix
-     - 13,250
-     - 135,630
-     - 121,006
-     - 2,356 sites
+     - 13,293
+     - 135,422
+     - 120,664
+     - 2,355 sites
      - 4,095
-     - 2,244
+     - 2,899
    * - voter
-     - 341
-     - 2,726
-     - 2,348
-     - 10 sites
-     - 2,348
-     - 848
+     - 504
+     - 3,984
+     - 3,214
+     - 74 sites
+     - 3,214
+     - 1,177
    * - sequencer
-     - 4,607
-     - 38,788
-     - 30,220
-     - 1,925 sites
+     - 6,715
+     - 59,894
+     - 50,828
+     - 1,802 sites
      - 4,095
-     - 1,850
+     - 1,906
    * - firewall sets
-     - 4,109
-     - 40,178
-     - 32,052
-     - 1,820 sites
+     - 3,525
+     - 35,452
+     - 27,248
+     - 1,514 sites
      - 4,095
-     - 1,373
+     - 1,284
    * - firewall stages
-     - 4 x 3,000
-     - 153,336
-     - 135,856
-     - 1,600 sites
+     - 4 x 3,997
+     - 183,120
+     - 155,328
+     - 3,060 sites
      - 4,095
-     - 572
+     - 810
 
-.. list-table:: Classes of 80 replayed activated faults per unit (``make faultsim``)
+.. list-table:: Classes of 250 replayed activated faults per unit (``make faultsim``)
    :header-rows: 1
    :widths: 20 11 11 11 11 11 11 14
 
@@ -325,50 +334,51 @@ misses the target in every unit but the voter.
      - Figure
      - 95 percent interval
    * - compare matrix
+     - 204
+     - 43
      - 0
-     - 26
-     - 0
-     - 45
-     - 9
-     - 88.8 %
-     - 80.0 to 94.0
-   * - voter
-     - 26
-     - 49
      - 3
-     - 2
      - 0
      - 100 %
-     - 95.4 to 100
+     - 98.5 to 100
+   * - voter
+     - 41
+     - 184
+     - 5
+     - 11
+     - 9
+     - 96.4 %
+     - 93.3 to 98.1
    * - sequencer
-     - 37
-     - 9
-     - 25
-     - 7
+     - 152
+     - 38
+     - 45
+     - 13
      - 2
-     - 97.5 %
-     - 91.3 to 99.3
+     - 99.2 %
+     - 97.1 to 99.8
    * - firewall sets
+     - 27
+     - 222
+     - 0
      - 1
-     - 67
      - 0
-     - 9
-     - 3
-     - 96.2 %
-     - 89.5 to 98.7
+     - 100 %
+     - 98.5 to 100
    * - firewall stages
-     - 16
+     - 116
+     - 27
+     - 107
      - 0
-     - 43
-     - 4
-     - 17
-     - 78.8 %
-     - 68.6 to 86.3
+     - 0
+     - 100 %
+     - 98.5 to 100
 
-Pooled over the five equal samples, 369 of 400 replayed faults (92.2 percent, interval 89.2
-to 94.5) are detected in time or have no effect. The pooled figure is not weighted by the
-size of each unit. In 174 of the 400 replays the unit's inputs changed after the first
-deviation, in the sequencer and the firewall stages as early as the first deviation itself,
+Pooled over the five equal samples, 1,239 of 1,250 replayed faults (99.1 percent, interval
+98.4 to 99.5) are detected in time or have no effect. The pooled figure is not weighted by
+the size of each unit. The unit's inputs changed after the first deviation in 504 of the
+1,250 replays (voter 198, sequencer 205, firewall stages 57, compare matrix 43, firewall
+sets 1), in the sequencer and the firewall stages as early as the first deviation itself,
 so for those the replay is exact only up to that cycle.
 
 Escapes
@@ -376,9 +386,9 @@ Escapes
 
 ``make faultsim`` prints every replayed fault that is not detected but has an effect, with
 its unit, cell and pin, polarity, first deviation, first effect and the port it reached.
-The 31 of this run fall into the groups below. The causes are read from the fault sites and
-the port records of the replays. They have not been confirmed by a directed test, and the
-fixes belong in the RTL.
+The 11 of this run fall into the groups below. The causes are read from the fault sites,
+the netlists and the port records of the replays. They have not been confirmed by a directed
+test, and the fixes belong in the RTL.
 
 .. list-table:: Escapes by cause (``make faultsim``)
    :header-rows: 1
@@ -388,60 +398,53 @@ fixes belong in the RTL.
      - Faults
      - What happens
      - Probable cause
-   * - compare matrix
-     - 9
-     - Faults in entry 0 (cores 0 and 1) change its outputs from the first cycle out of
-       reset, while the entry is not enabled. Once the pair uses the entry, the integrity
-       pins of port 0 show the error at cycle 152 or 153, and the first effect follows at
-       154 or 155.
-     - Caught before the effect, but the bound runs from the first deviation of an entry
-       that was not in use. Nothing checked an entry before it was enabled. The error unit
-       now checks unused entries in the background (design review FS-4), which this run
-       predates.
-   * - firewall sets
-     - 3
-     - A shadow-set input bit stuck at 1 is copied into the active set at the commit, and a
-       free port's write is allowed or refused wrongly, with no error.
-     - The active set's parity is formed inside the firewall from the shadow input, so a
-       fault on that input is copied with a matching parity. Detection was added since this
-       run: the register block forms the parity when a region is written and the firewall
-       copies it unchanged.
-   * - firewall stages
-     - 8
-     - Payload and decision-data faults (an output bit, a decision flop's set pin) reach
-       the interconnect and are shown on the integrity pins 3 cycles later. That is 5 to
-       4,228 cycles after the first deviation, because the stage output changes long before
-       the request is taken. One stuck stage net is found only by the availability timer,
-       1,084 cycles after its first deviation.
-     - The port checks a request's parity as it leaves, so detection comes after the
-       effect. Detection was added since this run: the port checks the stage's output
-       payload against its parity in every cycle.
-   * - firewall stages
-     - 4
-     - Faults on port 1's address path (an input bit, a capture flop, the decision logic)
-       send a wrong AW at cycle 415 of ``top_pair_diverge_payload_leader`` without a new
-       error.
-     - The good run already shows the divergence error on port 1, and the pair stays at
-       00 until software clears it, so a second error cannot show on those pins. The
-       classes count no detection on a pair that the good run already shows in error.
-   * - firewall stages
+   * - voter
      - 5
-     - A stuck bit of the active set at a stage's input, a stuck stage net, and reset pins
-       stuck active on the capture and decision flops change or stop a free port's write,
-       with no error.
-     - Both decision copies read the same active-set input and the same stage enables, and
-       the set's parity is checked in the firewall unit, before that input. A stage that
-       never captures has no timer. Detection was added since this run: each stage checks
-       the set's parity where its copies read it, each decision copy has its own control
-       copy, and the port compares its count of AWs in the stage with the stage's busy flag.
+     - The outvote flag of core 1 (``voter_err_o[9]``) stuck at 0, at its gate's output or
+       at three of its inputs, in ``top_triple_outvote_slot1``. The flag is not raised at
+       cycle 292, and the integrity error of ports 0 to 2 that the good run shows from
+       cycle 293 is missing.
+     - The error flags and the naming are formed once, after the two-rail check of the
+       selection, so nothing compares them.
+   * - voter
+     - 1
+     - An input of the gate that forms the outvote flag of core 0 (``_068_/B3``) stuck
+       at 1 in ``top_triple_outvote_slot1``. A wrong AXI request leaves port 0 at cycle 295, and the
+       integrity pins show an error only at cycle 1,493.
+     - As above, single logic after the rail check.
+   * - voter
+     - 1
+     - The push output's AND gate input (``_095_/A``) stuck at 0 in ``top_triple_join``.
+       A voted request is not pushed and port 0's AW differs at cycle 185, with no error.
+     - The push is formed from both copies by one gate after the rail check, and the gate
+       is not checked.
+   * - voter
+     - 3
+     - Bits 9, 12 and 14 of the sequencer's vote control input stuck at 0 in
+       ``top_triple_join``. Port 0 or core 0 sees a wrong beat at cycle 185 or 186. Two of
+       them show on the integrity pins at cycle 184, 18 and 19 cycles after the first
+       deviation, which is outside the bound of 5.
+     - Both selection copies read the same control input, so a stuck input bit is common
+       to both and the rail check cannot see it. The control has no parity or second copy
+       on its way into the voter.
    * - sequencer
      - 2
-     - A stuck window-request input bit and a stuck status output bit change a core's
-       window answer (cycles 4,260 and 151), with no error.
-     - Window answers and status come from table copy A only. Since this run the
-       sequencer compares each output after its last gate with table copy B and checks
-       each window request against a parity from its port, though constant output bits
-       stay unchecked (design review FS-8).
+     - Port control bits 12 (port 2) and 17 (port 3) stuck at the output pin, that is on
+       the branch from the output's last gate to the port. Core 2 or core 3 gets a wrong
+       response, for bit 12 in the cycle of the first deviation (161), with no error.
+     - The output compare reads the output net at its driving gate, and the branch to the
+       port lies after that tap in the netlist. The same holds for the status bit that
+       synthesis drives through a buffer from the lock rail net (see below).
+
+The sequencer faults that an earlier partial run had reported as escapes were replayed again,
+in every test that activates them, with ``--units sequencer --tests-per-fault 7 --sites``
+(not a ``make faultsim`` figure). The faults on ``seq_stat_o[16]`` and on
+``port_seq_win_i[64]`` and its readers are now all detected in time or have no effect. The
+faults on the lock rail ``seq_port_lock_o[1]`` are detected, by the lock pins or the
+integrity pins, except the input pin of the buffer that synthesis placed from that net to
+``seq_port_status_o[8]`` (port 0's locked status bit). Stuck at 0 or 1, it changes the
+status that core 0 reads, with no error, because the output compare taps the lock net before
+the buffer.
 
 What this run does not show
 ===========================
@@ -449,9 +452,9 @@ What this run does not show
 - The figures come from samples: 4,095 collapsed faults per unit (all of the voter's) and
   250 replayed activated faults per unit. They are estimates, and a rare escape can be
   missed.
-- The replay is open-loop once the unit's inputs change, and a fault is replayed in two of
-  its activating tests at most. A fault that is harmless in both can still have an
-  undetected effect in another.
+- The replay is open-loop once the unit's inputs change, and in this run a fault was
+  replayed only in the first test that activates it. A fault that is harmless there can
+  still have an undetected effect in another.
 - The simulation starts from the reset state. A reset or set pin stuck inactive shows only
   if the test resets the frame again, and a fault that only affects the first reset is not
   seen.
@@ -463,6 +466,8 @@ What this run does not show
   output is not read at the time (an entry that is not enabled, an idle firewall stage). A
   fault that deviates early and is caught as soon as its value is used is then counted as
   an escape. The escapes below give the detection cycle, so such cases can be told apart.
+- A lock pair of 00 or 11 counts as a detection, because the safety manager decodes it as an
+  error (interface specification, Safety-manager pins). Earlier runs did not count it.
 - The netlists are built for this run. They use the same libraries, cell limits and period
   as ``make synth``, but are not the frame's netlist, whose optimization crosses unit
   borders.
