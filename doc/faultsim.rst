@@ -465,7 +465,7 @@ What this run does not show
 - The bound is counted from the first deviation at the unit's outputs, also where that
   output is not read at the time (an entry that is not enabled, an idle firewall stage). A
   fault that deviates early and is caught as soon as its value is used is then counted as
-  an escape. The escapes below give the detection cycle, so such cases can be told apart.
+  an escape. The escapes above give the detection cycle, so such cases can be told apart.
 - A lock pair of 00 or 11 counts as a detection, because the safety manager decodes it as an
   error (interface specification, Safety-manager pins). Earlier runs did not count it.
 - The netlists are built for this run. They use the same libraries, cell limits and period
