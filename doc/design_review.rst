@@ -106,7 +106,8 @@ simulation of the safety units (``make faultsim``).
        sequencer's masks and reset counter. Buffer entries carry parity and their index,
        each port checks outgoing parity, and the forward is gated by both decision rails.
        Controls that can let a request out are formed from both table copies.
-     - make faultsim (target missed, see the README known issues)
+     - make faultsim: target met in the compare matrix, firewall and sequencer samples, missed
+       in the voter (96.4 percent), see the README known issues and rows FS-1 to FS-8
    * - DR-11
      - In a triple, member 2 diverges and member 0 diverges one cycle later. The voter
        still counts member 2, pushes member 1's request as agreed by the faulty member 2

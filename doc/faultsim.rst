@@ -265,10 +265,10 @@ Results
 =======
 
 The figures below are from one run of ``make faultsim FAULTSIM_JOBS=6
-FAULTSIM_ARGS="--tests-per-fault 1"`` on the RTL of commit 49b2fa0 of the main branch,
-which contains the sequencer's output compare and window request parity. Each replayed
-fault ran in the first test that activates it only, because two tests per fault would not
-have finished in the time available. The run took 21 minutes on 6 jobs of a shared
+FAULTSIM_ARGS="--tests-per-fault 1"`` on the RTL that contains every detection listed
+under `Escapes`_, the sequencer's output compare and window request parity among them.
+Each replayed fault ran only in the first test that activates it; the default of two tests
+per fault has not been run on this RTL. The run took 21 minutes on 6 jobs of a shared
 machine, of which Kyupy took the first 7, and 905 distinct replays averaged 5.0 s. It
 misses the target in the voter only.
 
