@@ -28,14 +28,17 @@ runs, on request from a core, from APB or from an external trigger.
 - Pairs with the checker two cycles behind its leader, triples with members zero, one and
   two cycles behind. Replicated inputs carry byte parity, single-bit inputs travel dual-rail.
 - A two-stage totally self-checking two-rail comparator per core pair (six in all), in kept
-  hierarchy, with an on-demand self-test by walking one.
+  hierarchy, with an on-demand self-test by walking one. A comparator not in use compares
+  one core with itself and is checked in every cycle.
 - Majority voting with credit-based flow control, per-member response views, outvote and
   degrade to a voted pair.
 - Join with the first N responders in rotating priority, drain, staggered warm reset to a
   restore vector, and exit after every member's exit read. All sequencer state is held
-  twice, the second copy in complement form.
+  twice, the second copy in complement form, and every output is compared against the
+  second copy.
 - Firewall of 16 regions with 4 KiB granules, keyed by the dual-rail lock indicator, with
-  shadow settings committed only when software marks them complete.
+  shadow settings committed only when software marks them complete. Region parity travels
+  from the register write, and each port's firewall stage holds its control twice.
 - Observer timers on every sequencer state and a heartbeat.
 - First-error record with a 48-bit cycle stamp, reaction table, isolation and rejoin after
   self-test, and alternating dual-rail integrity, availability, lock and phase pins.
