@@ -76,7 +76,7 @@ README.
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
 | join and leave protocol, four cores, one faulty requester | no error, no deadlock | 6 model parts pass: join model 1,354,599 states in four parts (one per faulty core), pipeline model 1,880,722 and 4,159,191 states (APB join of 2 and 3) | `make model` |
-| CI from a clean clone with an empty HOME | passes | passes in 28 minutes on 8 shared cores | `.ci/run` |
+| CI from a clean clone with an empty HOME | passes | passes in 42 minutes on 8 shared cores, on the RTL, testbench and checks of this commit | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean; the testbench with the rules waived in `dv/lint_tb.vlt` | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +34.6 ps worst setup slack, 0 ps total negative slack, in the synthesis static report; 126,913 cells (18,737 registers), area 17,055; hold before repair -68.9 ps, reported only (see known issues) | `make synth` |
