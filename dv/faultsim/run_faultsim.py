@@ -141,6 +141,14 @@ def simulate(args, folder, words, log_name):
     return result.returncode, text
 
 
+def map_cache_first(args, function, items):
+    """Results of function over items, the first alone so that it builds the simulator's cache."""
+    results = [function(items[0])]
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results += list(pool.map(function, items[1:]))
+    return results
+
+
 def record_tests(args):
     """Good runs of the workload with every unit boundary and the frame ports recorded."""
     def one(entry):
@@ -155,11 +163,7 @@ def record_tests(args):
             return test, f"the recording run did not pass (exit code {code}), see {folder}/sim.log"
         return test, None
 
-    # The first run builds the simulator's cache on its own
-    results = [one(TESTS[0])]
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results += list(pool.map(one, TESTS[1:]))
-    for test, problem in results:
+    for test, problem in map_cache_first(args, one, TESTS):
         if problem:
             fail(f"recording {test}: {problem}")
     log(f"recorded {len(TESTS)} tests")
@@ -507,10 +511,7 @@ def null_replay_check(args, names, golden_ports):
             return job, f"the unit's inputs differ from the good run at cycle {replay['horizon']}"
         return job, None
 
-    # The first run builds the simulator's cache on its own
-    problems = [one(jobs[0])]
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        problems += list(pool.map(one, jobs[1:]))
+    problems = map_cache_first(args, one, jobs)
     for job, problem in problems:
         if problem:
             log(f"null replay of {job['unit']} in {job['test']} from cycle {job['first']}: "
