@@ -4,7 +4,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 netlist=$(realpath "${1:?frame netlist}")
 build=$(realpath -m "${2:-$root/build/gatesim}")
-filter=${3:-^top_pair_(traffic|join_request)$}
+filter=${3:-^top_(pair_traffic|triple_join)$}
 cells=${FLOW_HOME:?FLOW_HOME must point to the flow scripts}/platforms/asap7/verilog/stdcell
 [ -f "$netlist" ] || { echo "missing netlist: $netlist" >&2; exit 1; }
 mkdir -p "$build"

@@ -2,8 +2,8 @@
 
 PNR_TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
-# Synthesis, layout under the stock flow and equivalence of one unit: unit, build folder
-PNR_UNIT_CMD = $(PNR_TOOLS_DIR)pnr.sh
+# Synthesis, flat layout under the stock flow and equivalence of the frame: build folder, steps
+PNR_CMD = $(PNR_TOOLS_DIR)pnr.sh
 
 # Top-level tests on the frame netlist from unknown values: netlist, build folder, test filter
 GATESIM_CMD = $(PNR_TOOLS_DIR)gatesim.sh

@@ -1,19 +1,11 @@
 #!/usr/bin/env bash
-# Synthesis, layout and equivalence of one layout unit; words: unit, build folder, steps
+# Synthesis, flat layout and equivalence of pdl_frame; words: build folder, steps
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-unit=${1:?unit name from syn/pnr/units.txt}
-build=$(realpath -m "${2:-$root/build/pnr}")
-steps=${3:-synth layout equiv}
+build=$(realpath -m "${1:-$root/build/pnr}")
+steps=${2:-synth layout equiv}
+top=pdl_frame
 cd "$root"
-
-line=$(awk -v name="$unit" '$1 == name' syn/pnr/units.txt)
-[ -n "$line" ] || { echo "unknown unit: $unit" >&2; exit 1; }
-read -r _ top params <<<"$line"
-parameters=()
-for value in $params; do
-  parameters+=(-G "$value")
-done
 
 source "$root/tools/asap7_libs.sh"
 lib_words=()
@@ -21,41 +13,40 @@ for lib in "${libs[@]}"; do
   lib_words+=(--lib "$lib")
 done
 
-dir=$build/$unit
-synth=$dir/synth
-flow=$dir/flow
-equiv=$dir/equiv
-export DESIGN_NAME=$top
-mkdir -p "$dir"
+synth=$build/synth
+flow=$build/flow
+equiv=$build/equiv
+mkdir -p "$build"
 
-# Synthesis, with the stages that guide the equivalence check
+# Synthesis with the frame's constraints, and the stages and reference that eqcheck reads
 if [[ " $steps " == *" synth "* ]]; then
   rm -rf "$synth"
   mkdir -p "$synth"
   start=$(date +%s)
-  gatesyn --run-record "$synth/run.json" --top "$top" "${parameters[@]}" "${lib_words[@]}" \
-    --sdc syn/pnr/pdl_unit.sdc --threads 2 --same-polarity \
+  gatesyn --run-record "$synth/run.json" --top "$top" "${lib_words[@]}" \
+    --sdc syn/pdl_frame.sdc --threads "${NUM_CORES:-4}" --same-polarity \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
     --stages "$synth/stages" --stat "$synth/cells.rpt" -o "$synth/$top.v" \
-    -f syn/pnr/sources.f >"$synth/synth.log" 2>&1 || { tail -20 "$synth/synth.log"; exit 1; }
-  gatesyn ref --top "$top" "${parameters[@]}" "${lib_words[@]}" --findings "$synth/ref_findings.txt" \
-    -o "$synth/ref.v" -f syn/pnr/sources.f >"$synth/ref.log" 2>&1 || { tail -20 "$synth/ref.log"; exit 1; }
+    -f rtl/pdl_frame.f >"$synth/synth.log" 2>&1 || { tail -20 "$synth/synth.log"; exit 1; }
+  gatesyn ref --top "$top" "${lib_words[@]}" --findings "$synth/ref_findings.txt" \
+    -o "$synth/ref.v" -f rtl/pdl_frame.f >"$synth/ref.log" 2>&1 || { tail -20 "$synth/ref.log"; exit 1; }
   echo "synth_seconds $(($(date +%s) - start))" >"$synth/time.txt"
 fi
 
-# Layout under the stock flow, with the router taking OpenROAD's place
+# Stock flow with laypnr in OpenROAD's place
 if [[ " $steps " == *" layout "* ]]; then
+  [ -f "$synth/$top.v" ] || { echo "no synthesized netlist: $synth/$top.v" >&2; exit 1; }
   rm -rf "$flow"
   mkdir -p "$flow"
   start=$(date +%s)
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
-    DESIGN_NAME="$top" SYNTH_NETLIST_FILES="$synth/$top.v" WORK_HOME="$flow" \
-    NUM_CORES="${NUM_CORES:-2}" OPENROAD_EXE="$(command -v laypnr)" finish \
+    SYNTH_NETLIST_FILES="$synth/$top.v" WORK_HOME="$flow" \
+    NUM_CORES="${NUM_CORES:-4}" OPENROAD_EXE="$(command -v laypnr)" PNR_ALIGN_VIRTUAL_CLOCKS=1 finish \
     >"$flow/flow.log" 2>&1 || { tail -30 "$flow/flow.log"; exit 1; }
   echo "layout_seconds $(($(date +%s) - start))" >"$flow/time.txt"
 fi
 
-# Equivalence of the routed netlist to the RTL, run in its own folder with the inputs one below
+# Routed netlist against the RTL, run in its own folder with the inputs one below
 if [[ " $steps " == *" equiv "* ]]; then
   rm -rf "$equiv"
   mkdir -p "$equiv/in"
@@ -92,5 +83,5 @@ if [[ " $steps " == *" equiv "* ]]; then
   echo "equiv_exit $code" >"$equiv/result.txt"
   echo "equiv_seconds $(($(date +%s) - start))" >>"$equiv/result.txt"
   tail -5 "$equiv/equiv.log"
-  [ "$code" -eq 0 ] || { echo "equivalence of $unit failed with exit $code" >&2; exit 1; }
+  [ "$code" -eq 0 ] || { echo "equivalence of $top failed with exit $code" >&2; exit 1; }
 fi
