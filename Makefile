@@ -79,15 +79,11 @@ synth:
 	python3 syn/check_timing.py $(BUILD)/synth/timing_summary.txt \
 	  --report $(BUILD)/synth/timing_max.rpt --hold $(BUILD)/synth/hold_summary.txt
 
-# Layout of every unit, one after another, then the results of all of them
-PNR_UNITS := $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/units.txt)
-
+# Flat layout of the frame at both corners, its equivalence proof, then the results
 pnr:
 	status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(PNR_UNIT_CMD) $$unit $(BUILD)/pnr || status=1; \
-	done; \
-	python3 syn/pnr/unit_results.py --build $(BUILD)/pnr || status=1; \
+	$(PNR_CMD) $(BUILD)/pnr || status=1; \
+	python3 syn/pnr/results.py --build $(BUILD)/pnr || status=1; \
 	exit $$status
 
 gatesim: synth

@@ -1,6 +1,6 @@
-# Unit summary after the final report: cells, area, slack per corner and routed nets
+# Layout summary after the final report: cells, area, utilisation, slack per corner, routed nets
 
-set summary $::env(REPORTS_DIR)/6_unit_summary.rpt
+set summary $::env(REPORTS_DIR)/6_layout_summary.rpt
 set handle [open $summary w]
 puts $handle "design $::env(DESIGN_NAME)"
 
@@ -17,8 +17,12 @@ foreach inst [$block getInsts] {
   incr cells
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 puts $handle "cells $cells"
 puts $handle [format "area %.3f" $area]
+puts $handle [format "core_area %.3f" $core_area]
+puts $handle [format "utilisation %.2f" [expr {100.0 * $area / $core_area}]]
 
 # Signal nets with two or more pins, and those of them that carry a routed wire
 set nets 0
@@ -46,10 +50,10 @@ foreach corner $::env(CORNERS) {
   puts $handle [format "tns_%s %.2f" $corner [total_negative_slack -max -corner $corner]]
   puts $handle [format "hold_%s %.2f" $corner [worst_slack -min -corner $corner]]
   close $handle
-  report_checks -path_delay max -corner $corner -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/6_unit_setup_$corner.rpt
-  report_checks -path_delay min -corner $corner -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/6_unit_hold_$corner.rpt
+  report_checks -path_delay max -corner $corner -group_path_count 20 -endpoint_path_count 1 -sort_by_slack \
+    -format full_clock_expanded -fields {input_pin} > $::env(REPORTS_DIR)/6_layout_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 20 -endpoint_path_count 1 -sort_by_slack \
+    -format full_clock_expanded -fields {input_pin} > $::env(REPORTS_DIR)/6_layout_hold_$corner.rpt
 }
 set handle [open $summary a]
 puts $handle "end"
