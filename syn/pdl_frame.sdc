@@ -5,15 +5,12 @@ set clock_period 1667
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # The cores, the interconnect, the APB requester, the platform and the safety manager all
-# run on the cluster clock, and their registers sit behind a tree like ours. Once a netlist
-# exists we time every port from the clock pin of one of our own leaf registers (the warm
-# reset request stage), so the neighbour's clock arrives as ours does, at each corner. At
-# WC the tree of 18,849 registers takes 330 to 340 ps and at BC about 175 ps. A fixed
-# latency on a virtual clock cannot follow that, and it cost 17,762 hold buffers on the
-# outputs at BC. Synthesis has no such pin, so it gets a virtual clock at the ideal latency
-# that the frame's own clock has before CTS.
-set tree_latency 340
-set_clock_latency $tree_latency [get_clocks clk]
+# run on the cluster clock, and their registers sit behind a tree like ours. We time every
+# port from the clock pin of one of our own leaf registers (the warm reset request stage),
+# so the neighbour's clock arrives as ours does at each corner (the routed tree takes about
+# 250 ps at WC and 150 ps at BC). A virtual clock with one fixed latency can't follow both
+# corners, and it cost 17,762 hold buffers. Should the register lose its name, the ports
+# fall back to a virtual clock, and the layout results refuse the run.
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 set reference [get_pins -quiet {plat_seq_reset_req_q[0]$_DFF_PN0_/CLK}]
@@ -21,7 +18,6 @@ if {[llength $reference] == 1} {
   set port_clock [list -clock clk -reference_pin $reference]
 } else {
   create_clock -name cluster_clk -period $clock_period
-  set_clock_latency -source $tree_latency [get_clocks cluster_clk]
   set_clock_uncertainty -setup 50 [get_clocks cluster_clk]
   set_clock_uncertainty -hold 20 [get_clocks cluster_clk]
   set port_clock [list -clock cluster_clk]

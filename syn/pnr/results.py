@@ -94,6 +94,19 @@ def read_worst_path(report):
     return start, end, slack
 
 
+def read_port_clock(sdc):
+    """Count the port delays of the final constraints, which must all use the reference pin."""
+    delays = [line for line in need(sdc).splitlines()
+              if line.startswith(("set_input_delay", "set_output_delay"))]
+    if not delays:
+        raise Missing(f"{sdc.name}: no port delays")
+    stray = [line for line in delays if "-reference_pin" not in line]
+    if stray:
+        raise Missing(f"{sdc.name}: {len(stray)} port delays without the reference pin, "
+                      f"first '{stray[0]}'")
+    return len(delays)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "pnr"))
@@ -101,9 +114,11 @@ def main():
     build = Path(args.build).resolve()
     reports = build / "flow" / "reports" / "asap7" / DESIGN / "base"
     logs = build / "flow" / "logs" / "asap7" / DESIGN / "base"
+    results = build / "flow" / "results" / "asap7" / DESIGN / "base"
 
     try:
         summary = read_summary(reports / "6_layout_summary.rpt")
+        port_delays = read_port_clock(results / "6_final.sdc")
         drc = read_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
         minutes = {}
         for step, key in TIMES.items():
@@ -136,6 +151,7 @@ def main():
             (f"hold slack {corner} (ps)", f"{float(summary[f'hold_{corner}']):.1f}"),
         ]
     rows += [
+        ("port delays on the tree", f"{port_delays:,}"),
         ("router DRC violations", str(drc)),
         ("routed nets", f"{routed:,} of {nets:,}"),
         ("equivalence", "proved" if equiv["equiv_exit"] == 0 else f"exit {equiv['equiv_exit']}"),
