@@ -17,6 +17,10 @@ read_verilog $netlist
 link_design pdl_frame
 read_sdc [file join [file dirname [info script]] pdl_frame.sdc]
 
+# The ports count from a register's clock pin, which static timing takes at zero ideal
+# latency, so the registers drop the clock's pre-CTS latency here to match.
+set_clock_latency 0 [get_clocks clk]
+
 report_checks -path_delay min -group_path_count 10
 
 set handle [open $summary w]

@@ -5,12 +5,16 @@ set clock_period 1667
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # The cores, the interconnect, the APB requester, the platform and the safety manager all
-# run on the cluster clock, and their registers sit behind a tree like ours. We time every
-# port from the clock pin of one of our own leaf registers (the warm reset request stage),
-# so the neighbour's clock arrives as ours does at each corner (the routed tree takes about
-# 250 ps at WC and 150 ps at BC). A virtual clock with one fixed latency can't follow both
-# corners, and it cost 17,762 hold buffers. Should the register lose its name, the ports
-# fall back to a virtual clock, and the layout results refuse the run.
+# run on the cluster clock, and their registers sit behind a tree like ours. Once a netlist
+# exists we time every port from the clock pin of one of our own leaf registers (the warm
+# reset request stage), so the neighbour's clock arrives as ours does at each corner (the
+# routed tree takes about 250 ps at WC and 150 ps at BC). A virtual clock with one fixed
+# latency can't follow both corners, and it cost 17,762 hold buffers. Until CTS the clock
+# is ideal with 340 ps of latency, about the tree's insertion delay at WC after placement.
+# Should the register lose its name, the ports fall back to a virtual clock at the same
+# latency, and the layout results refuse the run.
+set tree_latency 340
+set_clock_latency $tree_latency [get_clocks clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 set reference [get_pins -quiet {plat_seq_reset_req_q[0]$_DFF_PN0_/CLK}]
@@ -18,6 +22,7 @@ if {[llength $reference] == 1} {
   set port_clock [list -clock clk -reference_pin $reference]
 } else {
   create_clock -name cluster_clk -period $clock_period
+  set_clock_latency -source $tree_latency [get_clocks cluster_clk]
   set_clock_uncertainty -setup 50 [get_clocks cluster_clk]
   set_clock_uncertainty -hold 20 [get_clocks cluster_clk]
   set port_clock [list -clock cluster_clk]
