@@ -2,256 +2,206 @@
 Layout
 ======
 
-The frame has about 127,000 cells after synthesis (``make synth``), well past the 40,000
-that the requirements allow for a block laid out whole, so ``make pnr`` lays it out unit
-by unit. Each unit is synthesized on its own, placed and routed by the stock OpenROAD flow
-scripts for ASAP7 at the slow (WC) and fast (BC) corners, and its routed netlist is proved
-equal to its RTL. All units share one flow setting file (``syn/pnr/config.mk``) and one
-constraint file (``syn/pnr/pdl_unit.sdc``). The units and their top modules are listed in
-``syn/pnr/units.txt``. Two of them are small wrappers in ``syn/pnr/`` that put two RTL
-modules side by side (replication with deskew, and the voter with the voted path). The
-port unit is placed four times but comes in two kinds, ports 0 and 1 with the voted path
-and ports 2 and 3 without it, so each kind is laid out once. No unit is over 40,000 cells,
-so none is split further. The frame has no memory macros. The synchronizers, the lock pins
-and the few gates in ``pdl_frame`` itself belong to no unit and are not laid out.
+The frame is laid out whole. ``make pnr`` synthesizes ``pdl_frame`` at the ASAP7 slow
+corner, places and routes the flat netlist with the stock OpenROAD flow scripts for ASAP7
+at 600 MHz, and proves the routed netlist equal to the RTL. The flow is set up by one file,
+``syn/pnr/config.mk``, and timed by the frame's own constraints, ``syn/pdl_frame.sdc``,
+which ``make synth`` reads too. The frame has no memory macros. The run leaves everything
+in ``build/pnr/`` and ends with ``syn/pnr/results.py``, which prints the figures below and
+fails the target on any miss. The tools behind each step are listed in ``tools/``.
 
-Every port of a unit has a minimum and a maximum delay, from these rules:
+Flow settings
+=============
 
-.. list-table:: Port budgets of the unit constraints
+Timing is signed off at the slow (WC) and fast (BC) corners of the kit's NLDM libraries.
+The core is sized for 45 percent utilisation at a square aspect ratio, and placement aims
+at a density of 0.6. Setup and hold are repaired at both corners, hold with 10 ps of
+margin. The frame has 4,597 signal pins, so they are spread over every track of M4 to M7.
+
+Two hooks of the flow live beside ``config.mk``. ``reset_timing.tcl`` runs before CTS
+and lifts the reset exception described below. ``final_report.tcl`` runs after the final
+report and writes ``6_layout_summary.rpt`` (cells, area, utilisation, routed nets and the
+worst and total negative slack at each corner) together with the worst setup and hold
+paths of each corner.
+
+Clock and ports
+===============
+
+The clock is 1,667 ps, with 50 ps of uncertainty for setup and 20 ps for hold. Until CTS
+it is ideal with 340 ps of latency, about what the tree of 18,849 registers takes at WC
+after placement. The routed tree reaches the registers after about 250 ps at WC and 150 ps
+at BC.
+
+Every neighbour of the frame (cores, interconnect, APB requester, platform and safety
+manager) runs on the cluster clock, so its registers sit behind a tree like ours. We time
+each port with ``-reference_pin`` from the clock pin of one of our own leaf registers
+(``plat_seq_reset_req_q[0]``, the warm reset request stage), so that the neighbour's clock
+arrives when ours does at either corner. Synthesis reads that pin as the plain clock. Our
+first layout run used a virtual clock with one fixed latency (340 ps) instead. No single
+figure suits both corners, so that run inserted 17,762 hold buffers and still missed hold
+at BC by 12.8 ps, on outputs whose far register was taken to see its clock 340 ps late.
+Should the register lose its name, the constraints fall back to a virtual clock at the
+same latency, and ``results.py`` refuses the run because a port delay lacks the reference
+pin. OpenSTA takes the reference pin at zero ideal latency, so the hold report of ``make
+synth`` (``syn/hold.tcl``) drops the clock's latency before it times the netlist.
+
+Every port has a maximum and a minimum delay, taken from what the interface specification
+asks of each neighbour in its sections "Clock, reset and synchronizers" and "Path
+latency":
+
+.. list-table:: Port delays
    :header-rows: 1
+   :widths: 34 12 12 42
 
-   * - the port meets
-     - maximum delay
-     - minimum delay
-   * - a frame port
-     - 30 percent of the period outside, the frame's own budget
-     - 0
-   * - a register stage in another unit (register, at most two gates, port buffer)
-     - due 300 ps after the clock, seen 90 ps later for the frame wiring
-     - 15 ps
-   * - logic in another unit
-     - the period less 90 ps of wiring, split evenly between the two units
-     - 15 ps
-   * - a long output and the input that receives it
-     - the driver keeps 70 percent of the period, the receiver gets the rest less the wiring
-     - 15 ps
-   * - a value made from a frame input in the same cycle (the deskew outputs)
-     - due at 55 percent of the period, seen 90 ps later
-     - 15 ps
-   * - a frame-port value that already crossed another unit (``core_seq_exit_i``, ``core_seq_rfire_i``)
-     - seen at 70 percent of the period plus the wiring
-     - 15 ps
+   * - ports
+     - maximum (ps)
+     - minimum (ps)
+     - reason
+   * - core AXI requests, halt and WFI status, interconnect responses, APB request
+     - 500
+     - 30
+     - 30 percent of the period on the neighbour's side of a same-cycle path, as the
+       specification gives for the pass-through paths. The minimum is the fastest
+       clock-to-q of a neighbour's register at BC.
+   * - AXI answers to the cores, AXI requests to the interconnect, APB answer
+     - 500
+     - -10
+     - the same 30 percent. The minimum keeps the 10 ps that a register at the far end
+       needs held at BC.
+   * - warm reset, halt request and interrupts to the cores, safety-manager pins, reset
+       vectors and hart IDs to the cores
+     - 500
+     - -10
+     - the neighbour's 30 percent, since the specification asks for nothing tighter.
+       Reset vectors and hart IDs are timed in full because their selects change with
+       the groups.
+   * - platform halt and warm reset requests, ``rst_ni``
+     - 500
+     - 30
+     - synchronous platform inputs, one of them passed to a free core in the same cycle
+   * - platform interrupts, join trigger, platform reset vectors and hart IDs
+     - 500
+     - 30
+     - carried for completeness under the exceptions below
 
-All ports are timed against a virtual copy of the clock with 80 ps of source latency,
-which stands for the clock tree in front of the register at the other end. Clock
-uncertainty is 50 ps for setup and 20 ps for hold. The reset is not buffered before
-placement, so it is a false path until CTS and is timed from then on. The reset vectors
-and hart IDs are quasi-static, as in the frame's constraints. The port lists behind each
-rule are in ``syn/pnr/pdl_unit.sdc``, and a port on none of them is budgeted as logic in
-another unit. They hold module port names, so a change of the RTL
-that keeps the ports needs no change there, and a renamed port stops the run.
+Timing exceptions
+=================
 
-``syn/pnr/unit_results.py`` reads each unit's reports and prints one row per unit. It fails
-when a report or one of its sections is missing, when a line cannot be read, and on any
-miss. A unit passes with every net routed, no router violation, no negative setup or hold
-slack at either corner, and the equivalence proof passed.
+.. list-table:: Exceptions
+   :header-rows: 1
+   :widths: 40 60
 
-Results of ``make pnr NUM_CORES=3`` (area in square micrometres, slack in ps, time in
-minutes for synthesis, layout and the equivalence proof together):
+   * - exception
+     - reason
+   * - false path from the platform interrupts and the join trigger
+     - asynchronous, and each reaches only its two-flop synchronizer
+   * - false path from the platform reset vectors and hart IDs
+     - quasi-static, they change only while every core that uses them is held in warm
+       reset
+   * - false path from ``rst_ni`` to the asynchronous reset pins of the registers, until
+       CTS
+     - the net is unbuffered until placement buffers it, so only data pins are timed
+       before that. From CTS on, recovery and removal are timed from ``rst_ni`` like any
+       other input.
+
+The constraints also set a maximum fanout of 8 and a maximum transition of 120 ps. These
+are design rules for buffering, not exceptions.
+
+Results
+=======
+
+Results of ``make pnr NUM_CORES=4`` on this commit (area in square micrometres, slack in
+ps, time in minutes on a shared 8-core machine):
 
 .. list-table:: Results of make pnr
    :header-rows: 1
 
-   * - unit
-     - cells
-     - area
-     - setup WC
-     - setup TNS WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - router violations
-     - routed nets
-     - equal to RTL
-     - time
-   * - port, ports 0 and 1
-     - 11,046
-     - 1,485
-     - -256.1
-     - -893.7
-     - 29.9
-     - -199.0
-     - 12.5
+   * - figure
+     - value
+   * - cells (logic, clock tree and repair buffers, ties; no taps or fillers)
+     - 144,748
+   * - area
+     - 18,942
+   * - utilisation
+     - 49.5 percent of a 38,276 square-micrometre core
+   * - setup slack WC / BC
+     - +57.0 / +330.7 (no negative slack at either corner)
+   * - hold slack WC / BC
+     - +15.1 / +9.4
+   * - router violations
      - 0
-     - 13,090 of 13,090
-     - proved
-     - 1.9
-   * - port, ports 2 and 3
-     - 10,776
-     - 1,448
-     - -263.5
-     - -888.0
-     - 24.4
-     - -199.0
-     - 10.0
-     - 0
-     - 12,464 of 12,464
-     - proved
-     - 1.9
-   * - replication and deskew
-     - 34,462
-     - 4,424
-     - -209.7
-     - -8,549.5
-     - 22.5
-     - 18.9
-     - 9.0
-     - 0
-     - 37,673 of 37,673
-     - proved
-     - 3.6
-   * - compare matrix
-     - 15,269
-     - 2,012
-     - 26.3
-     - 0
-     - 50.1
-     - 174.7
-     - 12.2
-     - 0
-     - 17,034 of 17,034
-     - proved
-     - 1.7
-   * - voter and voted path
-     - 35,847
-     - 4,940
-     - -452.2
-     - -36,732.9
-     - 34.4
-     - -359.1
-     - 11.0
-     - 0
-     - 37,638 of 37,638
-     - proved
-     - 3.1
-   * - sequencer
-     - 7,172
-     - 827
-     - -344.7
-     - -9,452.0
-     - 42.5
-     - -240.5
-     - 9.7
-     - 0
-     - 8,122 of 8,122
-     - proved
-     - 1.6
-   * - firewall region sets
-     - 5,478
-     - 786
-     - 59.3
-     - 0
-     - 20.2
-     - 192.3
-     - 9.7
-     - 0
-     - 6,575 of 6,575
-     - proved
-     - 1.1
-   * - observer
-     - 940
-     - 123
-     - 86.4
-     - 0
-     - 24.6
-     - 211.6
-     - 7.4
-     - 0
-     - 1,181 of 1,181
-     - proved
-     - 0.8
-   * - error unit
-     - 4,891
-     - 562
-     - 30.4
-     - 0
-     - 25.8
-     - 166.6
-     - 6.5
-     - 0
-     - 6,290 of 6,290
-     - proved
-     - 0.9
-   * - register block
-     - 7,006
-     - 983
-     - 49.2
-     - 0
-     - 32.7
-     - 185.8
-     - 11.8
-     - 0
-     - 7,416 of 7,416
-     - proved
-     - 1.3
+   * - routed nets
+     - 145,566 of 145,566
+   * - routed netlist equal to the RTL
+     - proved (eqcheck exit 0)
+   * - time (synthesis, layout, equivalence)
+     - 1.8, 13.2 and 3.5
 
-Cells are the logic cells after routing, with the clock tree and the repair buffers but
-without taps and fillers. Five of the ten units meet: the compare matrix, the firewall
-region sets, the observer, the error unit and the register block. The two port units, the
-replication unit, the voter and the sequencer miss setup at WC, and all of them but the
-replication unit miss it at BC too. Every unit is routed without a violation, meets hold at
-both corners and is proved equal to its RTL.
+Synthesis gives 125,579 cells, 18,849 of them registers. Placement adds ties and repair
+buffers, CTS 3,443 clock buffers, and hold repair 1,037 buffers. The worst paths at each
+corner are:
 
-Every miss is on a path that crosses three or more units within one clock cycle, so no
-split of the period closes it at unit level. The worst path of each unit that misses is
-taken from the WC setup report of ``make pnr``:
-
-.. list-table:: Worst setup paths of make pnr at WC
+.. list-table:: Worst paths of make pnr
    :header-rows: 1
+   :widths: 14 36 36 14
 
-   * - unit
-     - path starts at
-     - path ends at
+   * - check
+     - from
+     - to
      - slack (ps)
-   * - port, ports 0 and 1
-     - hold bit of the port control (``seq_port_ctrl_i`` bit 2)
-     - W ready to the core (``port_core_rsp_o``)
-     - -256.1
-   * - port, ports 2 and 3
-     - hold bit of the port control (``seq_port_ctrl_i`` bit 2)
-     - W ready to the core (``port_core_rsp_o``)
-     - -263.5
-   * - replication and deskew
-     - response of a port (``port_repl_rsp_i``)
-     - parity error (``repl_err_parity_o``)
-     - -209.7
-   * - voter and voted path
-     - deskewed compare values (``desk_vote_cmp_i``)
-     - busy flag to the sequencer (``vote_seq_busy_o``)
-     - -452.2
-   * - sequencer
-     - exit count (``core_seq_exit_i``)
-     - window answer (``seq_port_win_o``)
-     - -344.7
+   * - setup WC
+     - ``core_frame_req_i[657]``
+     - ``frame_core_rsp_o[597]``
+     - 57.0
+   * - hold WC
+     - ``plat_frame_reset_req_i[0]``
+     - ``plat_seq_reset_req_q[0]``
+     - 15.1
+   * - setup BC
+     - ``core_frame_req_i[266]``
+     - ``frame_core_rsp_o[298]``
+     - 330.7
+   * - hold BC
+     - ``u_deskew.delay1_q[80]``
+     - ``u_deskew.delay2_q[80]``
+     - 9.4
 
-In the port, voter and sequencer paths the value passes straight through the unit, and its
-input is seen after its output is due before any logic is counted, because the budgets at
-both ends assume logic on one side only. The hold bit, for example, is made by the
-sequencer from the port's own window request in the same cycle, so it arrives with the
-logic-to-logic budget and the W ready leaves with it again. The port's window ready for the
-exit count (``port_win_ready_o``) misses from the same hold bit. The replication path takes
-13 cells, a selection and a parity tree among them, from a port response to the parity
-error. The sequencer also misses into its
-own registers, from ``core_seq_exit_i`` to the control-copy error flag (``seq_err_o``),
-by -94.1 ps at WC.
+The worst setup path is a core request answered in the same cycle, which has 667 ps of
+the period between the two 30 percent budgets. The paths that missed in the earlier
+unit-by-unit layout meet once the frame is laid out whole. Read from the routed frame at
+WC, the sequencer's control copy to a core's AXI answer has 81.6 ps of setup slack, a port
+response through the replication unit into the error unit 175.5 ps, and the voted path
+into the sequencer 280.2 ps. These were found by the cell names of each unit, which the
+flat netlist keeps for most cells but not all. A core's EXIT read into the window answer
+could not be picked out that way and is covered only by the frame's worst slack.
 
-At BC the fast-corner library as linked has no timing group for the A-to-Y arc of the XOR2
-and XNOR2 cells, so static timing passes that arc by with a warning. Setup and hold at BC
-are not checked through it.
+``syn/pnr/results.py`` reads the summary, the final constraints, the router's log and its
+violation report, the worst-path reports of both corners, the equivalence result and the
+run times. It fails
+when any of them is missing, when a line cannot be read, and on any miss: an unrouted net,
+a router violation, negative setup or hold slack at either corner, or an equivalence run
+that did not prove the netlists equal.
 
-The gate-level test runs the synthesized frame netlist of ``make synth`` in the simulator
-from unknown values, with the kit's functional cell models and no timing. It runs the
-top-level tests ``top_pair_traffic`` and ``top_pair_join_request`` from ``dv/tests/``, with the
-check of ``dv/gate/`` bound to the frame. That check fails the run if any AXI valid or ready,
-warm reset, halt or interrupt line, safety-manager pin or the APB ready is unknown at any
-clock edge from the first one after reset release (``make gatesim``).
+XOR2 and XNOR2 cells at BC
+==========================
+
+Static timing warns, at BC, that the fast-corner library's A-to-Y group of XOR2x1, XOR2x2,
+XNOR2x1 and XNOR2x2 has no match in the cell as linked, and passes that group by. The
+fast-corner cells carry three A-to-Y groups (positive unate when B is low, non-unate, and
+negative unate when B is high), and the slow-corner cells, which the design is linked
+to, carry only the two conditional ones. The group that is passed by is the non-unate
+one. Its delay tables are equal to one of the two conditional groups in every case, and
+the conditional groups are used at BC: ``report_dcalc`` at BC on one instance of each of
+the four cells gave all four A-to-Y transitions from the fast-corner library. Setup and
+hold at BC are therefore checked through these arcs, and the cells are kept.
+
+Gate-level test
+===============
+
+``make gatesim`` runs the synthesized frame netlist of ``make synth`` in the simulator from
+unknown values, with the kit's functional cell models and no timing. It runs the
+top-level tests ``top_pair_traffic`` and ``top_triple_join`` (two seeds each), with the
+check of ``dv/gate/`` bound to the frame. That check fails the run if any AXI valid or
+ready, warm reset, halt or interrupt line, safety-manager pin or the APB ready is unknown
+at any clock edge from the first one after reset release. All four runs passed on this
+commit.
