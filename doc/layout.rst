@@ -133,7 +133,7 @@ ps, time in minutes on a shared 8-core machine):
    * - routed nets
      - 145,566 of 145,566
    * - routed netlist equal to the RTL
-     - proved (eqcheck exit 0)
+     - proved
    * - time (synthesis, layout, equivalence)
      - 1.8, 13.2 and 3.5
 
