@@ -27,7 +27,7 @@ simulation of the safety units (``make faultsim``).
        delay. Outstanding counts include the voting pipeline and buffers from handover.
        An exit with anything else outstanding is answered BUSY and software retries after
        a fence.
-     - top_dr01_triple_exit_tail
+     - top_triple_exit_tail
    * - DR-2
      - A pair leader sends a W beat before its AW, and the AW turns out to be a window
        write answered locally. The beat has already gone to the interconnect, and every
@@ -36,7 +36,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - Each port and the voted path keep an in-order record of each AW's destination. A
        W beat is taken only once its AW is known.
-     - top_dr02_w_before_aw, top_w_before_aw, unit_port, unit_vote_path
+     - top_group_w_before_aw, top_w_before_aw, unit_port, unit_vote_path
    * - DR-3
      - A triple on port 0 loses core 0 to an outvote. Releasing core 0 for self-test
        makes it a free core on a port that still carries the group. Its writes bypass the
@@ -45,7 +45,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - The group's port is fixed at formation. An isolated port owner stays in warm reset
        until the group dissolves, and ISO_RELEASE is refused with PSLVERR until then.
-     - top_dr03_outvote_owner
+     - top_triple_outvote_owner
    * - DR-4
      - A comparator self-test on an entry whose two cores run unrelated code sees a
        mismatch on every injected position anyway, so a cell stuck at "equal" is never
@@ -53,7 +53,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - Both comparator inputs come from one core during the test. A match is required on
        clean cycles and a mismatch on each injected position.
-     - unit_comparator_planted, top_dr04_cst_pass, top_cst_pass
+     - unit_comparator_planted, top_cst_pass (seeds 1 and 2)
    * - DR-5
      - A self-test starts on entry (2,3), then a join forms the pair {2,3}. A real
        divergence during the rest of the test goes to the self-test logic and is not
@@ -61,7 +61,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - The entry's cores are left out of join snapshots while the test runs, and a start
        is refused if either core is in a group or in the running join.
-     - top_dr05_cst_join, top_cst_refused
+     - top_cst_join, top_cst_refused
    * - DR-6
      - The platform warm-resets the owner of pair {0,2} with a read burst outstanding.
        Both members restart and receive the old beats as fetch data, identically, so no
@@ -71,7 +71,7 @@ simulation of the safety units (``make faultsim``).
      - A group warm reset holds the members in reset while the port completes open bursts
        with zero strobes, sinks old responses and empties the voted buffers. The members
        are then released staggered.
-     - top_dr06_group_warm_reset
+     - top_group_warm_reset
    * - DR-7
      - Core 2 waits in the join barrier and the platform warm-resets it. Core 3 then joins
        and core 2, now in boot code, is locked into a group, or its boot reads wait behind
@@ -79,7 +79,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - A warm reset of a free core withdraws its held window read and drops the port's
        pending local answer unanswered.
-     - top_dr07_barrier_reset
+     - top_barrier_reset
    * - DR-8
      - Warm reset clears valids but not payload registers. Two cores whose last AW
        addresses differed raise a false mismatch in the first compared cycle after every
@@ -87,7 +87,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - Payload and its parity are gated by the channel's valid, the same way for each
        core, before comparison and voting.
-     - top_dr08_stale_payload
+     - top_pair_stale_payload
    * - DR-9
      - The firewall's decide-and-forward cycle on a free port (magnitude compares for
        all regions, region OR, two-rail check, valid gating, output delay) needs about
@@ -116,7 +116,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - The voter masks a named member from the next cycle with its own register. Any
        further disagreement in a degraded triple leads to the safe state.
-     - top_dr11_second_divergence, unit_vote_path, formal proof of the voted output
+     - top_triple_second_divergence, unit_vote_path, formal proof of the voted output
    * - DR-12
      - The reset step takes 16 cycles and the timer minimum was also 16, so at a legal
        setting the reset timer expires on every join. An expiry after the group table
@@ -124,13 +124,13 @@ simulation of the safety units (``make faultsim``).
      - minor
      - Timer minimum raised to 32. An expiry in reset, release or exit leads to the safe
        state.
-     - top_dr12_timers_minimum, top_timers_minimum
+     - top_timers_minimum (seeds 1 and 2)
    * - DR-13
      - Accepted JOIN reads are never answered, while the port holds further reads until
        a local answer is handed over, so the new group's first fetch waits forever.
      - minor
      - The join's reset step clears each member port's pending JOIN read and its hold.
-     - top_dr13_first_fetch
+     - top_pair_first_fetch
    * - DR-14
      - Software stores its context and then reads JOIN. The read overtakes the store
        inside the core, the drain treats the store as new, and the reset discards it.
@@ -138,39 +138,39 @@ simulation of the safety units (``make faultsim``).
      - Software fences before JOIN and EXIT. Writes keep flowing through barrier and
        drain, and the request readys are low from the drain's completion, so nothing
        accepted is lost.
-     - top_dr14_store_after_join
+     - top_store_after_join
    * - DR-15
      - On a free port a refused AW and an allowed AW with the same ID are both inside
        the firewall stage. The allowed write goes out and its B overtakes the refusal's
        SLVERR.
      - minor
      - A pending local write answer also stops the AWs already inside the firewall stage.
-     - top_dr15_refused_then_allowed, top_fw_same_id
+     - top_fw_same_id (seeds 1 and 2)
    * - DR-16
      - The triple's exit was counted at 8 cycles with no margin.
      - minor
      - Member 0 sees responses by a bypass from the port, which brings the triple to
        about 7 cycles.
-     - top_dr16_exit_latency
+     - top_triple_join (seed 3)
    * - DR-17
      - The exit was counted from the last outstanding response, which eased the 8-cycle
        target.
      - minor
      - An exit with anything else outstanding is answered BUSY, so every accepted exit
        starts from an idle group and is counted from the last EXIT read.
-     - top_dr17_refused_exit, top_pair_exit_busy
+     - top_pair_exit_busy (seeds 1 and 2)
    * - DR-18
      - At exit the group dissolved before the checker's copies of the leader's last
        locked outputs were compared.
      - minor
      - Members are released one by one after consuming the answer, and the group's
        compare entries stay enabled until the last release.
-     - top_dr18_exit_tail_divergence
+     - top_pair_exit_tail_divergence
    * - DR-19
      - Voted responses reached member 0 one cycle after the port.
      - minor
      - Bypass from the port to member 0.
-     - top_dr19_voted_round_trip
+     - top_triple_join (seed 4)
    * - R2-1
      - A request presented to the interconnect and not yet accepted is withdrawn when
        its source is reset, held, flushed or leaves the group, which breaks AXI and can
@@ -179,7 +179,7 @@ simulation of the safety units (``make faultsim``).
      - Each port copies a stalled AW, AR or W beat and drives the copy from the next cycle
        until it is accepted, whatever the source does. A burst cut short by a reset is
        completed with zero-strobe beats and its B is sunk.
-     - top_sr1_stall_free_reset, top_sr1_stall_mismatch, top_sr1_stall_exit_hold, top_sr1_stall_voted_flush, unit_port
+     - top_stall_free_reset, top_stall_mismatch, top_stall_exit_hold, top_stall_voted_flush, unit_port
    * - R2-2
      - Software writes a region's base, a group boundary copies the shadow set, and the
        limit is written after it. Until the next boundary the active region covers the
@@ -188,14 +188,14 @@ simulation of the safety units (``make faultsim``).
      - FW_CTRL.PENDING. The shadow set is copied only while PENDING is set, in the next
        cycle without a group or at the next boundary, and PENDING then clears. Shadow
        writes while PENDING is set get PSLVERR.
-     - top_sr2_fw_pending, top_fw_pending, unit_firewall
+     - top_fw_pending (seeds 1 and 2), unit_firewall
    * - R2-3
      - Free and locked are both valid alternating codes on the lock pair, so a safety
        manager without the phase cannot tell them apart.
      - serious
      - The phase pair is a pin (frame_sm_phase_o). Free equals the phase pair and locked
        the inverted phase pair.
-     - top_sr3_lock_decode
+     - top_lock_decode
    * - R2-4
      - The platform warm-resets a core whose JOIN read was accepted, before the group
        forms. The outcome was undefined, and a rebooting core could be locked into the
@@ -203,7 +203,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - The join is abandoned, the other accepted reads are rejected, ERR_JOIN_ABANDON is
        raised and no lock indicator changes.
-     - top_sr4_abandon
+     - top_join_abandon
    * - R2-5
      - A faulty member 0 raises a stray ARVALID and is outvoted. If the outstanding count
        came from member 0's handshakes it stays off by one, and the exit of members 1 and
@@ -212,7 +212,7 @@ simulation of the safety units (``make faultsim``).
      - The voted path counts outstanding transactions from voted pushes to port
        completions. Each member's handshake bits travel with its bundle through the
        compare pipeline, and a masked member's bits are ignored.
-     - top_sr5_outvote_member0_exit, unit_vote_path
+     - top_triple_outvote_member0_exit, unit_vote_path
    * - R3-1
      - A triple exits and its port owner is released first, while members 1 and 2 stay
        live for one and two more cycles. The free owner issues a read or write at once and
@@ -224,8 +224,8 @@ simulation of the safety units (``make faultsim``).
        and patched with the same cycle's releases. From the owner's release cycle the voted
        path takes no R or B beat and no ready from that port. No latency is added.
      - unit_vote_path (released_port_lag0, released_port_lag4), assertion
-       a_response_from_group_port, top_r1_release_read_port0/1,
-       top_r1_release_write_port0/1 (these pass with and without the fix, because the stray
+       a_response_from_group_port, top_owner_release_read_port0/1,
+       top_owner_release_write_port0/1 (these pass with and without the fix, because the stray
        entries do not reach the pins with the sequencer's own release timing)
    * - R3-2
      - Every top-level test was directed, so orderings that no test author thought of were
@@ -245,8 +245,8 @@ simulation of the safety units (``make faultsim``).
        from the testbench, as in the fault injection of "A Reconfigurable Generic Dual-Core
        Architecture" (section on fault injection), with the bound checkers turned off while
        the fault is forced. The exit timer test found R3-6.
-     - top_r3_timer_exit, top_r3_timer_reset, top_r3_timer_release,
-       top_r3_join_contention, top_r3_bursts, top_r3_fault_*
+     - top_timer_exit, top_timer_reset, top_timer_release,
+       top_join_contention, top_bursts, top_fault_*
    * - R3-4
      - Corner-case tests drove stimulus meant to land on one cycle without checking that it
        did, and the second divergence was tested only in a full triple.
@@ -255,8 +255,8 @@ simulation of the safety units (``make faultsim``).
        where one cycle is hard to hit. A second divergence in a triple already degraded to
        two voting members is added.
      - top_fw_dissolve_write, top_pair_release_interrupt, top_pair_drain_backpressure,
-       top_dr11_second_divergence, top_pair_lone_join, top_pair_stray_exit,
-       top_r4_degraded_second_divergence
+       top_triple_second_divergence, top_pair_lone_join, top_pair_stray_exit,
+       top_triple_degraded_second_divergence
    * - R3-5
      - The sequencer unit testbenches, the APB tasks of the register, firewall, error and
        observer testbenches and the formal simulation harnesses repeated each other.
@@ -271,7 +271,7 @@ simulation of the safety units (``make faultsim``).
      - serious
      - A waiting bit per group, held in both sequencer copies, keeps the group in EXIT with
        its timer running until the answer has left the port.
-     - top_r3_timer_exit, unit_sequencer_cases (test_busy_answer_waits)
+     - top_timer_exit, unit_sequencer_cases (test_busy_answer_waits)
    * - R3-7
      - A triple member's outputs in the last cycles before its release were judged by the
        voter with the live members of the judging cycle, after the member had been
@@ -301,7 +301,7 @@ simulation of the safety units (``make faultsim``).
      - The request is registered at the frame boundary, so a warm reset starts one cycle
        later (specified under Resets). Later timing work split the sequencer's late
        handshakes from its decode.
-     - make synth, top_reset_warm, top_dr06_group_warm_reset, top_dr07_barrier_reset
+     - make synth, top_reset_warm, top_group_warm_reset, top_barrier_reset
    * - R3-10
      - The random test found five faults. A HEARTBEAT write did not restart the heartbeat
        count. ERR_FIRST of a no-majority named the outvoted port owner. A free core's write

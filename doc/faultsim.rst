@@ -102,7 +102,7 @@ a unit must be added to ``units.txt`` and the generator run again.
      - 1
      - pair and two free cores
      - 4
-   * - ``top_dr16_exit_latency``
+   * - ``top_triple_join``
      - 3
      - triple
      - 5

@@ -40,17 +40,17 @@ join. Membership is sampled when a group forms (the model's group leaves GROUP_N
      - Tests
    * - ``cg_join.source``
      - APB write to JOIN_CMD, REQUEST window write, trigger edge
-     - top_dr19_voted_round_trip, top_err_registers, top_pair_join_trigger
+     - top_err_registers, top_pair_join_trigger, top_triple_join
    * - ``cg_join.size``
      - pair, triple
-     - top_dr12_timers_minimum
+     - top_timers_minimum
    * - ``cg_join.source_size``
      - every source with every size
-     - top_dr12_timers_minimum, top_dr19_voted_round_trip, top_pair_join_request,
-       top_pair_join_trigger
+     - top_pair_join_request, top_pair_join_trigger, top_timers_minimum,
+       top_triple_join
    * - ``cg_group.members``
      - the six pairs and the four triples of four cores
-     - top_dr01_triple_exit_tail, top_pair_pairings, top_triple_port1
+     - top_triple_exit_tail, top_pair_pairings, top_triple_port1
    * - ``cg_group.group``
      - group 0, group 1 (a second pair beside the first)
      - top_pair_pairings
@@ -74,11 +74,11 @@ is in the drain.
    * - ``cg_barrier.outcome``
      - accepted, oversubscribed, barrier timed out, drain timed out, abandoned by a
        platform reset
-     - top_err_registers, top_sr4_abandon, top_timer_drain
+     - top_err_registers, top_join_abandon, top_timer_drain
    * - ``cg_drain.drain``
      - nothing outstanding at the decision, old traffic outstanding, an R beat and a B
        beat handed to an accepted core during the drain
-     - top_dr13_first_fetch, top_dr14_store_after_join, top_pair_drain_backpressure
+     - top_pair_first_fetch, top_store_after_join, top_pair_drain_backpressure
 
 Window
 ======
@@ -100,7 +100,7 @@ requests reach a port (a free core or slot 0), and the answers as each core reco
    * - ``cg_answer.answer``
      - JOIN rejected, EXIT SUCCESS, BUSY and REJECT, REQUEST OKAY and SLVERR, STATUS,
        SELFTEST, SLVERR for an illegal access
-     - top_dr01_triple_exit_tail, top_dr19_voted_round_trip, top_window
+     - top_triple_exit_tail, top_triple_join, top_window
 
 Exit is accepted by SUCCESS and refused by BUSY (``cg_answer.answer`` bins
 ``exit_success`` and ``exit_busy``). A REJECT answers an EXIT read from a core in no group.
@@ -123,10 +123,10 @@ model records one.
      - Tests
    * - ``cg_firewall.port``
      - free port, locked port
-     - top_dr13_first_fetch
+     - top_pair_first_fetch
    * - ``cg_firewall.region``
      - outside every region, inside an enabled region
-     - top_dr15_refused_then_allowed
+     - top_fw_same_id
    * - ``cg_firewall.port_region``
      - refused (free, inside), allowed (free, outside), bypassed (locked, inside),
        allowed (locked, outside)
@@ -154,7 +154,7 @@ the core side of every core out of warm reset and at the port side of every port
      - top_free_errors
    * - ``cg_stall.side``
      - core side, port side
-     - top_dr15_refused_then_allowed
+     - top_fw_same_id
    * - ``cg_stall.channel_side``
      - each channel at each side
      - top_free_backpressure
@@ -173,7 +173,7 @@ Burst types are sampled at the port-side AW and AR handshakes.
      - top_free_errors
    * - ``cg_burst.burst``
      - FIXED, INCR, WRAP
-     - top_dr15_refused_then_allowed
+     - top_fw_same_id
    * - ``cg_burst.channel_burst``
      - each burst type on each channel
      - top_free_errors
@@ -198,27 +198,27 @@ that drops on a port that carries no group.
      - Tests
    * - ``cg_error.source``
      - each of the 22 sources in the specification's error table
-     - top_dr11_second_divergence, top_err_registers, top_heartbeat,
-       top_safe_release_selftest, top_sr4_abandon, top_timer_drain, top_timer_quiesce
+     - top_triple_second_divergence, top_err_registers, top_heartbeat,
+       top_safe_release_selftest, top_join_abandon, top_timer_drain, top_timer_quiesce
    * - ``cg_pin.port``
      - ports 0 to 3
      - top_err_registers
    * - ``cg_pin.kind``
      - integrity, availability
-     - top_dr11_second_divergence
+     - top_triple_second_divergence
    * - ``cg_pin.port_kind``
      - each error class on each port
-     - top_dr11_second_divergence, top_err_registers, top_pair_diverge_halt_checker
+     - top_triple_second_divergence, top_err_registers, top_pair_diverge_halt_checker
    * - ``cg_reaction.reaction``
      - safe state after an integrity error, after no majority, after a group timer, all
        groups safe after a control copy error, isolation of an outvoted member, join ended
        without a group, reported only on a free port, firewall refusal after a firewall
        error, heartbeat reported
-     - top_dr11_second_divergence, top_err_registers, top_heartbeat,
+     - top_triple_second_divergence, top_err_registers, top_heartbeat,
        top_pair_diverge_halt_checker, top_timer_quiesce
    * - ``cg_triple.outvoted_slot``
      - outvoted member in slot 0, 1 and 2
-     - top_dr03_outvote_owner, top_triple_outvote_slot1, top_triple_outvote_slot2
+     - top_triple_outvote_owner, top_triple_outvote_slot1, top_triple_outvote_slot2
 
 Errors racing an exit
 =====================
@@ -293,7 +293,7 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
      - top_pair_drain_backpressure
    * - ``second_divergence``
      - A no-majority error follows an outvote within 8 cycles.
-     - top_dr11_second_divergence
+     - top_triple_second_divergence
    * - ``release_write``
      - A member hands over a write into an enabled region in its exit release cycle.
      - none, see `Holes`_

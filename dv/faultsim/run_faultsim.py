@@ -39,7 +39,7 @@ TESTS = [
     ("top_pair_diverge_valid_checker", 1, 4),
     ("top_triple_outvote_slot1", 1, 5),
     ("top_fw_refuse", 1, 4),
-    ("top_dr16_exit_latency", 3, 5),
+    ("top_triple_join", 3, 5),
 ]
 
 # Unit, netlist top and its instances: (replay name, instance path below the testbench)

@@ -583,8 +583,8 @@ module pdl_frame_tb;
   // The tests that force nets inside the units need the RTL hierarchy, so a run on a netlist
   // (PDL_NETLIST) leaves them out
 `ifndef PDL_NETLIST
-  `include "top_review.svh"
-  `include "top_review2.svh"
+  `include "top_group_cases.svh"
+  `include "top_faults.svh"
 `endif
   `include "top_exit_tail.svh"
   `include "top_exit_race.svh"
@@ -618,8 +618,8 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(firewall_tests)
   `PDL_TEST_GROUP(error_tests)
 `ifndef PDL_NETLIST
-  `PDL_TEST_GROUP(review_tests)
-  `PDL_TEST_GROUP(review2_tests)
+  `PDL_TEST_GROUP(group_case_tests)
+  `PDL_TEST_GROUP(fault_tests)
 `endif
   `PDL_TEST_GROUP(exit_tail_tests)
   `PDL_TEST_GROUP(exit_race_tests)

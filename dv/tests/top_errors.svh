@@ -213,14 +213,14 @@ task automatic error_tests(string name, output bit found);
   found = 1;
   case (name)
     "top_safe_release_selftest": test_safe_release_selftest();
-    "top_cst_pass", "top_dr04_cst_pass": test_cst_pass();
+    "top_cst_pass": test_cst_pass();
     "top_cst_refused": test_cst_refused();
     "top_err_registers": test_err_registers();
     "top_timer_barrier": test_pair_lone_join();
     "top_timer_drain": test_timer_drain();
     "top_heartbeat": test_heartbeat();
     "top_timer_quiesce": test_timer_quiesce();
-    "top_timers_minimum", "top_dr12_timers_minimum": test_timers_minimum();
+    "top_timers_minimum": test_timers_minimum();
     default: found = 0;
   endcase
 endtask

@@ -136,9 +136,9 @@ task automatic firewall_tests(string name, output bit found);
   found = 1;
   case (name)
     "top_fw_refuse": test_fw_refuse();
-    "top_fw_pending", "top_sr2_fw_pending": test_fw_pending();
+    "top_fw_pending": test_fw_pending();
     "top_fw_dissolve_write": test_fw_dissolve_write();
-    "top_fw_same_id", "top_dr15_refused_then_allowed": test_fw_same_id();
+    "top_fw_same_id": test_fw_same_id();
     "top_fw_window_in_region": test_fw_window_in_region();
     default: found = 0;
   endcase

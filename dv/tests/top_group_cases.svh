@@ -1,4 +1,352 @@
-// Cases of the second design review
+// Group cases: exits, warm resets, stalled ports, releases, join contention and bursts
+
+// Triple exit with a read and a write handed over right after EXIT, then one right before it
+task automatic test_triple_exit_tail();
+  targets.require("triple_exit");
+  program_set(PROG_TEST, 0, OP_TRAFFIC, 60, TF_MIXED);
+  program_set(PROG_TEST, 1, OP_FENCE);
+  program_set(PROG_TEST, 2, OP_EXIT, 0, 3);
+  program_set(PROG_TEST, 3, OP_TRAFFIC, 20, TF_MIXED);
+  program_set(PROG_TEST, 4, OP_FENCE);
+  program_set(PROG_TEST + 1, 0, OP_TRAFFIC, 60, TF_MIXED);
+  program_set(PROG_TEST + 1, 1, OP_FENCE);
+  program_set(PROG_TEST + 1, 2, OP_READ, DATA_BASE + 40'h800, 3, 1);
+  program_set(PROG_TEST + 1, 3, OP_EXIT);
+  program_set(PROG_TEST + 1, 4, OP_FENCE);
+  form_triple(4'b0111, PROG_TEST);
+  wait_group(0, GROUP_NONE, 20000);
+  wait_until_idle();
+  expect_answer(0, 0, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_BUSY);
+  expect_answer(0, 1, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_SUCCESS);
+  for (int c = 0; c < 3; c++) begin
+    plat_reset_vector[c] = program_vector(PROG_JOINER);
+    platform_reset(c, 2);
+  end
+  cycles(60);
+  join_by_apb(4'b0111, 3, PROG_TEST + 1);
+  wait_group(0, GROUP_LOCKED);
+  wait_group(0, GROUP_NONE, 20000);
+  wait_until_idle();
+endtask
+
+// W before AW on free, pair and triple ports, to the window and to a refused region
+task automatic test_group_w_before_aw();
+  program_set(PROG_TEST, 0, OP_TRAFFIC, 150, TF_MIXED | TF_WFIRST | TF_SAFETY | TF_DENSE);
+  program_set(PROG_TEST, 1, OP_SELFTEST, SIGNATURE, 0, 9, WO_W_FIRST);
+  program_set(PROG_TEST, 2, OP_REQUEST, 1, 0, 10, WO_W_FIRST);
+  program_set(PROG_TEST, 3, OP_WRITE, SAFETY_BASE + 40'h200, 2, 11, WO_W_FIRST);
+  program_set(PROG_TEST, 4, OP_TRAFFIC, 100, TF_MIXED | TF_WFIRST);
+  program_set(PROG_TEST, 5, OP_FENCE);
+  program_set(PROG_TEST, 6, OP_EXIT);
+  program_set(PROG_TEST, 7, OP_FENCE);
+  program_set(PROG_TEST + 1, 0, OP_TRAFFIC, 150, TF_MIXED | TF_WFIRST | TF_SAFETY);
+  program_set(PROG_TEST + 1, 1, OP_WRITE, SAFETY_BASE + 40'h300, 1, 12, WO_W_FIRST);
+  program_set(PROG_TEST + 1, 2, OP_FENCE);
+  boot(PROG_JOINER, PROG_JOINER, PROG_TEST + 1, PROG_TEST + 1);
+  set_region(0, SAFETY_BASE, SAFETY_BASE + 40'hFFF, 1);
+  commit_regions();
+  join_by_apb(4'b0011, 2, PROG_TEST);
+  wait_group(0, GROUP_NONE, 20000);
+  wait_until_idle();
+  for (int c = 0; c < 3; c++) begin
+    plat_reset_vector[c] = program_vector(PROG_JOINER);
+    platform_reset(c, 2);
+  end
+  cycles(60);
+  join_by_apb(4'b0111, 3, PROG_TEST);
+  wait_group(0, GROUP_NONE, 20000);
+  wait_until_idle();
+endtask
+
+// Outvoted port owner: no release while its port carries the group, release after
+task automatic test_triple_outvote_owner();
+  program_set(PROG_TEST, 0, OP_TRAFFIC, 300, TF_MIXED);
+  program_set(PROG_TEST, 1, OP_FENCE);
+  program_set(PROG_TEST, 2, OP_EXIT);
+  program_set(PROG_TEST, 3, OP_FENCE);
+  form_triple(4'b0111, PROG_TEST);
+  cycles(60);
+  inject(0, INJECT_HALTED, cycle + 3);
+  cycles(30);
+  reg_write(REG_SELFTEST_EXP_LO, SIGNATURE[31:0]);
+  reg_write(REG_SELFTEST_EXP_HI, SIGNATURE[63:32]);
+  reg_write(REG_ISO_RELEASE, 32'h1);
+  if (sm_view.locked[0] !== 1'b1) tb_error("port 0 lock dropped while it carries the group");
+  if (frame_core_reset[0] !== 1'b1) tb_error("outvoted port owner left warm reset");
+  wait_group(0, GROUP_NONE, 20000);
+  plat_reset_vector[0] = program_vector(PROG_SELFTEST_OK);
+  reg_write(REG_ERR_PORT, 32'h0000_0F0F);
+  reg_write(REG_ISO_RELEASE, 32'h1);
+  cycles(100);
+  wait_until_idle();
+  reg_expect(REG_ISOLATED, 32'h0);
+endtask
+
+// Join requested during a comparator self-test leaves the entry's cores out
+task automatic test_cst_join();
+  logic [31:0] data;
+  boot(PROG_JOINER, PROG_JOINER, PROG_ENDLESS, PROG_ENDLESS);
+  reg_write(REG_CST_CTRL, 32'h105);
+  set_restore(PROG_LOCKED_SHORT);
+  reg_write(REG_ELIGIBLE, 32'hF);
+  reg_write(REG_JOIN_CMD, 32'h2);
+  reg_read(REG_JOIN_STATUS, data);
+  wait_join_idle();
+  wait_group(0, GROUP_LOCKED);
+  reg_expect(REG_GROUP0, 32'h0000_0231);
+  wait_group(0, GROUP_NONE, 20000);
+  cycles(700);
+  reg_read(REG_CST_STATUS, data);
+endtask
+
+// Group warm reset in mid-traffic, with reads and a half-sent write burst outstanding
+task automatic test_group_warm_reset();
+  program_set(PROG_TEST, 0, OP_STATUS);
+  program_set(PROG_TEST, 1, OP_TRAFFIC, 0, TF_MIXED | TF_DENSE);
+  program_set(PROG_TEST + 1, 0, OP_TRAFFIC, 80, TF_MIXED);
+  program_set(PROG_TEST + 1, 1, OP_FENCE);
+  program_set(PROG_TEST + 1, 2, OP_EXIT);
+  program_set(PROG_TEST + 1, 3, OP_FENCE);
+  for (int size = 2; size <= 3; size++) begin
+    core_mask_t members;
+    members = (size == 2) ? 4'b0101 : 4'b0111;
+    boot_for_join(members);
+    cycles(40);
+    join_by_apb(members, size, PROG_TEST);
+    wait_group(0, GROUP_LOCKED);
+    port_config[0].w_mode = READY_SLOW;
+    port_config[0].max_latency = 40;
+    cycles(200);
+    plat_reset_vector[0] = program_vector(PROG_TEST + 1);
+    plat_reset_req[2] <= 1;
+    cycles(5);
+    plat_reset_req[2] <= 0;
+    plat_reset_req[0] <= 1;
+    cycles(6);
+    plat_reset_req[0] <= 0;
+    port_config[0].set_all(READY_RANDOM);
+    wait_group(0, GROUP_LOCKED, 2000);
+    if (sm_view.locked[0] !== 1'b1) tb_error("group warm reset dropped the lock");
+    wait_group(0, GROUP_NONE, 20000);
+    wait_until_idle();
+  end
+endtask
+
+// Warm reset of a core waiting in the barrier, without and with a second JOIN read afterwards
+task automatic test_barrier_reset();
+  for (int k = 0; k < 3; k++) begin
+    program_set(PROG_TEST + k, 0, OP_WAIT_CALL);
+    program_set(PROG_TEST + k, 1, OP_DELAY, 120 * k);
+    program_set(PROG_TEST + k, 2, OP_JOIN);
+    program_set(PROG_TEST + k, 3, OP_TRAFFIC, 20, TF_MIXED);
+    program_set(PROG_TEST + k, 4, OP_FENCE);
+  end
+  for (int second = 0; second < 2; second++) begin
+    boot(PROG_TRAFFIC, PROG_TEST + 2, PROG_TEST, PROG_TEST + 1);
+    cycles(20);
+    reg_write(REG_ELIGIBLE, 32'hE);
+    set_restore(PROG_LOCKED_SHORT);
+    reg_write(REG_JOIN_CMD, 32'h2);
+    cycles(40);
+    plat_reset_vector[2] = program_vector(second ? PROG_TEST : PROG_TRAFFIC);
+    platform_reset(2, 4);
+    wait_join_idle(2000);
+    wait_group(0, GROUP_LOCKED);
+    reg_expect(REG_GROUP0, second ? 32'h0000_22C1 : 32'h0000_12A1);
+    wait_group(0, GROUP_NONE, 20000);
+    wait_until_idle();
+  end
+endtask
+
+// Stale payload from before the join and across a warm reset raises no mismatch
+task automatic test_pair_stale_payload();
+  program_set(PROG_TEST, 0, OP_TRAFFIC, 100, TF_MIXED);
+  program_set(PROG_TEST, 1, OP_FENCE);
+  program_set(PROG_TEST, 2, OP_EXIT);
+  program_set(PROG_TEST, 3, OP_FENCE);
+  boot_for_join(4'b1001);
+  cycles(30);
+  join_by_apb(4'b1001, 2, PROG_TEST);
+  wait_group(0, GROUP_LOCKED);
+  cycles(60);
+  plat_reset_vector[0] = program_vector(PROG_TEST);
+  platform_reset(0, 3);
+  wait_group(0, GROUP_LOCKED, 2000);
+  wait_group(0, GROUP_NONE, 20000);
+  wait_until_idle();
+  reg_expect(REG_ERR_STATUS, 32'h0);
+endtask
+
+// A second member diverges one aligned cycle after the first in a triple
+task automatic test_triple_second_divergence();
+  form_triple(4'b0111, PROG_LOCKED_ENDLESS);
+  cycles(100);
+  events_clear();
+  inject(2, INJECT_WFI, cycle + 6);
+  gen_core[0].u_core.schedule(INJECT_HALTED, cycle + 5);
+  wait_group(0, GROUP_SAFE, 400);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE) | 32'(1 << ERR_NO_MAJORITY));
+  check_second_divergence(0, 2);
+  recover(0, 4'b0111, PROG_SELFTEST_OK);
+  wait_until_idle();
+endtask
+
+// The new group's first fetch after release is answered
+task automatic test_pair_first_fetch();
+  form_pair(4'b0110, PROG_FIRST_READ);
+  cycles(100);
+  wait_until_idle();
+endtask
+
+// A store handed over after the JOIN read completes before the group forms
+task automatic test_store_after_join();
+  program_set(PROG_TEST, 0, OP_TRAFFIC, 30, TF_MIXED);
+  program_set(PROG_TEST, 1, OP_WAIT_CALL);
+  program_set(PROG_TEST, 2, OP_FENCE);
+  program_set(PROG_TEST, 3, OP_JOIN, 0, 1);
+  program_set(PROG_TEST, 4, OP_FENCE);
+  boot(PROG_TEST, PROG_TRAFFIC, PROG_TRAFFIC, PROG_TEST);
+  port_config[0].max_latency = 30;
+  port_config[3].max_latency = 30;
+  join_by_apb(4'b1001, 2, PROG_LOCKED_SHORT);
+  wait_group(0, GROUP_LOCKED);
+  wait_group(0, GROUP_NONE, 20000);
+  wait_until_idle();
+endtask
+
+// Divergence of the checker after the leader took the SUCCESS answer
+task automatic test_pair_exit_tail_divergence();
+  int unsigned waited;
+  program_set(PROG_TEST, 0, OP_TRAFFIC, 60, TF_MIXED);
+  program_set(PROG_TEST, 1, OP_FENCE);
+  program_set(PROG_TEST, 2, OP_EXIT);
+  program_set(PROG_TEST, 3, OP_TRAFFIC, 40, TF_MIXED);
+  program_set(PROG_TEST, 4, OP_FENCE);
+  form_pair(4'b0011, PROG_TEST);
+  waited = 0;
+  while (cores[0].answers.size() == 0 && waited < 5000) begin
+    @(negedge clk);
+    waited++;
+  end
+  inject(1, INJECT_RREADY, cycle + 1);
+  wait_group(0, GROUP_SAFE, 400);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_MISMATCH));
+  reg_expect(REG_ERR_PORT, 32'h0000_0003);
+  if (frame_core_reset[0] !== 1'b0) tb_error("released leader was put back in reset");
+  recover(0, 4'b0010, PROG_SELFTEST_OK);
+  wait_until_idle();
+endtask
+
+// Stalled requests kept at the port while their source goes away
+task automatic test_stall(int unsigned scenario);
+  program_set(PROG_TEST, 0, OP_STATUS);
+  program_set(PROG_TEST, 1, OP_TRAFFIC, 0, TF_WRITES | TF_BURSTS | TF_DENSE);
+  program_set(PROG_TEST + 1, 0, OP_TRAFFIC, 40, TF_MIXED);
+  program_set(PROG_TEST + 1, 1, OP_FENCE);
+  program_set(PROG_TEST + 1, 2, OP_EXIT, 0, 2);
+  program_set(PROG_TEST + 1, 3, OP_TRAFFIC, 20, TF_MIXED);
+  program_set(PROG_TEST + 1, 4, OP_FENCE);
+  case (scenario)
+    0: begin
+      boot(PROG_TEST, PROG_TRAFFIC, PROG_TRAFFIC, PROG_TRAFFIC);
+      cycles(100);
+    end
+    1: begin
+      form_pair(4'b0011, PROG_TEST);
+      cycles(100);
+    end
+    2: begin
+      int unsigned waited;
+      form_pair(4'b0011, PROG_TEST + 1);
+      waited = 0;
+      while (cores[0].pc != 2 && waited < 5000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    default: begin
+      form_triple(4'b0111, PROG_TEST);
+      cycles(100);
+    end
+  endcase
+  port_config[0].aw_mode = READY_STALL;
+  port_config[0].w_mode = READY_ALWAYS;
+  cycles(20);
+  case (scenario)
+    0: begin
+      plat_reset_vector[0] = program_vector(PROG_FIRST_READ);
+      platform_reset(0, 6);
+    end
+    1: inject(1, INJECT_STATE, cycle + 2);
+    2: ;
+    default: inject(2, INJECT_WFI, cycle + 2);
+  endcase
+  cycles(scenario == 3 ? 80 : 60);
+  if (scenario == 3) begin
+    inject(1, INJECT_HALTED, cycle + 2);
+    cycles(60);
+  end
+  port_config[0].set_all(READY_RANDOM);
+  cycles(400);
+  if (scenario == 1 || scenario == 3) begin
+    wait_group(0, GROUP_SAFE, 2000);
+    recover(0, scenario == 1 ? 4'b0011 : 4'b0011, PROG_SELFTEST_OK);
+  end
+  if (scenario == 2) wait_group(0, GROUP_NONE, 20000);
+  cycles(200);
+endtask
+
+// Lock decoded from the pins only, through a join, an exit and a safe state
+task automatic test_lock_decode();
+  form_pair(4'b1010, PROG_LOCKED);
+  if (sm_view.locked !== 4'b1010) tb_error($sformatf("lock pins %b, expected 1010", sm_view.locked));
+  wait_group(0, GROUP_NONE, 20000);
+  cycles(4);
+  if (sm_view.locked !== 4'b0000) tb_error($sformatf("lock pins %b after exit", sm_view.locked));
+  wait_until_idle();
+endtask
+
+// Platform reset of an accepted core during the drain abandons the join
+task automatic test_join_abandon();
+  program_set(PROG_TEST, 0, OP_WAIT_CALL);
+  program_set(PROG_TEST, 1, OP_READ, SLOW_BASE, 0, 2);
+  program_set(PROG_TEST, 2, OP_JOIN);
+  program_set(PROG_TEST, 3, OP_FENCE);
+  program_set(PROG_TEST, 4, OP_TRAFFIC, 20, TF_MIXED);
+  program_set(PROG_TEST, 5, OP_FENCE);
+  port_config[0].slow_latency = 300;
+  port_config[1].slow_latency = 300;
+  boot(PROG_TEST, PROG_TEST, PROG_TRAFFIC, PROG_TRAFFIC);
+  reg_write(REG_ELIGIBLE, 32'h3);
+  set_restore(PROG_LOCKED);
+  reg_write(REG_JOIN_CMD, 32'h2);
+  cycles(60);
+  if (model.join_state != JOIN_DRAIN) tb_error("join is not in its drain");
+  plat_reset_vector[1] = program_vector(PROG_TRAFFIC);
+  platform_reset(1, 5);
+  cycles(20);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_JOIN_ABANDON));
+  reg_expect(REG_ERR_PORT, 32'h0000_0300);
+  if (sm_view.locked !== 4'b0000) tb_error("abandoned join changed a lock pin");
+  wait_until_idle();
+  expect_answer(0, 0, TAG_JOIN, AXI_RESP_OKAY, WIN_CODE_REJECT);
+endtask
+
+// Member 0 raises a stray ARVALID, is outvoted, and members 1 and 2 exit normally
+task automatic test_triple_outvote_member0_exit();
+  targets.require("triple_exit");
+  program_set(PROG_TEST, 0, OP_TRAFFIC, 200, TF_MIXED);
+  program_set(PROG_TEST, 1, OP_FENCE);
+  program_set(PROG_TEST, 2, OP_EXIT);
+  program_set(PROG_TEST, 3, OP_FENCE);
+  form_triple(4'b0111, PROG_TEST);
+  cycles(80);
+  inject(0, INJECT_VALID, cycle + 3);
+  wait_group(0, GROUP_NONE, 20000);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+  recover_isolated(4'b0001);
+  wait_until_idle();
+endtask
 
 // Released triple owner on a zero-latency port
 //
@@ -9,7 +357,7 @@
 // shows as a stray or missing response at the cores, now or in the next triple. A free port's
 // write passes the firewall stage first, so its B cannot come back inside the window; the
 // write runs check the request timing and that nothing is lost.
-task automatic test_r1_release(core_mask_t members, bit write);
+task automatic test_owner_release(core_mask_t members, bit write);
   int unsigned owner;
   int unsigned hits[2];
   int unsigned held_hits;
@@ -118,7 +466,7 @@ task automatic rejoin(core_mask_t members, int unsigned size, int unsigned resto
 endtask
 
 // Exit timer: a slow read ahead of the EXIT reads holds the answer past the limit
-task automatic test_r3_timer_exit();
+task automatic test_timer_exit();
   program_set(PROG_TEST, 0, OP_STATUS);
   program_set(PROG_TEST, 1, OP_TRAFFIC, 30, TF_MIXED);
   program_set(PROG_TEST, 2, OP_FENCE);
@@ -143,352 +491,6 @@ task automatic test_r3_timer_exit();
   end
   recover(0, 4'b0101, PROG_SELFTEST_OK);
   wait_until_idle();
-endtask
-
-// Values held by force, kept static so that the force follows a variable that stays
-obs_seq_t forced_expire;
-core_mask_t forced_cores;
-fw_set_t forced_set;
-
-// Reset and release timers: the sequencer leaves either step well before the minimum limit, so
-// only a stuck sequencer lets them expire. We force the observer's expiry pulse for group 0 in
-// the middle of the reset step or in the first cycle of the release step instead.
-task automatic test_r3_timer_group(bit release_step);
-  seq_stat_t state;
-  longint unsigned expiry;
-  err_src_e source;
-  source = release_step ? ERR_TIMER_RELEASE : ERR_TIMER_RESET;
-  boot_for_join(4'b0011);
-  cycles(50);
-  reg_write(REG_ELIGIBLE, 32'h3);
-  set_restore(PROG_LOCKED_ENDLESS);
-  reg_write(REG_JOIN_CMD, 32'h2);
-  wait_reset_state(0, 1'b1);
-  @(negedge clk);
-  if (release_step) begin
-    wait_reset_state(0, 1'b0);
-    @(negedge clk);
-  end else begin
-    cycles(6);
-    @(negedge clk);
-  end
-  state = `PDL_NET_SEQ_STAT;
-  if (state.table_q.group[0].state != (release_step ? GROUP_RELEASE : GROUP_RESET))
-    tb_error($sformatf("group 0 is in state %s when its expiry is forced",
-                       state.table_q.group[0].state.name()));
-  expiry = cycle;
-  model.internal_fault(source, 4'b0011, expiry, expiry + 5);
-  forced_expire = '0;
-  forced_expire.group_expire = 2'b01;
-  force `PDL_NET_OBSERVER_EXPIRE = forced_expire;
-  @(negedge clk);
-  release `PDL_NET_OBSERVER_EXPIRE;
-  wait_group(0, GROUP_SAFE, 100);
-  cycles(4);
-  for (int c = 0; c < 2; c++) begin
-    if (frame_core_reset[c] !== 1'b1) tb_error($sformatf("core %0d not held by the safe state", c));
-    model.reset_pin[c].set(1'b1);
-  end
-  reg_expect(REG_ERR_STATUS, 32'(1 << source));
-  reg_expect(REG_ERR_PORT, 32'h0000_0300);
-  reg_expect(REG_ERR_FIRST, error_record(source, 0));
-  recover(0, 4'b0011, PROG_SELFTEST_OK);
-  wait_until_idle();
-endtask
-
-// Errors raised by a forced internal net
-typedef enum int {
-  FAULT_DELAY_PARITY,
-  FAULT_RAIL,
-  FAULT_BUFFER_PARITY,
-  FAULT_BUFFER_INDEX,
-  FAULT_FW_PARITY,
-  FAULT_FW_COPY,
-  FAULT_SEQ_COPY,
-  FAULT_VOTER_COPY
-} fault_e;
-
-localparam int unsigned FAULT_SETTLE_CYCLES = 8;
-
-// Hold a forced error output for two cycles
-// The bound checkers state that these nets never carry an error, so they are turned off
-// while the fault is forced and until its effects have left the pipelines.
-task automatic force_flag(fault_e kind, core_mask_t cores);
-  @(negedge clk);
-  $assertoff(0, pdl_frame_tb.u_frame);
-  forced_cores = cores;
-  case (kind)
-    FAULT_DELAY_PARITY: force `PDL_NET_DELAY_PARITY = forced_cores;
-    FAULT_RAIL: force `PDL_NET_RAIL = forced_cores;
-    FAULT_BUFFER_PARITY: force `PDL_NET_BUFFER_PARITY = 1'b1;
-    FAULT_BUFFER_INDEX: force `PDL_NET_BUFFER_INDEX = 1'b1;
-    FAULT_SEQ_COPY: force `PDL_NET_SEQ_COPY_B = `PDL_NET_SEQ_COPY_A;
-    default: force `PDL_NET_VOTER_SELECT_N = `PDL_NET_VOTER_SELECT;
-  endcase
-  cycles(2);
-  @(negedge clk);
-  case (kind)
-    FAULT_DELAY_PARITY: release `PDL_NET_DELAY_PARITY;
-    FAULT_RAIL: release `PDL_NET_RAIL;
-    FAULT_BUFFER_PARITY: release `PDL_NET_BUFFER_PARITY;
-    FAULT_BUFFER_INDEX: release `PDL_NET_BUFFER_INDEX;
-    FAULT_SEQ_COPY: release `PDL_NET_SEQ_COPY_B;
-    default: release `PDL_NET_VOTER_SELECT_N;
-  endcase
-  fork
-    begin
-      cycles(FAULT_SETTLE_CYCLES);
-      $asserton(0, pdl_frame_tb.u_frame);
-    end
-  join_none
-endtask
-
-function automatic logic [31:0] error_record(err_src_e source, int unsigned core);
-  return 32'h8000_0000 | (32'(core) << 8) | 32'(source);
-endfunction
-
-task automatic clear_errors();
-  reg_write(REG_ERR_PORT, 32'h0000_0F0F);
-  reg_write(REG_ERR_STATUS, 32'hFFFF_FFFF);
-  reg_write(REG_ERR_FIRST, 32'h8000_0000);
-  cycles(4);
-endtask
-
-// Delay-line parity or rail error: reported only on a free core, safe state in a pair
-task automatic test_r3_fault_input(fault_e kind);
-  err_src_e source;
-  longint unsigned now;
-  source = (kind == FAULT_RAIL) ? ERR_RAIL : ERR_PAR_DELAY;
-  form_pair(4'b0011, PROG_LOCKED_ENDLESS);
-  cycles(40);
-
-  // Free core 3
-  now = cycle + 1;
-  model.internal_fault(source, 4'b1000, now, now + 5);
-  force_flag(kind, 4'b1000);
-  cycles(10);
-  reg_expect(REG_ERR_STATUS, 32'(1 << source));
-  reg_expect(REG_ERR_PORT, 32'h0000_0008);
-  reg_expect(REG_ERR_FIRST, error_record(source, 3));
-  if (model.group_state[0] != GROUP_LOCKED) tb_error("an error on a free core moved the group");
-  if (frame_core_reset[3] !== 1'b0) tb_error("free core put in warm reset by a reported error");
-  clear_errors();
-
-  // Checker of the pair
-  now = cycle + 1;
-  model.internal_fault(source, 4'b0010, now, now + 5);
-  force_flag(kind, 4'b0010);
-  wait_group(0, GROUP_SAFE, 100);
-  reg_expect(REG_ERR_STATUS, 32'(1 << source));
-  reg_expect(REG_ERR_PORT, 32'h0000_0003);
-  reg_expect(REG_ERR_FIRST, error_record(source, 1));
-  recover(0, 4'b0011, PROG_SELFTEST_OK);
-  wait_until_idle();
-endtask
-
-// Voted buffer parity or index error: safe state, all members named
-task automatic test_r3_fault_buffer(fault_e kind);
-  err_src_e source;
-  longint unsigned now;
-  source = (kind == FAULT_BUFFER_INDEX) ? ERR_BUF_INDEX : ERR_PAR_BUFFER;
-  form_triple(4'b0111, PROG_LOCKED_ENDLESS);
-  cycles(60);
-  now = cycle + 1;
-  model.internal_fault(source, 4'b0111, now, now + 5);
-  force_flag(kind, '0);
-  wait_group(0, GROUP_SAFE, 100);
-  reg_expect(REG_ERR_STATUS, 32'(1 << source));
-  reg_expect(REG_ERR_PORT, 32'h0000_0007);
-  reg_expect(REG_ERR_FIRST, error_record(source, 0));
-  recover(0, 4'b0111, PROG_SELFTEST_OK);
-  wait_until_idle();
-endtask
-
-// Voted AR entries pushed with all-zero parity: the buffer finds them when they reach its head.
-// The port's own parity check can see the same entry in that cycle, so ERR_PAR_PORT may be set
-// beside ERR_PAR_BUFFER, which has the lower number and is recorded first.
-task automatic test_r3_fault_buffer_push_parity();
-  longint unsigned now;
-  logic [31:0] data;
-  form_triple(4'b0111, PROG_LOCKED_ENDLESS);
-  cycles(60);
-  @(negedge clk);
-  now = cycle;
-  model.errors_loose = 1;
-  model.internal_fault(ERR_PAR_BUFFER, 4'b0111, now, now + 40);
-  force `PDL_NET_BUFFER_PUSH_PARITY = '0;
-  cycles(6);
-  @(negedge clk);
-  release `PDL_NET_BUFFER_PUSH_PARITY;
-  wait_group(0, GROUP_SAFE, 200);
-  reg_read(REG_ERR_STATUS, data);
-  if (!data[ERR_PAR_BUFFER] || (data & ~(32'(1 << ERR_PAR_BUFFER) | 32'(1 << ERR_PAR_PORT))) != 0)
-    tb_error($sformatf("ERR_STATUS %h after bad parity was pushed into the AR buffer", data));
-  reg_expect(REG_ERR_PORT, 32'h0000_0007);
-  reg_expect(REG_ERR_FIRST, error_record(ERR_PAR_BUFFER, 0));
-  model.sticky[ERR_PAR_PORT] = data[ERR_PAR_PORT];
-  model.errors_loose = 0;
-  recover(0, 4'b0111, PROG_SELFTEST_OK);
-  wait_until_idle();
-endtask
-
-// Control copy disagreement in the sequencer (two pairs) or the voter (a triple): every port
-// shows the error and every group enters the safe state
-task automatic test_r3_fault_copy(fault_e kind);
-  longint unsigned now;
-  if (kind == FAULT_SEQ_COPY) begin
-    boot(PROG_JOINER, PROG_JOINER, PROG_JOINER, PROG_JOINER);
-    cycles(40);
-    join_by_apb(4'b0011, 2, PROG_LOCKED_ENDLESS);
-    wait_group(0, GROUP_LOCKED);
-    join_by_apb(4'b1100, 2, PROG_LOCKED_ENDLESS);
-    wait_group(1, GROUP_LOCKED);
-  end else begin
-    form_triple(4'b0111, PROG_LOCKED_ENDLESS);
-  end
-  cycles(60);
-  now = cycle + 1;
-  model.internal_fault(ERR_CTRL_COPY, '1, now, now + 5);
-  force_flag(kind, '0);
-  wait_group(0, GROUP_SAFE, 100);
-  if (kind == FAULT_SEQ_COPY) wait_group(1, GROUP_SAFE, 100);
-  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_CTRL_COPY));
-  reg_expect(REG_ERR_PORT, 32'h0000_000F);
-  reg_expect(REG_ERR_FIRST, error_record(ERR_CTRL_COPY, 0));
-  if (kind == FAULT_SEQ_COPY) begin
-    recover(0, 4'b0011, PROG_SELFTEST_OK);
-    recover(1, 4'b1100, PROG_SELFTEST_OK);
-  end else begin
-    recover(0, 4'b0111, PROG_SELFTEST_OK);
-  end
-  wait_until_idle();
-endtask
-
-// Free cores 2 and 3 stay quiet while a firewall fault comes and goes, write during it, and
-// write again once they see msip after the fault is gone, so that no write is decided on an
-// edge of the fault
-task automatic fault_writer_program(int unsigned index);
-  program_clear(index);
-  program_set(index, 0, OP_DELAY, 100);
-  program_set(index, 1, OP_TRAFFIC, 24, TF_WRITES | TF_DENSE);
-  program_set(index, 2, OP_FENCE);
-  program_set(index, 3, OP_WAIT_CALL);
-  program_set(index, 4, OP_TRAFFIC, 24, TF_WRITES | TF_DENSE);
-  program_set(index, 5, OP_FENCE);
-endtask
-
-task automatic restart_free(int unsigned program_index);
-  @(negedge clk);
-  plat_reset_vector[2] = program_vector(program_index);
-  plat_reset_vector[3] = program_vector(program_index);
-  plat_reset_req[2] <= 1;
-  plat_reset_req[3] <= 1;
-  cycles(3);
-  plat_reset_req[2] <= 0;
-  plat_reset_req[3] <= 0;
-  wait_reset_state(2, 1'b0);
-  wait_reset_state(3, 1'b0);
-endtask
-
-task automatic wait_writers(core_mask_t writers, int unsigned step);
-  int unsigned waited;
-  waited = 0;
-  for (int c = 2; c < NUM_CORES; c++)
-    while (writers[c] && cores[c].pc < step && waited < 4000) begin
-      @(negedge clk);
-      waited++;
-    end
-  if (waited >= 4000) tb_error("the writing cores did not get through their first writes");
-endtask
-
-function automatic int unsigned port_writes_passed(core_mask_t writers);
-  int unsigned count;
-  count = 0;
-  if (writers[2]) count += gen_core[2].u_memory.aw_count;
-  if (writers[3]) count += gen_core[3].u_memory.aw_count;
-  return count;
-endfunction
-
-task automatic wake_writers(core_mask_t writers);
-  for (int c = 2; c < NUM_CORES; c++) if (writers[c]) u_irq.drive(2, c, 1, 0.2ns);
-  cycles(20);
-  for (int c = 2; c < NUM_CORES; c++) if (writers[c]) u_irq.drive(2, c, 0, 0.2ns);
-endtask
-
-// Firewall parity: every free port's writes refused until the next copy, the pair untouched
-task automatic test_r3_fault_fw_parity();
-  fw_set_t corrupted;
-  int unsigned passed_before;
-  fault_writer_program(PROG_TEST);
-  program_clear(PROG_TEST + 1);
-  program_set(PROG_TEST + 1, 0, OP_STATUS);
-  program_set(PROG_TEST + 1, 1, OP_TRAFFIC, 120, TF_MIXED);
-  program_set(PROG_TEST + 1, 2, OP_FENCE);
-  program_set(PROG_TEST + 1, 3, OP_EXIT);
-  program_set(PROG_TEST + 1, 4, OP_FENCE);
-  form_pair(4'b0011, PROG_TEST + 1);
-  restart_free(PROG_TEST);
-  model.fw_parity_fault(cycle + 30);
-  cycles(29);
-  @(negedge clk);
-  corrupted = `PDL_NET_FW_ACTIVE;
-  corrupted.region[5].limit[17] = ~corrupted.region[5].limit[17];
-  model.raise(ERR_FW_PARITY, '1, cycle, cycle + 5);
-  forced_set = corrupted;
-  force `PDL_NET_FW_ACTIVE = forced_set;
-  @(negedge clk);
-  release `PDL_NET_FW_ACTIVE;
-  passed_before = port_writes_passed(4'b1100);
-  wait_writers(4'b1100, 3);
-  if (port_writes_passed(4'b1100) != passed_before)
-    tb_error("a free port passed a write while the active set had a parity error");
-  reg_expect(REG_FW_STATUS, 32'h2);
-  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_FW_PARITY));
-  reg_expect(REG_ERR_PORT, 32'h0000_000F);
-  reg_expect(REG_ERR_FIRST, error_record(ERR_FW_PARITY, 0));
-  if (model.group_state[0] == GROUP_SAFE || frame_core_reset[0] !== 1'b0)
-    tb_error("firewall parity error moved the group");
-
-  // The copy at the exit's last release rewrites the parity
-  reg_write(REG_FW_CTRL, 32'h1);
-  wait_group(0, GROUP_NONE, 20000);
-  cycles(10);
-  reg_expect(REG_FW_STATUS, 32'h0);
-  passed_before = port_writes_passed(4'b1100);
-  wake_writers(4'b1100);
-  wait_until_idle();
-  if (port_writes_passed(4'b1100) == passed_before) tb_error("no write passed after the copy");
-endtask
-
-// Firewall copy: a stuck decision copy on port 2 refuses its writes and names core 2
-task automatic test_r3_fault_fw_copy();
-  longint unsigned from;
-  int unsigned passed_before;
-  fault_writer_program(PROG_TEST);
-  boot(PROG_TRAFFIC, PROG_TRAFFIC, PROG_TEST, PROG_IDLE);
-  @(negedge clk);
-  from = cycle + 30;
-  model.fw_copy_fault(2, from, '1);
-  while (cycle < from) @(negedge clk);
-  model.raise(ERR_FW_COPY, 4'b0100, from + 60, from + 200);
-  force `PDL_NET_FW_DECISION(2) = 1'b0;
-  passed_before = port_writes_passed(4'b0100);
-  wait_writers(4'b0100, 3);
-  cycles(10);
-  release `PDL_NET_FW_DECISION(2);
-  model.fw_copy_until = cycle;
-  if (port_writes_passed(4'b0100) != passed_before)
-    tb_error($sformatf("%0d writes of port 2 passed a stuck decision copy",
-                       port_writes_passed(4'b0100) - passed_before));
-  cycles(20);
-  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_FW_COPY));
-  reg_expect(REG_ERR_PORT, 32'h0000_0004);
-  reg_expect(REG_ERR_FIRST, error_record(ERR_FW_COPY, 2));
-  passed_before = port_writes_passed(4'b0100);
-  wake_writers(4'b0100);
-  wait_until_idle();
-  if (port_writes_passed(4'b0100) == passed_before)
-    tb_error("port 2 passes no write after the fault was removed");
 endtask
 
 // Contention of join requests
@@ -530,7 +532,7 @@ endtask
 // A sweep moves one source a cycle at a time across another. The runs are identical but for
 // that offset, so the last run the earlier source wins next to the first it loses is exactly
 // the run in which both met in one cycle.
-task automatic test_r3_join_contention();
+task automatic test_join_contention();
   logic [1:0] resp[2];
   logic [31:0] status;
   bit won[$];
@@ -632,7 +634,7 @@ task automatic expect_bursts(int unsigned port, string where);
                        port_bursts[port][AXI_BURST_FIXED], port_bursts[port][AXI_BURST_WRAP]));
 endtask
 
-task automatic test_r3_bursts();
+task automatic test_bursts();
   burst_program(PROG_TEST, 0);
   burst_program(PROG_TEST + 1, 1);
   boot(PROG_TEST, PROG_TEST, PROG_TEST, PROG_TEST);
@@ -655,7 +657,7 @@ endtask
 
 // A second member diverges within the detection window of the first in a triple already
 // degraded to two voting members
-task automatic test_r4_degraded_second_divergence();
+task automatic test_triple_degraded_second_divergence();
   longint unsigned first;
   longint unsigned second;
   form_triple(4'b0111, PROG_LOCKED_ENDLESS);
@@ -690,28 +692,35 @@ function automatic void check_second_divergence(int unsigned core_a, int unsigne
                        (a > b) ? a - b : b - a));
 endfunction
 
-task automatic review2_tests(string name, output bit found);
+task automatic group_case_tests(string name, output bit found);
   found = 1;
   case (name)
-    "top_r1_release_read_port0": test_r1_release(4'b0111, 0);
-    "top_r1_release_read_port1": test_r1_release(4'b1110, 0);
-    "top_r1_release_write_port0": test_r1_release(4'b0111, 1);
-    "top_r1_release_write_port1": test_r1_release(4'b1110, 1);
-    "top_r3_timer_exit": test_r3_timer_exit();
-    "top_r3_timer_reset": test_r3_timer_group(0);
-    "top_r3_timer_release": test_r3_timer_group(1);
-    "top_r3_fault_delay_parity": test_r3_fault_input(FAULT_DELAY_PARITY);
-    "top_r3_fault_rail": test_r3_fault_input(FAULT_RAIL);
-    "top_r3_fault_buffer_parity": test_r3_fault_buffer(FAULT_BUFFER_PARITY);
-    "top_r3_fault_buffer_index": test_r3_fault_buffer(FAULT_BUFFER_INDEX);
-    "top_r3_fault_buffer_push_parity": test_r3_fault_buffer_push_parity();
-    "top_r3_fault_fw_parity": test_r3_fault_fw_parity();
-    "top_r3_fault_fw_copy": test_r3_fault_fw_copy();
-    "top_r3_fault_seq_copy": test_r3_fault_copy(FAULT_SEQ_COPY);
-    "top_r3_fault_voter_copy": test_r3_fault_copy(FAULT_VOTER_COPY);
-    "top_r3_join_contention": test_r3_join_contention();
-    "top_r3_bursts": test_r3_bursts();
-    "top_r4_degraded_second_divergence": test_r4_degraded_second_divergence();
+    "top_triple_exit_tail": test_triple_exit_tail();
+    "top_group_w_before_aw": test_group_w_before_aw();
+    "top_triple_outvote_owner": test_triple_outvote_owner();
+    "top_cst_join": test_cst_join();
+    "top_group_warm_reset": test_group_warm_reset();
+    "top_barrier_reset": test_barrier_reset();
+    "top_pair_stale_payload": test_pair_stale_payload();
+    "top_triple_second_divergence": test_triple_second_divergence();
+    "top_pair_first_fetch": test_pair_first_fetch();
+    "top_store_after_join": test_store_after_join();
+    "top_pair_exit_tail_divergence": test_pair_exit_tail_divergence();
+    "top_stall_free_reset": test_stall(0);
+    "top_stall_mismatch": test_stall(1);
+    "top_stall_exit_hold": test_stall(2);
+    "top_stall_voted_flush": test_stall(3);
+    "top_lock_decode": test_lock_decode();
+    "top_join_abandon": test_join_abandon();
+    "top_triple_outvote_member0_exit": test_triple_outvote_member0_exit();
+    "top_owner_release_read_port0": test_owner_release(4'b0111, 0);
+    "top_owner_release_read_port1": test_owner_release(4'b1110, 0);
+    "top_owner_release_write_port0": test_owner_release(4'b0111, 1);
+    "top_owner_release_write_port1": test_owner_release(4'b1110, 1);
+    "top_timer_exit": test_timer_exit();
+    "top_join_contention": test_join_contention();
+    "top_bursts": test_bursts();
+    "top_triple_degraded_second_divergence": test_triple_degraded_second_divergence();
     default: found = 0;
   endcase
 endtask
