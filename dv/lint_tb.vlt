@@ -44,3 +44,8 @@ lint_off -rule MULTIDRIVEN -file "*rtl/pdl_seq_copy.sv" -match "*stored_state_q*
 lint_off -rule MULTIDRIVEN -file "*rtl/pdl_fw_stage.sv" -match "*decide_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/pdl_port_fw_decision.sv" -match "*fresh_stored_q*"
 lint_off -rule MULTIDRIVEN -file "*rtl/pdl_comparator.sv" -match "*group_pair_q*"
+
+// The detector tests upset one register in front of the delay-line parity and rail checks and
+// one in front of the voted AR buffer's index check
+lint_off -rule MULTIDRIVEN -file "*rtl/pdl_replicate.sv" -match "*tap2_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/pdl_vote_request_buffer.sv" -match "*head_q*"

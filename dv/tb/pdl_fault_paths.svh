@@ -5,9 +5,17 @@
 `define PDL_NET_DELAY_PARITY u_frame.u_replicate.repl_err_parity_o
 `define PDL_NET_RAIL u_frame.u_replicate.repl_err_rail_o
 
+// Slot-2 register of port 0's delay line, which feeds a pair checker and is checked where the
+// checker takes it
+`define PDL_NET_DELAY_TAP u_frame.u_replicate.tap2_q[0]
+
 // Error outputs of the voted AR request buffer
 `define PDL_NET_BUFFER_PARITY u_frame.u_vote_path.u_ar_buffer.parity_error_o
 `define PDL_NET_BUFFER_INDEX u_frame.u_vote_path.u_ar_buffer.index_error_o
+
+// Head register of the voted AR buffer, with the index its entry was written at
+`define PDL_NET_BUFFER_HEAD u_frame.u_vote_path.u_ar_buffer.head_q
+`define PDL_NET_BUFFER_HEAD_VALID u_frame.u_vote_path.u_ar_buffer.head_valid_o
 
 // Parity pushed with each voted AR into its buffer
 `define PDL_NET_BUFFER_PUSH_PARITY u_frame.u_vote_path.u_ar_buffer.push_parity_i
@@ -35,6 +43,8 @@
 `define PDL_NET_FW_STAGE_SET(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.active_set
 `define PDL_NET_FW_FRESH_C(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.u_decision_complement.fresh_stored_q
 `define PDL_NET_FW_STAGE_OUT(PORT) u_frame.gen_port[PORT].u_port.u_fw_stage.decide_q
+// Unregistered code pair of one compare entry, as the error unit checks it
+`define PDL_NET_CMP_PAIR(ENTRY) u_frame.cmp_pair_comb[ENTRY]
 // Stage-1 group registers of one compare entry's comparator
 `define PDL_NET_CMP_GROUP(ENTRY) u_frame.u_compare_matrix.g_entry[ENTRY].u_comparator.group_pair_q
 // The low data bit of a window answer and the call bit of a STATUS word, where they leave

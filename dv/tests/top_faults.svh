@@ -346,6 +346,121 @@ task automatic test_fault_fw_copy();
     tb_error("port 2 passes no write after the fault was removed");
 endtask
 
+// Faults on the way into a detector
+//
+// One register bit in front of the delay-line parity check, the rail check or the buffer's
+// index check is flipped for a cycle, so that the detector itself raises the error. The
+// forced value is a copy of the register taken at the falling edge, with one field changed.
+// The register keeps it through the next rising edge and loads normally after that.
+localparam int unsigned DETECT_WAIT_CYCLES = 2000;
+
+bit [$bits(`PDL_NET_DELAY_TAP.payload.r_par)-1:0] forced_parity;
+bit forced_rail;
+bit [$bits(`PDL_NET_BUFFER_HEAD.index)-1:0] forced_index;
+
+// Wait at a falling edge until the register holds something the detector looks at
+task automatic wait_detector_busy(fault_e kind);
+  int unsigned waited;
+  waited = 0;
+  do begin
+    @(negedge clk);
+    waited++;
+    if (kind == FAULT_DELAY_PARITY && `PDL_NET_DELAY_TAP.true_rail.r_valid === 1'b1) return;
+    if (kind == FAULT_RAIL) return;
+    if (kind == FAULT_BUFFER_INDEX && `PDL_NET_BUFFER_HEAD_VALID === 1'b1) return;
+  end while (waited < DETECT_WAIT_CYCLES);
+  tb_error($sformatf("no cycle found to upset the input of the %s check", kind.name()));
+endtask
+
+task automatic upset_detector_input(fault_e kind);
+  $assertoff(0, pdl_frame_tb.u_frame);
+  case (kind)
+    FAULT_DELAY_PARITY: begin
+      forced_parity = ~`PDL_NET_DELAY_TAP.payload.r_par;
+      force `PDL_NET_DELAY_TAP.payload.r_par = forced_parity;
+    end
+    FAULT_RAIL: begin
+      forced_rail = `PDL_NET_DELAY_TAP.complement_rail.aw_ready;
+      force `PDL_NET_DELAY_TAP.true_rail.aw_ready = forced_rail;
+    end
+    default: begin
+      forced_index = `PDL_NET_BUFFER_HEAD.index ^ 1;
+      force `PDL_NET_BUFFER_HEAD.index = forced_index;
+    end
+  endcase
+  @(negedge clk);
+  case (kind)
+    FAULT_DELAY_PARITY: release `PDL_NET_DELAY_TAP.payload.r_par;
+    FAULT_RAIL: release `PDL_NET_DELAY_TAP.true_rail.aw_ready;
+    default: release `PDL_NET_BUFFER_HEAD.index;
+  endcase
+  fork
+    begin
+      cycles(FAULT_SETTLE_CYCLES);
+      $asserton(0, pdl_frame_tb.u_frame);
+    end
+  join_none
+endtask
+
+// Delay-line parity or rail error at the checker of a pair, or an index error at the voted AR
+// buffer's head in a triple: safe state, all members named
+task automatic test_fault_detector(fault_e kind);
+  err_src_e source;
+  core_mask_t members;
+  int unsigned first_core;
+  longint unsigned now;
+  case (kind)
+    FAULT_DELAY_PARITY: source = ERR_PAR_DELAY;
+    FAULT_RAIL: source = ERR_RAIL;
+    default: source = ERR_BUF_INDEX;
+  endcase
+  members = (kind == FAULT_BUFFER_INDEX) ? 4'b0111 : 4'b0011;
+  first_core = (kind == FAULT_BUFFER_INDEX) ? 0 : 1;
+  if (kind == FAULT_BUFFER_INDEX) form_triple(members, PROG_LOCKED_ENDLESS);
+  else form_pair(members, PROG_LOCKED_ENDLESS);
+  cycles(60);
+  wait_detector_busy(kind);
+  now = cycle;
+  model.internal_fault(source, (kind == FAULT_BUFFER_INDEX) ? members : 4'b0010, now, now + 5);
+  upset_detector_input(kind);
+  wait_group(0, GROUP_SAFE, 100);
+  reg_expect(REG_ERR_STATUS, 32'(1 << source));
+  reg_expect(REG_ERR_PORT, 32'(members));
+  reg_expect(REG_ERR_FIRST, error_record(source, first_core));
+  recover(0, members, PROG_SELFTEST_OK);
+  wait_until_idle();
+endtask
+
+// The pair's compare entry gives the inverted phase pair for a cycle, which is neither a match
+// nor a mismatch. The error unit's code check sees it at the entry's unregistered output.
+logic [1:0] forced_code;
+
+task automatic test_fault_cmp_code();
+  longint unsigned now;
+  form_pair(4'b0011, PROG_LOCKED_ENDLESS);
+  cycles(60);
+  @(negedge clk);
+  now = cycle;
+  model.internal_fault(ERR_CMP_CODE, 4'b0011, now, now + 5);
+  $assertoff(0, pdl_frame_tb.u_frame);
+  forced_code = ~`PDL_NET_CMP_PAIR(0);
+  force `PDL_NET_CMP_PAIR(0) = forced_code;
+  @(negedge clk);
+  release `PDL_NET_CMP_PAIR(0);
+  fork
+    begin
+      cycles(FAULT_SETTLE_CYCLES);
+      $asserton(0, pdl_frame_tb.u_frame);
+    end
+  join_none
+  wait_group(0, GROUP_SAFE, 100);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_CMP_CODE));
+  reg_expect(REG_ERR_PORT, 32'h0000_0003);
+  reg_expect(REG_ERR_FIRST, error_record(ERR_CMP_CODE, 0));
+  recover(0, 4'b0011, PROG_SELFTEST_OK);
+  wait_until_idle();
+endtask
+
 task automatic fault_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -355,6 +470,10 @@ task automatic fault_tests(string name, output bit found);
     "top_fault_rail": test_fault_input(FAULT_RAIL);
     "top_fault_buffer_parity": test_fault_buffer(FAULT_BUFFER_PARITY);
     "top_fault_buffer_index": test_fault_buffer(FAULT_BUFFER_INDEX);
+    "top_fault_delay_parity_input": test_fault_detector(FAULT_DELAY_PARITY);
+    "top_fault_rail_input": test_fault_detector(FAULT_RAIL);
+    "top_fault_buffer_index_input": test_fault_detector(FAULT_BUFFER_INDEX);
+    "top_fault_cmp_code": test_fault_cmp_code();
     "top_fault_buffer_push_parity": test_fault_buffer_push_parity();
     "top_fault_fw_parity": test_fault_fw_parity();
     "top_fault_fw_copy": test_fault_fw_copy();

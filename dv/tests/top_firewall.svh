@@ -99,6 +99,47 @@ task automatic test_fw_dissolve_write();
   if (!hit) tb_error("the safety-region AW was not presented in the cycle the group dissolved");
 endtask
 
+// Safety-region AW taken in the cycle the pair dissolves
+//
+// Each round delays the members' safety write by 0 to 3 cycles after the EXIT answer and
+// runs the ports' AWREADY always high or at random. The leader is free before the checker's
+// release dissolves the group, so in some rounds the leader's AW is taken in that cycle.
+task automatic test_fw_dissolve_write_sweep();
+  int unsigned hits;
+  hits = 0;
+  for (int round = 0; round < 8; round++) begin
+    int unsigned delay;
+    longint unsigned dissolved;
+    delay = round % 4;
+    program_set(PROG_TEST, 0, OP_TRAFFIC, 40, TF_MIXED);
+    program_set(PROG_TEST, 1, OP_FENCE);
+    program_set(PROG_TEST, 2, OP_EXIT, 0, 4);
+    program_set(PROG_TEST, 3, OP_DELAY, delay);
+    program_set(PROG_TEST, 4, OP_WRITE, SAFETY_BASE + 40'h40, 0, 7);
+    program_set(PROG_TEST, 5, OP_FENCE);
+    boot_for_join(4'b0101);
+    for (int p = 0; p < NUM_CORES; p++)
+      port_config[p].aw_mode = (round < 4) ? READY_ALWAYS : READY_RANDOM;
+    set_region(1, SAFETY_BASE, SAFETY_BASE + 40'hFFF, 1);
+    commit_regions();
+    join_by_apb(4'b0101, 2, PROG_TEST);
+    wait_group(0, GROUP_LOCKED);
+    events_clear();
+    wait_group(0, GROUP_NONE, 20000);
+    wait_until_idle();
+    dissolved = exit_release_cycle(2);
+    for (int c = 0; c <= 2; c += 2)
+      foreach (core_aw_taken[c][i])
+        if (core_aw_taken[c][i].addr == SAFETY_BASE + 40'h40 && core_aw_taken[c][i].at == dissolved) begin
+          $display("INFO: round %0d, core %0d: safety-region AW taken in the cycle the group dissolved",
+                   round, c);
+          hits++;
+        end
+    for (int p = 0; p < NUM_CORES; p++) port_config[p].aw_mode = READY_RANDOM;
+  end
+  if (hits == 0) tb_error("no safety-region AW was taken in the cycle the group dissolved");
+endtask
+
 // Same-ID writes, refused then allowed, keep their B order
 task automatic test_fw_same_id();
   program_set(PROG_TEST, 0, OP_WRITE, SAFETY_BASE, 3, 5);
@@ -138,6 +179,7 @@ task automatic firewall_tests(string name, output bit found);
     "top_fw_refuse": test_fw_refuse();
     "top_fw_pending": test_fw_pending();
     "top_fw_dissolve_write": test_fw_dissolve_write();
+    "top_fw_dissolve_write_sweep": test_fw_dissolve_write_sweep();
     "top_fw_same_id": test_fw_same_id();
     "top_fw_window_in_region": test_fw_window_in_region();
     default: found = 0;

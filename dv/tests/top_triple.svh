@@ -69,6 +69,57 @@ task automatic test_triple_outvote(int unsigned slot);
   wait_until_idle();
 endtask
 
+// A triple of the given cores exits whole, then forms again and loses one member to an
+// outvote before the other two exit
+task automatic test_triple_members(core_mask_t members, int unsigned culprit);
+  targets.require("triple_exit");
+  program_set(PROG_TEST, 0, OP_STATUS);
+  program_set(PROG_TEST, 1, OP_TRAFFIC, 300, TF_MIXED);
+  program_set(PROG_TEST, 2, OP_FENCE);
+  program_set(PROG_TEST, 3, OP_EXIT);
+  program_set(PROG_TEST, 4, OP_TRAFFIC, 20, TF_MIXED);
+  program_set(PROG_TEST, 5, OP_FENCE);
+  form_triple(members, PROG_TEST);
+  wait_group(0, GROUP_NONE, 40000);
+  wait_until_idle();
+  reg_expect(REG_ERR_STATUS, 32'h0);
+
+  form_triple(members, PROG_TEST);
+  cycles(100);
+  inject(culprit, INJECT_WFI, cycle + 3);
+  cycles(40);
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+  reg_expect(REG_ISOLATED, 32'(1 << culprit), 32'h0000_000F);
+  if (model.group_state[0] != GROUP_LOCKED) tb_error("degraded triple is not locked");
+  wait_group(0, GROUP_NONE, 40000);
+  recover_isolated(4'(1 << culprit));
+  wait_until_idle();
+endtask
+
+// One member hands over an EXIT read that the other two do not, and is outvoted. The other
+// two exit at the end of their program.
+task automatic test_triple_stray_exit(int unsigned culprit);
+  bit handed;
+  program_set(PROG_TEST, 0, OP_TRAFFIC, 300, TF_MIXED);
+  program_set(PROG_TEST, 1, OP_FENCE);
+  program_set(PROG_TEST, 2, OP_EXIT);
+  program_set(PROG_TEST, 3, OP_FENCE);
+  form_triple(4'b0111, PROG_TEST);
+  cycles(80);
+  events_clear();
+  inject(culprit, INJECT_EXIT, cycle + 3);
+  cycles(40);
+  handed = 0;
+  foreach (core_ar_taken[culprit][i])
+    if (window_offset(core_ar_taken[culprit][i].addr, WIN_OFS_EXIT)) handed = 1;
+  if (!handed) tb_error("the stray EXIT read was never handed over");
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+  reg_expect(REG_ISOLATED, 32'(1 << culprit), 32'h0000_000F);
+  wait_group(0, GROUP_NONE, 40000);
+  recover_isolated(4'(1 << culprit));
+  wait_until_idle();
+endtask
+
 // Release of isolated cores after their group is gone
 task automatic recover_isolated(core_mask_t cores);
   for (int c = 0; c < NUM_CORES; c++)
@@ -103,6 +154,11 @@ task automatic triple_tests(string name, output bit found);
     "top_triple_outvote_slot1": test_triple_outvote(1);
     "top_triple_outvote_slot2": test_triple_outvote(2);
     "top_triple_no_majority": test_triple_no_majority();
+    "top_triple_cores013": test_triple_members(4'b1011, 1);
+    "top_triple_cores023": test_triple_members(4'b1101, 3);
+    "top_triple_stray_exit_slot0": test_triple_stray_exit(0);
+    "top_triple_stray_exit_slot1": test_triple_stray_exit(1);
+    "top_triple_stray_exit_slot2": test_triple_stray_exit(2);
     default: found = 0;
   endcase
 endtask
