@@ -9,11 +9,11 @@ include tools/tools.mk
 include tools/pnr.mk
 
 .PHONY: mutants-equiv coverage formal formal-ci faultsim pnr gatesim
-.PHONY: all lint lint-verilator lint-slang lint-tb test test-unit test-top elab mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-tb lint-units test test-unit test-top elab mutants model synth clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-tb
+lint: lint-verilator lint-slang lint-tb lint-units
 
 lint-verilator:
 	verilator --lint-only -Wall -Wno-MULTITOP --top-module pdl_frame rtl/lint.vlt -f $(RTL_F)
@@ -24,6 +24,9 @@ lint-slang:
 lint-tb:
 	verilator --lint-only -Wall --timing -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
 	  -f $(RTL_F) -f dv/tb.f
+
+lint-units:
+	python3 dv/lint_units.py --jobs $(JOBS)
 
 test: test-unit test-top
 

@@ -213,7 +213,6 @@ module tb_pdl_firewall;
   fw_region_t [NUM_REGIONS-1:0] model_active;
   bit model_pending;
   bit model_parity_error;
-  bit commit_next;
   int unsigned copies;
   bit monitor_on = 0;
   bit corrupted_set = 0;

@@ -247,7 +247,7 @@ reads 0x0001_0000 and agrees with the register header and the specification.
 
 The test command is `make test`: the unit and top-level tests in the simulator, each
 with a summary line "N passed, N failed", and the register header check. `make lint` runs
-Verilator -Wall and slang on the RTL and Verilator on the testbench, `make elab` checks the
+Verilator -Wall and slang on the RTL and Verilator on every testbench, `make elab` checks the
 elaborated design for latches, loops and undriven or multiply driven nets, `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`, `make coverage` measures line, branch
 and cover-point coverage with Verilator, and `make formal-ci` runs the proofs that fit CI's
