@@ -50,7 +50,8 @@ join. Membership is sampled when a group forms (the model's group leaves GROUP_N
        top_triple_join
    * - ``cg_group.members``
      - the six pairs and the four triples of four cores
-     - top_triple_exit_tail, top_pair_pairings, top_triple_port1
+     - top_triple_exit_tail, top_pair_pairings, top_triple_port1, top_triple_cores013,
+       top_triple_cores023
    * - ``cg_group.group``
      - group 0, group 1 (a second pair beside the first)
      - top_pair_pairings
@@ -284,7 +285,7 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
      - top_pair_stray_exit
    * - ``stray_exit_triple``
      - A triple member that alone has read EXIT is outvoted.
-     - none, see `Holes`_
+     - top_triple_stray_exit_slot0, top_triple_stray_exit_slot1
    * - ``release_irq_edge``
      - An interrupt output of a core changes in the first cycle its warm reset is low.
      - top_interrupts
@@ -299,16 +300,16 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
      - none, see `Holes`_
    * - ``dissolve_write``
      - A member hands over a write into an enabled region in the cycle its group dissolves.
-     - none, see `Holes`_
+     - top_fw_dissolve_write_sweep
 
 The whole corner point is ``cg_corner.corner``.
 
 Holes
 =====
 
-The last ``make coverage`` run hit 155 of the 160 bins. The five below stay unhit, each
-listed with the same reason in ``dv/coverage_holes.txt``, so ``make coverage`` passes
-while they stay unhit and notes any that a new test reaches.
+One bin is not hit by any passing run. It is listed with the same reason in
+``dv/coverage_holes.txt``, so ``make coverage`` passes while it stays unhit and notes it
+once a passing run reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -316,17 +317,8 @@ while they stay unhit and notes any that a new test reaches.
 
    * - Bin
      - Reason
-   * - ``cg_corner.corner.dissolve_write``
-     - The bin counts the AW handshake. top_fw_dissolve_write presents the last member's
-       safety-region AW in the cycle the group dissolves and checks that, but a free port's
-       AWREADY comes from registered state, so the handshake falls in a later cycle.
-   * - ``cg_corner.corner.stray_exit_triple``
-     - No top-level test gives a single triple member a stray EXIT read, and
-       top_pair_stray_exit does it for a pair only.
    * - ``cg_error.source.cmp_code``
-     - An invalid compare code cannot be caused from the pins, and it is raised only in the
-       unit testbenches with forced faults.
-   * - ``cg_group.members.triple_013``
-     - No test forms a triple of cores 0, 1 and 3.
-   * - ``cg_group.members.triple_023``
-     - No test forms a triple of cores 0, 2 and 3.
+     - top_fault_cmp_code raises it by forcing the code pair of the pair's compare entry to
+       the inverted phase pair for a cycle, but the run fails on its error stamp (see
+       ``dv/tests/known_issues.txt``) and failing runs are not counted. No pin sequence
+       can give an entry in use an invalid code.
