@@ -53,8 +53,8 @@ def read_builds():
 
 
 def lint(name, top, command):
-    words = ["verilator", "--lint-only", "-Wall", "--timing", "-Wno-MULTITOP", "--top-module", top,
-             *WAIVERS, *command]
+    words = ["verilator", "--lint-only", "-Wall", "--timing", "--timescale", "1ns/1ps",
+             "-Wno-MULTITOP", "--top-module", top, *WAIVERS, *command]
     result = subprocess.run(words, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True)
     return name, result.returncode, result.stdout
