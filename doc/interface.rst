@@ -824,12 +824,15 @@ answered with one of two codes.
 - BUSY (2) otherwise.
 
 Like any window read, the answer leaves the port only once the port has no read
-outstanding at the interconnect (see `Order of local answers`_). After BUSY the group stays
-in EXIT, and its exit timer keeps running, until the answer has left. If the port hands the
-answer's R beat over in cycle b, the arrival bits clear and the group returns to LOCKED in
-cycle b+2, which stops the timer. A BUSY answer held behind a read that outlasts the
-TIMER_EXIT limit therefore ends in ERR_TIMER_EXIT and the safe state, and the safe state
-drops the answer.
+outstanding at the interconnect (see `Order of local answers`_). A BUSY answer clears the
+arrival bits in the cycle after it is given, before its R beat can reach any member, so every
+EXIT read handed over after the BUSY answer's R handshake is counted, also a retry in the
+very next cycle. The group is shown in EXIT, and its exit timer keeps running, until the
+answer has left. If the port hands the answer's R beat over in cycle b, the group is shown
+as LOCKED from cycle b+2 if no retry has arrived by then, which stops the timer, and
+otherwise stays in EXIT. A BUSY answer held behind a read that outlasts the TIMER_EXIT
+limit therefore ends in ERR_TIMER_EXIT and the safe state, and the safe state drops the
+answer.
 
 The members receive the answer through their normal input path. After a SUCCESS answer
 the group's request readys are low. Each member is released in the cycle after it
@@ -855,6 +858,40 @@ release.
 The time from the last member's EXIT read handshake to the last release is limited in
 `Targets`_.
 
+Errors against the answer
+-------------------------
+
+A SUCCESS answer is decided in the cycle in which the group's port hands its R beat over,
+to the leader in a pair (the leader's R handshake) or into the voted response buffer in a
+triple, where member 0 sees it in the same cycle. We call this cycle a. With the members'
+RREADY high and nothing outstanding, a is three cycles after the last member's EXIT read in
+a pair and seven cycles after it in a triple, counted in slot-0 time (a member in slot k
+hands its read over k cycles after the slot-0 cycle).
+
+An error of the group that is judged in cycle a or earlier wins over the answer. An error
+is judged in the cycle before the pins first show it. A divergence that the pair leader
+drives in cycle t is judged in t+3, so it wins for t up to a-3, and one that the checker
+drives first in its own cycle u is judged in u+1, so it wins for u up to a-1. A
+divergence that triple member k drives in its own cycle u is judged in u-k+4 and wins for
+u up to a+k-4. Every other error source wins if its pins show it in cycle a+1 or earlier.
+
+- An error whose reaction is the safe state (a pair mismatch, no majority, and every other
+  group error in `Reaction`_): the port does not hand the R beat over from the cycle of the
+  judgment on, so no member takes an EXIT answer. The group enters the safe state as for any
+  error. The safe state drops the pending EXIT read and clears the arrival bits, and all
+  members, the leader and member 0 included, stay members and are held in warm reset.
+- An outvote in a full triple: the outvoted member is isolated and takes no EXIT answer,
+  because from the cycle after the judgment it is shown no R beat, and member 0 none from
+  the judgment cycle itself. The EXIT read stays answered for the other two members. They
+  take the beat in their usual cycles (a+k for slot k), are released as usual, and the
+  group dissolves at the last of their releases. Isolation clears the outvoted member's
+  arrival bit, and it is never released by the exit.
+
+An error judged after cycle a follows `Exit tail`_. For example, if the leader of a pair
+drives a divergence in cycle a-3, the pins show ERR_MISMATCH in a+1, neither member takes
+an answer and both are held in warm reset by a+4. If it drives it in a-2, the leader takes
+the answer in a and is released in a+1, and the checker, due in a+2, is released or held.
+
 .. list-table:: Pair exit of cores 1 and 3 (leader core 1)
    :header-rows: 1
    :widths: 10 90
@@ -868,13 +905,35 @@ The time from the last member's EXIT read handshake to the last release is limit
    * - t+2
      - Core 3 hands over its EXIT read (it saw ARREADY high two cycles late).
    * - t+3
-     - Core 1 sees R with RDATA 0 and consumes it.
+     - Core 1 sees R with RDATA 0 and consumes it. The answer is decided in this cycle (a),
+       so an error of the pair judged in t+3 or earlier would have withheld it.
    * - t+4
      - Core 1 is released. Port 1 is free.
    * - t+5
      - Core 3 sees the same R beat and consumes it. Lock pin of port 1 shows free.
    * - t+6
      - Core 3 is released, the group dissolves. Lock pin of port 3 shows free from t+7.
+
+.. list-table:: Triple exit of cores 0, 1 and 2, nothing outstanding (slot-0 time)
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - What is seen
+   * - t
+     - The members hand over their EXIT reads, member k in its own cycle t+k.
+   * - t+5
+     - The voted EXIT read is presented on the group's side of port 0.
+   * - t+7
+     - The SUCCESS answer enters the voted response buffer and member 0 consumes it. The
+       answer is decided in this cycle (a).
+   * - t+8
+     - Member 0 is released, member 1 consumes the answer.
+   * - t+9
+     - Member 1 is released, member 2 consumes the answer.
+   * - t+10
+     - Member 2 is released, the group dissolves. This is 8 cycles after member 2's EXIT
+       read in its own cycle t+2.
 
 A stray EXIT read from one member of a pair makes the pair diverge, so it ends in a
 mismatch and the safe state. The safe state clears the arrival bits before the exit timer
@@ -920,9 +979,17 @@ of a degraded one. The pins light on the ports of every core the group had in th
 before the judgment.
 
 The reaction applies only to cores that are still members. A released core runs free and
-is neither held in warm reset nor isolated. A member that takes its answer between the
-judgment and the reaction can be released or held; the first-error record and
-GROUP_STATUS tell which.
+is neither held in warm reset nor isolated. An error judged after the answer was decided
+(after cycle a, see `Errors against the answer`_) does not withdraw it. A member due to
+take the answer between the judgment and the reaction either takes it and is released, or
+is held. The first-error record and GROUP_STATUS tell which. An outvoted member is shown no
+R beat from the cycle after its judgment, so it is released only if it took the answer in
+or before the judgment cycle.
+
+If the last unreleased member of a full triple is outvoted after the other two were
+released, it is isolated and the group dissolves in the cycle the isolation takes effect.
+The dissolve is a group boundary as after a last release, and the isolated core stays held
+in warm reset until ISO_RELEASE.
 
 For example, if the slot-0 member of a full triple takes the answer in cycle t, the three
 members' answer-cycle outputs (t, t+1 and t+2) meet at the compare in t+2. A divergence of
@@ -1388,8 +1455,12 @@ and the test starts when 1 is written to CST_CTRL.START.
      - 2, 3
 
 A start is refused (CST_STATUS.refused) if a test is running, if ENTRY is 6 or 7, if
-either core of the entry is a member of a group, or if either is in the running join (in
-its call mask or accepted). An accepted start clears pass, fail and refused and sets busy.
+either core of the entry is a member of a group, if either is in the running join (in
+its call mask or accepted), or if the entry compares a group's outputs in the cycle of the
+START write's access phase or in the cycle after it. The last case covers the held compare of a degraded triple of slots 0 and 1,
+whose entry stays enabled in the cycle after the group dissolves (see `Exit tail`_), so a
+START written in that cycle or the cycle before is refused. Refusal rather than a deferred start keeps the
+self-test pattern away from a compare that is still judged, and software simply retries. An accepted start clears pass, fail and refused and sets busy.
 While the test runs, both cores run on as free cores and are left out of join snapshots.
 
 During the test both comparator inputs are taken from the first core of the entry, and a
@@ -1481,6 +1552,11 @@ so the platform must not hold the request longer than that limit. A request that
 while the group is in its reset or release step is acted on once the group is LOCKED.
 After a SUCCESS exit answer no group warm reset starts, and the owner's request is acted
 on once the owner is released.
+
+The owner's request keeps this role after the owner was isolated from a triple, because the
+degraded group still runs on the owner's port under the owner's hart ID. The isolated owner
+stays isolated and in warm reset throughout, and the two live members are held and
+released as above.
 
 The warm reset requests of the other members are ignored while they are members. A
 request still high when a core is released from a group (exit, or ISO_RELEASE after the
@@ -1950,12 +2026,15 @@ Contention
        snapshot.
    * - ISO_RELEASE of a core whose port carries a group
      - PSLVERR, nothing done for any named core.
-   * - An exit answer and a group error in the same cycle
-     - The error wins. No answer is given, the EXIT reads are dropped and the group
-       enters the safe state.
-   * - A group error after the SUCCESS answer, before the last release
+   * - A SUCCESS answer decided in cycle a and a group error judged in cycle a or earlier
+     - The error wins (see `Errors against the answer`_). For a safe-state error no member
+       takes the answer, the EXIT reads are dropped and the group enters the safe state.
+       An outvoted member is isolated and the other two take the answer.
+   * - A group error judged after cycle a, before the last release
      - Members already released stay free and keep running. The others are held in the
        safe state. The error lights all ports the group had.
+   * - An EXIT retry in the cycle after a BUSY answer's R handshake
+     - Counted. The arrival bits were cleared when the BUSY answer was given.
    * - SAFE_RELEASE of a group not in the safe state
      - Ignored, no error.
    * - Two errors in one cycle
