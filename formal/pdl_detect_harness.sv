@@ -76,6 +76,7 @@ module pdl_detect_harness
       .regs_err_cmd_i        (cmd_i),
       .port_err_win_i        (port_win_i),
       .err_port_win_o        (),
+      .err_port_hold_o       (),
       .err_seq_o             (),
       .err_cmp_test_active_o (test_active),
       .err_cmp_test_entry_o  (test_entry),

@@ -31,6 +31,7 @@ module pdl_error
     /* verilator lint_on UNUSEDSIGNAL */
     input  win_req_t    [  NUM_CORES-1:0]      port_err_win_i,
     output win_rsp_t    [  NUM_CORES-1:0]      err_port_win_o,
+    output core_mask_t                         err_port_hold_o,
     output err_seq_t                           err_seq_o,
     output logic                               err_cmp_test_active_o,
     output logic        [            2:0]      err_cmp_test_entry_o,
@@ -432,7 +433,11 @@ module pdl_error
       .cmp_code_i    (cmp_code_q),
       .table_i       (seq_err_stat_i.table_q),
       .safe_o        (react_safe),
-      .isolate_o     (react_isolate)
+      .isolate_o     (react_isolate),
+      // verilator lint_off PINCONNECTEMPTY
+      .safe_now_o    (),
+      .isolate_now_o ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   assign err_seq_o = '{
@@ -441,8 +446,11 @@ module pdl_error
           safe_release: regs_err_cmd_i.safe_release,
           iso_release: regs_err_cmd_i.iso_release,
           tested: tested_q,
-          cst_busy: cst_busy_cores
+          cst_busy: cst_busy_cores,
+          hold: '0
       };
+
+  assign err_port_hold_o = '0;
 
   // Status
   assign err_stat_o = '{

@@ -12,7 +12,9 @@ module pdl_error_react
     input  entry_mask_t                   cmp_code_i,
     input  group_table_t                  table_i,
     output logic         [NUM_GROUPS-1:0] safe_o,
-    output core_mask_t                    isolate_o
+    output core_mask_t                    isolate_o,
+    output logic         [NUM_GROUPS-1:0] safe_now_o,
+    output core_mask_t                    isolate_now_o
 );
 
   // Member-level sources, the ones that can isolate one member of a full triple
@@ -102,6 +104,9 @@ module pdl_error_react
       if (active && !safe && full) isolate_d = isolate_d | named;
     end
   end
+
+  assign safe_now_o = safe_d;
+  assign isolate_now_o = isolate_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -128,6 +128,7 @@ module pdl_frame
   err_flags_t seq_err;
 
   win_rsp_t [NUM_CORES-1:0] err_port_win;
+  core_mask_t err_port_hold;
   err_seq_t err_seq;
   logic err_cmp_test_active;
   logic [2:0] err_cmp_test_entry;
@@ -239,6 +240,7 @@ module pdl_frame
         .port_ctrl_win_par_o (port_ctrl_win_par[port]),
         .seq_port_win_i      (seq_port_win[port]),
         .err_port_win_i      (err_port_win[port]),
+        .err_port_hold_i     (err_port_hold[port]),
         .port_ctrl_stat_o    (port_ctrl_stat[port]),
         .port_err_parity_o   (port_err_parity[port]),
         .port_err_fw_copy_o  (port_err_fw_copy[port]),
@@ -408,6 +410,7 @@ module pdl_frame
       .regs_err_cmd_i        (regs_cmd),
       .port_err_win_i        (port_ctrl_win),
       .err_port_win_o        (err_port_win),
+      .err_port_hold_o       (err_port_hold),
       .err_seq_o             (err_seq),
       .err_cmp_test_active_o (err_cmp_test_active),
       .err_cmp_test_entry_o  (err_cmp_test_entry),

@@ -545,6 +545,7 @@ package pdl_pkg;
     core_mask_t iso_release;
     core_mask_t tested;
     core_mask_t cst_busy;
+    core_mask_t hold;
   } err_seq_t;
 
   // Observer expiries, one pulse per timed state machine

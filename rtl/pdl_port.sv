@@ -30,6 +30,7 @@ module pdl_port
     output logic              port_ctrl_win_par_o,
     input  win_rsp_t          seq_port_win_i,
     input  win_rsp_t          err_port_win_i,
+    input  logic              err_port_hold_i,
     output port_stat_t        port_ctrl_stat_o,
     output logic              port_err_parity_o,
     output logic              port_err_fw_copy_o,
@@ -402,18 +403,35 @@ module pdl_port
     port_noc_req_o.b_ready = b_take;
   end
 
+  // A group's local read answer is not presented while an error of the group is judged and
+  // not yet taken up by its reaction, so that the error wins over an EXIT answer of the same
+  // cycle. A beat already presented stays until it is taken, as AXI asks.
+  logic answer_shown_q;
+  logic answer_held;
+
+  assign answer_held = err_port_hold_i && (seq_port_ctrl_i.mode == PORT_PAIR || voted) &&
+      !answer_shown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_shown_q <= 1'b0;
+    end else begin
+      answer_shown_q <= open && local_read_select && !answer_held && !source_req.r_ready;
+    end
+  end
+
   // Source side
   always_comb begin
     port_core_rsp_o.aw_ready = aw_ready;
     port_core_rsp_o.w_ready = w_ready;
     port_core_rsp_o.ar_ready = ar_ready;
-    port_core_rsp_o.r_valid = open && (local_read_select || noc_port_rsp_i.r_valid);
+    port_core_rsp_o.r_valid = open && (local_read_select ? !answer_held : noc_port_rsp_i.r_valid);
     port_core_rsp_o.r = local_read_select ? local_r : noc_port_rsp_i.r;
     port_core_rsp_o.b_valid = open && (local_write_select || noc_port_rsp_i.b_valid);
     port_core_rsp_o.b = local_write_select ? local_b : noc_port_rsp_i.b;
   end
 
-  assign local_read_beat  = open && local_read_select && source_req.r_ready;
+  assign local_read_beat  = open && local_read_select && !answer_held && source_req.r_ready;
   assign local_write_beat = open && local_write_select && source_req.b_ready;
 
   // Stalled beat copies

@@ -22,6 +22,7 @@ module tb;
   win_status_t status;
   win_rsp_t seq_win;
   win_rsp_t err_win;
+  logic hold;
   axi_rsp_t source_rsp;
   axi_req_t noc_req;
   win_req_t win;
@@ -46,6 +47,7 @@ module tb;
       .status_i       (status),
       .seq_win_i      (seq_win),
       .err_win_i      (err_win),
+      .hold_i         (hold),
       .source_rsp_o   (source_rsp),
       .noc_req_o      (noc_req),
       .win_o          (win),
@@ -275,6 +277,7 @@ module tb;
       seq_win.data  = 64'($urandom_range(0, 2));
     end
     if ($urandom_range(0, 1) == 0) err_win.valid = 1'b1;
+    hold = $urandom_range(0, 7) == 0;
     status = '0;
     status.core = '0;
     if ($urandom_range(0, 999) == 0) fw_refuse_all = !fw_refuse_all;
@@ -316,6 +319,7 @@ module tb;
     status = '0;
     seq_win = '0;
     err_win = '0;
+    hold = 1'b0;
     flush_left = 0;
     dwell = 100;
     lock_flips = 0;

@@ -57,6 +57,7 @@ module tb;
       .port_ctrl_win_o     (win_req),
       .seq_port_win_i      (seq_win),
       .err_port_win_i      (err_win),
+      .err_port_hold_i     (1'b0),
       .port_ctrl_stat_o    (stat),
       .port_err_parity_o   (err_parity),
       .port_err_fw_copy_o  (err_fw_copy),
