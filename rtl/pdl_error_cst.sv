@@ -15,6 +15,7 @@ module pdl_error_cst
     input  seq_stat_t                          stat_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NUM_ENTRIES-1:0][1:0] cmp_pair_q_i,
+    input  entry_mask_t                        cmp_enable_i,
     input  entry_mask_t                        cmp_enable_q_i,
     input  logic                               cmp_expect_i,
     output logic                               test_active_o,
@@ -67,16 +68,21 @@ module pdl_error_cst
   end
 
   // Refusal on the claim cycle
+  // The claim comes two cycles after the START write. An entry that still compares a group's
+  // outputs of the write's cycle or the next, such as the held compare after a degraded
+  // triple dissolves, shows them at its two enable stages now and is refused as well.
   logic conflict;
   core_mask_t in_group;
   core_mask_t in_join;
+  logic [7:0] entry_in_use;
 
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
       in_group[core] = stat_i.table_q.core[core].member;
     end
     in_join  = (stat_i.join_state != JOIN_IDLE) ? (stat_i.snapshot | stat_i.accepted) : '0;
-    conflict = |(entry_cores & (in_group | in_join));
+    entry_in_use = 8'(cmp_enable_i) | 8'(cmp_enable_q_i);
+    conflict = |(entry_cores & (in_group | in_join)) || entry_in_use[entry_q];
   end
 
   // Check of the registered pair

@@ -426,7 +426,8 @@ module pdl_seq_next
             lead_now = q.exit_lead[g] || core_seq_rfire_i[lead];
             // A safe request in the cycle of the last release keeps the group and takes
             // back this cycle's releases
-            if (!safe && lead_now) leaving[g] = due & core_seq_rfire_i;
+            // An outvoted member is not released, it waits for its isolation
+            if (!safe && lead_now) leaving[g] = due & core_seq_rfire_i & ~err_seq_i.hold;
             in_tail[g] = !safe;
             tail_lead[g] = lead_now;
             tail_since[g] = since_now;
@@ -435,8 +436,10 @@ module pdl_seq_next
               dissolving[g] = 1'b1;
               dissolved_members[g] = members;
             end
-          end else if (member[owner] && members[owner] && plat_seq_reset_req_i[owner]) begin
-            // Group warm reset, pending exit reads are dropped with the flush
+          end else if (((member[owner] && members[owner]) || isolated[owner]) &&
+                       plat_seq_reset_req_i[owner]) begin
+            // Group warm reset, pending exit reads are dropped with the flush. An isolated
+            // owner's request still counts, the group runs on its port under its hart ID.
             entry.state = GROUP_QUIESCE;
             arrivals = '0;
             d.exit_waiting[g] = 1'b0;

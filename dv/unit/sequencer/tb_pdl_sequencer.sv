@@ -531,6 +531,68 @@ module tb_pdl_sequencer;
     err_seq = '0;
   endtask
 
+  // Degraded triple whose owner was isolated: the owner's warm reset request still resets the
+  // group, and the owner stays isolated throughout
+  task automatic test_isolated_owner_warm_reset();
+    form_group(4'b0111, 0);
+    err_seq.isolate = 4'b0001;
+    tick();
+    err_seq = '0;
+    check(seq_stat.table_q.core[0].isolated && seq_stat.table_q.group[0].members == 4'b0110,
+          "owner isolated");
+    plat_seq_reset_req[0] = 1'b1;
+    tick(2);
+    check(
+        seq_stat.table_q.group[0].state == GROUP_QUIESCE && seq_core_ctrl[1].warm_reset &&
+          seq_core_ctrl[2].warm_reset && seq_port_ctrl[0].flush,
+        "isolated owner's request starts the group warm reset");
+    plat_seq_reset_req[0] = 1'b0;
+    wait_group_state(0, GROUP_LOCKED, 40, "degraded triple locked again");
+    check(
+        seq_stat.table_q.core[0].isolated && seq_core_ctrl[0].warm_reset &&
+          seq_stat.table_q.group[0].members == 4'b0110 && seq_port_ctrl[0].mode == PORT_VOTED,
+        "owner still isolated, group on its port");
+    err_seq.safe[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    err_seq.safe_release[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    err_seq.iso_release = 4'b0111;
+    tick();
+    err_seq = '0;
+    err_seq.tested = 4'b0111;
+    tick();
+    err_seq = '0;
+  endtask
+
+  // Full triple exit with member 1 outvoted before its answer: the error unit's hold keeps it
+  // from leaving, the others leave, and its isolation dissolves the group
+  task automatic test_outvoted_exit_hold();
+    form_group(4'b0111, 0);
+    err_seq.hold = 4'b0010;
+    exit_reads(4'b0111);
+    tick(10);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "triple EXIT answered SUCCESS");
+    check(
+        seq_stat.table_q.group[0].state == GROUP_EXIT && seq_stat.table_q.core[1].member &&
+          !seq_stat.table_q.core[0].member && !seq_stat.table_q.core[2].member,
+        "held member stays, the others are released");
+    err_seq.isolate = 4'b0010;
+    tick();
+    err_seq = '0;
+    check(
+        seq_stat.table_q.group[0].state == GROUP_NONE && seq_stat.table_q.core[1].isolated &&
+          seq_core_ctrl[1].warm_reset,
+        "isolation of the last member dissolves the group");
+    err_seq.iso_release = 4'b0010;
+    tick();
+    err_seq = '0;
+    err_seq.tested = 4'b0010;
+    tick();
+    err_seq = '0;
+  endtask
+
   // Group 0 {0,1} loses core 1 and waits in the safe state, while core 1 comes back and
   // forms pair {1,3} on port 1. Group 0 is released in the cycle after core 1 leaves the pair,
   // which must not hand port 1 back to the pair that is still finishing its exit.
@@ -892,6 +954,8 @@ module tb_pdl_sequencer;
     frame_reset();
     tick(12);
     test_triple_exit();
+    test_isolated_owner_warm_reset();
+    test_outvoted_exit_hold();
     test_random(400);
 
     $display("%0d passed, %0d failed", passed, failed);
