@@ -836,7 +836,8 @@ answer.
 
 The members receive the answer through their normal input path. After a SUCCESS answer
 the group's request readys are low. Each member is released in the cycle after it
-consumes the answer (its R handshake as it sees it). From its release cycle the member's
+consumes the answer (its R handshake as it sees it), unless it was outvoted (see `Errors
+against the answer`_). From its release cycle the member's
 inputs come from its own port, that port is free (writes pass the firewall), and the
 port's lock pin shows free from the next cycle. The group is compared until its last
 member is released, and the group dissolves (GROUP_NONE) at that release. A pending
@@ -861,12 +862,12 @@ The time from the last member's EXIT read handshake to the last release is limit
 Errors against the answer
 -------------------------
 
-A SUCCESS answer is decided in the cycle in which the group's port hands its R beat over,
-to the leader in a pair (the leader's R handshake) or into the voted response buffer in a
-triple, where member 0 sees it in the same cycle. We call this cycle a. With the members'
-RREADY high and nothing outstanding, a is three cycles after the last member's EXIT read in
-a pair and seven cycles after it in a triple, counted in slot-0 time (a member in slot k
-hands its read over k cycles after the slot-0 cycle).
+A SUCCESS answer is decided in the cycle in which the group's port first presents its R
+beat, to the leader in a pair or to the voted response buffer in a triple, where member 0
+sees it in the same cycle. We call this cycle a. With the members' RREADY high the beat is
+taken in a, and with nothing outstanding a is three cycles after the last member's EXIT
+read in a pair and seven cycles after it in a triple, counted in slot-0 time (a member in
+slot k hands its read over k cycles after the slot-0 cycle).
 
 An error of the group that is judged in cycle a or earlier wins over the answer. An error
 is judged in the cycle before the pins first show it. A divergence that the pair leader
@@ -876,16 +877,18 @@ divergence that triple member k drives in its own cycle u is judged in u-k+4 and
 u up to a+k-4. Every other error source wins if its pins show it in cycle a+1 or earlier.
 
 - An error whose reaction is the safe state (a pair mismatch, no majority, and every other
-  group error in `Reaction`_): the port does not hand the R beat over from the cycle of the
-  judgment on, so no member takes an EXIT answer. The group enters the safe state as for any
+  group error in `Reaction`_): the port does not present the R beat from the cycle of the
+  judgment on, so no member takes an EXIT answer. A beat presented before the judgment
+  stays presented until it is taken, as AXI requires. The group enters the safe state as for any
   error. The safe state drops the pending EXIT read and clears the arrival bits, and all
   members, the leader and member 0 included, stay members and are held in warm reset.
-- An outvote in a full triple: the outvoted member is isolated and takes no EXIT answer,
-  because from the cycle after the judgment it is shown no R beat, and member 0 none from
-  the judgment cycle itself. The EXIT read stays answered for the other two members. They
+- An outvote in a full triple: the outvoted member is isolated and is not released by
+  the exit. It still sees the answer's beat in its usual cycle and may take it before its
+  isolation takes effect (no later than 3 cycles after the pins show the error), but the
+  release does not follow. The EXIT read stays answered for the other two members. They
   take the beat in their usual cycles (a+k for slot k), are released as usual, and the
   group dissolves at the last of their releases. Isolation clears the outvoted member's
-  arrival bit, and it is never released by the exit.
+  arrival bit.
 
 An error judged after cycle a follows `Exit tail`_. For example, if the leader of a pair
 drives a divergence in cycle a-3, the pins show ERR_MISMATCH in a+1, neither member takes
@@ -982,9 +985,10 @@ The reaction applies only to cores that are still members. A released core runs 
 is neither held in warm reset nor isolated. An error judged after the answer was decided
 (after cycle a, see `Errors against the answer`_) does not withdraw it. A member due to
 take the answer between the judgment and the reaction either takes it and is released, or
-is held. The first-error record and GROUP_STATUS tell which. An outvoted member is shown no
-R beat from the cycle after its judgment, so it is released only if it took the answer in
-or before the judgment cycle.
+is held. The first-error record and GROUP_STATUS tell which. An outvoted member is the
+exception. It is released only if it takes the answer before the cycle after its judgment
+(member 0 before the judgment cycle itself). Otherwise it is isolated, whether or not it
+took the answer.
 
 If the last unreleased member of a full triple is outvoted after the other two were
 released, it is isolated and the group dissolves in the cycle the isolation takes effect.
@@ -2029,7 +2033,7 @@ Contention
    * - A SUCCESS answer decided in cycle a and a group error judged in cycle a or earlier
      - The error wins (see `Errors against the answer`_). For a safe-state error no member
        takes the answer, the EXIT reads are dropped and the group enters the safe state.
-       An outvoted member is isolated and the other two take the answer.
+       An outvoted member is isolated, not released, and the other two leave.
    * - A group error judged after cycle a, before the last release
      - Members already released stay free and keep running. The others are held in the
        safe state. The error lights all ports the group had.
