@@ -859,42 +859,6 @@ release.
 The time from the last member's EXIT read handshake to the last release is limited in
 `Targets`_.
 
-Errors against the answer
--------------------------
-
-A SUCCESS answer is decided in the cycle in which the group's port first presents its R
-beat, to the leader in a pair or to the voted response buffer in a triple, where member 0
-sees it in the same cycle. We call this cycle a. With the members' RREADY high the beat is
-taken in a, and with nothing outstanding a is three cycles after the last member's EXIT
-read in a pair and seven cycles after it in a triple, counted in slot-0 time (a member in
-slot k hands its read over k cycles after the slot-0 cycle).
-
-An error of the group that is judged in cycle a or earlier wins over the answer. An error
-is judged in the cycle before the pins first show it. A divergence that the pair leader
-drives in cycle t is judged in t+3, so it wins for t up to a-3, and one that the checker
-drives first in its own cycle u is judged in u+1, so it wins for u up to a-1. A
-divergence that triple member k drives in its own cycle u is judged in u-k+4 and wins for
-u up to a+k-4. Every other error source wins if its pins show it in cycle a+1 or earlier.
-
-- An error whose reaction is the safe state (a pair mismatch, no majority, and every other
-  group error in `Reaction`_): the port does not present the R beat from the cycle of the
-  judgment on, so no member takes an EXIT answer. A beat presented before the judgment
-  stays presented until it is taken, as AXI requires. The group enters the safe state as for any
-  error. The safe state drops the pending EXIT read and clears the arrival bits, and all
-  members, the leader and member 0 included, stay members and are held in warm reset.
-- An outvote in a full triple: the outvoted member is isolated and is not released by
-  the exit. It still sees the answer's beat in its usual cycle and may take it before its
-  isolation takes effect (no later than 3 cycles after the pins show the error), but the
-  release does not follow. The EXIT read stays answered for the other two members. They
-  take the beat in their usual cycles (a+k for slot k), are released as usual, and the
-  group dissolves at the last of their releases. Isolation clears the outvoted member's
-  arrival bit.
-
-An error judged after cycle a follows `Exit tail`_. For example, if the leader of a pair
-drives a divergence in cycle a-3, the pins show ERR_MISMATCH in a+1, neither member takes
-an answer and both are held in warm reset by a+4. If it drives it in a-2, the leader takes
-the answer in a and is released in a+1, and the checker, due in a+2, is released or held.
-
 .. list-table:: Pair exit of cores 1 and 3 (leader core 1)
    :header-rows: 1
    :widths: 10 90
@@ -917,14 +881,14 @@ the answer in a and is released in a+1, and the checker, due in a+2, is released
    * - t+6
      - Core 3 is released, the group dissolves. Lock pin of port 3 shows free from t+7.
 
-.. list-table:: Triple exit of cores 0, 1 and 2, nothing outstanding (slot-0 time)
+.. list-table:: Triple exit of cores 0, 1 and 2 with nothing outstanding
    :header-rows: 1
    :widths: 10 90
 
    * - Cycle
      - What is seen
    * - t
-     - The members hand over their EXIT reads, member k in its own cycle t+k.
+     - Member 0 hands over its EXIT read. Members 1 and 2 hand over theirs in t+1 and t+2.
    * - t+5
      - The voted EXIT read is presented on the group's side of port 0.
    * - t+7
@@ -943,6 +907,43 @@ mismatch and the safe state. The safe state clears the arrival bits before the e
 can expire, and the lock pins keep their value until SAFE_RELEASE. In a triple, a stray
 EXIT from one member is outvoted. Isolating that member clears its arrival bit, and the
 group returns to LOCKED if no live member has arrived.
+
+Errors against the answer
+-------------------------
+
+A SUCCESS answer is decided in the cycle in which the group's port first presents its R
+beat, to the leader in a pair or to the voted response buffer in a triple, where member 0
+sees it in the same cycle. We call this cycle a. With the members' RREADY high the beat is
+taken in a, and with nothing outstanding a is three cycles after the last member's EXIT
+read in a pair and seven cycles after it in a triple, counted in slot-0 time (a member in
+slot k hands its read over k cycles after the slot-0 cycle).
+
+An error of the group that is judged in cycle a or earlier wins over the answer. An error
+is judged in the cycle before the pins first show it. A divergence that the pair leader
+drives in cycle t is judged in t+3, so it wins for t up to a-3, and one that the checker
+drives first in its own cycle u is judged in u+1, so it wins for u up to a-1. A
+divergence that triple member k drives in its own cycle u is judged in u-k+4 and wins for
+u up to a+k-4. Every other error source wins if its pins show it in cycle a+1 or earlier.
+
+- An error whose reaction is the safe state (a pair mismatch, no majority, and every other
+  group error in `Reaction`_): the port does not present the R beat from the cycle of the
+  judgment on, so no member takes an EXIT answer. A beat presented before the judgment
+  stays presented until it is taken, as AXI requires. The group enters the safe state as
+  for any error. The safe state drops the pending EXIT read and clears the arrival bits,
+  and all members, the leader and member 0 included, stay members and are held in warm
+  reset.
+- An outvote in a full triple: the outvoted member is isolated and is not released by
+  the exit. It still sees the answer's beat in its usual cycle and may take it before its
+  isolation takes effect (no later than 3 cycles after the pins show the error), but the
+  release does not follow. The EXIT read stays answered for the other two members. They
+  take the beat in their usual cycles (a+k for slot k), are released as usual, and the
+  group dissolves at the last of their releases. Isolation clears the outvoted member's
+  arrival bit.
+
+An error judged after cycle a follows `Exit tail`_. For example, if the leader of a pair
+drives a divergence in cycle a-3, the pins show ERR_MISMATCH in a+1, neither member takes
+an answer and both are held in warm reset by a+4. If it drives it in a-2, the leader takes
+the answer in a and is released in a+1, and the checker, due in a+2, is released or held.
 
 Triple voting and degrade
 =========================
