@@ -1267,6 +1267,16 @@ module tb_pdl_error;
       check(refused, "entry 6 must be refused");
       cst_run(7, 0, refused, pass, fail);
       check(refused, "entry 7 must be refused");
+
+      // An entry still compared without a group, as the held compare of a degraded triple
+      // is in the cycle after it dissolves
+      enable_comb[entry_index(1, 2)] = 1'b1;
+      cst_run_index(1, 2, refused, pass, fail);
+      check(refused, "self-test on an entry that still compares must be refused");
+      enable_comb = '0;
+      repeat (2) @(negedge clk);
+      cst_run_index(1, 2, refused, pass, fail);
+      check(!refused && pass, "self-test once the entry is free should pass");
     end
 
     // A start while a test runs is refused and the running test completes
