@@ -367,6 +367,7 @@ module pdl_seq_next
       // A BUSY answer leaves the port only behind the port's earlier reads. The group is
       // shown in EXIT, with its timer running, until the port's read hold drops.
       d.exit_waiting[g] = q.exit_waiting[g] && port_seq_stat_i[owner].read_hold;
+      d.exit_rearm[g] = q.exit_waiting[g] && !port_seq_stat_i[owner].read_hold;
 
       // Member exit reads, counted in the member's own view
       arrivals = q.exit_arrived & members;
@@ -443,6 +444,7 @@ module pdl_seq_next
             entry.state = GROUP_QUIESCE;
             arrivals = '0;
             d.exit_waiting[g] = 1'b0;
+            d.exit_rearm[g] = 1'b0;
           end else if (arrivals == members && shown_exit[owner] && !safe) begin
             exit_answer[g] = 1'b1;
             exit_busy[g] = busy;
@@ -501,6 +503,7 @@ module pdl_seq_next
         arrivals = '0;
         d.exit_success[g] = 1'b0;
         d.exit_waiting[g] = 1'b0;
+        d.exit_rearm[g] = 1'b0;
         d.exit_lead[g] = 1'b0;
         d.exit_since[g] = '0;
         d.step[g] = '0;
@@ -585,6 +588,7 @@ module pdl_seq_next
       d.rewarm[form_group] = 1'b0;
       d.exit_success[form_group] = 1'b0;
       d.exit_waiting[form_group] = 1'b0;
+      d.exit_rearm[form_group] = 1'b0;
       d.exit_lead[form_group] = 1'b0;
       d.exit_since[form_group] = '0;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin

@@ -28,6 +28,7 @@ package pdl_seq_pkg;
     core_mask_t [NUM_GROUPS-1:0] formed;
     logic [NUM_GROUPS-1:0] exit_success;
     logic [NUM_GROUPS-1:0] exit_waiting;
+    logic [NUM_GROUPS-1:0] exit_rearm;
     logic [NUM_GROUPS-1:0] exit_lead;
     logic [NUM_GROUPS-1:0][1:0] exit_since;
     entry_mask_t tail_compare;

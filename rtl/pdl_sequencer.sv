@@ -307,9 +307,14 @@ module pdl_sequencer
     seq_stat_t stat;
     stat = '0;
     stat.table_q = state.table_q;
-    // A group whose BUSY answer still waits at its port is in EXIT to everyone else
+    // A group whose BUSY answer still waits at its port is in EXIT to everyone else. It shows
+    // LOCKED for one cycle once the answer has left, so that the exit timer starts again for
+    // a retry that arrived meanwhile.
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       if (state.exit_waiting[g]) stat.table_q.group[g].state = GROUP_EXIT;
+      if (state.exit_rearm[g] && (state.table_q.group[g].state == GROUP_LOCKED ||
+                                  state.table_q.group[g].state == GROUP_EXIT))
+        stat.table_q.group[g].state = GROUP_LOCKED;
     end
     stat.join_state = state.join_state;
     stat.join_size = state.join_size;

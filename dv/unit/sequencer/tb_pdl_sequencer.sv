@@ -531,6 +531,37 @@ module tb_pdl_sequencer;
     err_seq = '0;
   endtask
 
+  // A retry that arrives while a BUSY answer still waits is counted, and the group shows LOCKED
+  // for exactly one cycle once the answer has left, so that the exit timer starts again
+  task automatic test_busy_retry_rearm();
+    int unsigned locked_cycles;
+    bit back_in_exit;
+    form_group(4'b0101, 0);
+    busy[0] = 1'b1;
+    answer_delay[0] = 4;
+    exit_reads(4'b0101);
+    while (answers[0].size() == 0) tick();
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_BUSY), "EXIT answered BUSY while busy");
+    pulse_exit(0);
+    locked_cycles = 0;
+    back_in_exit = 0;
+    for (int unsigned k = 0; k < 12; k++) begin
+      if (seq_stat.table_q.group[0].state == GROUP_LOCKED) locked_cycles++;
+      if (locked_cycles != 0 && seq_stat.table_q.group[0].state == GROUP_EXIT) back_in_exit = 1;
+      tick();
+    end
+    check(locked_cycles == 1 && back_in_exit, $sformatf(
+          "one LOCKED cycle after the BUSY answer left, then EXIT for the retry (%0d)",
+          locked_cycles));
+    answer_delay[0] = 0;
+    busy[0] = 1'b0;
+    pulse_exit(2);
+    issue(0, WIN_EXIT);
+    tick(8);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "retry answered SUCCESS");
+    check(seq_stat.table_q.group[0].state == GROUP_NONE, "retry dissolves");
+  endtask
+
   // Degraded triple whose owner was isolated: the owner's warm reset request still resets the
   // group, and the owner stays isolated throughout
   task automatic test_isolated_owner_warm_reset();
@@ -956,6 +987,7 @@ module tb_pdl_sequencer;
     test_triple_exit();
     test_isolated_owner_warm_reset();
     test_outvoted_exit_hold();
+    test_busy_retry_rearm();
     test_random(400);
 
     $display("%0d passed, %0d failed", passed, failed);
