@@ -817,7 +817,8 @@ Each member's EXIT read sets that member's arrival bit in the cycle of its AR ha
 as the member itself sees it. The first arrival starts the exit timer and the group state
 becomes EXIT. When all live members have arrived and the group's EXIT read (the leader's
 in a pair, the voted one in a triple) is pending at the group's port, that read is
-answered with one of two codes.
+answered with one of two codes. The code is chosen in that cycle, which comes at least one
+cycle before the answer's R beat is presented.
 
 - SUCCESS (0) if the group has nothing else outstanding, neither at the port nor in the
   voted path,
@@ -825,14 +826,14 @@ answered with one of two codes.
 
 Like any window read, the answer leaves the port only once the port has no read
 outstanding at the interconnect (see `Order of local answers`_). A BUSY answer clears the
-arrival bits in the cycle after it is given, before its R beat can reach any member, so every
-EXIT read handed over after the BUSY answer's R handshake is counted, also a retry in the
-very next cycle. The group is shown in EXIT, and its exit timer keeps running, until the
-answer has left. If the port hands the answer's R beat over in cycle b, the group is shown
-as LOCKED from cycle b+2 if no retry has arrived by then, which stops the timer, and
-otherwise stays in EXIT. A BUSY answer held behind a read that outlasts the TIMER_EXIT
-limit therefore ends in ERR_TIMER_EXIT and the safe state, and the safe state drops the
-answer.
+arrival bits in the cycle after its code is chosen, before its R beat can reach any member,
+so every EXIT read handed over after the BUSY answer's R handshake is counted, also a retry
+in the very next cycle. The group is shown in EXIT, and its exit timer keeps running, until
+the answer has left. If the port hands the answer's R beat over in cycle b, the group is
+shown as LOCKED in cycle b+2, which stops the timer. From b+3 it is shown in EXIT again if
+a retry has arrived by then, and the timer starts afresh. A BUSY answer held behind a read
+that outlasts the TIMER_EXIT limit therefore ends in ERR_TIMER_EXIT and the safe state,
+and the safe state drops the answer.
 
 The members receive the answer through their normal input path. After a SUCCESS answer
 the group's request readys are low. Each member is released in the cycle after it
@@ -936,8 +937,9 @@ u up to a+k-4. Every other error source wins if its pins show it in cycle a+1 or
   the exit. It still sees the answer's beat in its usual cycle and may take it before its
   isolation takes effect (no later than 3 cycles after the pins show the error), but the
   release does not follow. The EXIT read stays answered for the other two members. They
-  take the beat in their usual cycles (a+k for slot k), are released as usual, and the
-  group dissolves at the last of their releases. Isolation clears the outvoted member's
+  take the beat in their usual cycles (a+k for slot k) and are released as usual. The
+  group dissolves at the later of their last release and the cycle the isolation takes
+  effect, so the outvoted core is a member until it is isolated. Isolation clears its
   arrival bit.
 
 An error judged after cycle a follows `Exit tail`_. For example, if the leader of a pair
@@ -993,8 +995,9 @@ took the answer.
 
 If the last unreleased member of a full triple is outvoted after the other two were
 released, it is isolated and the group dissolves in the cycle the isolation takes effect.
-The dissolve is a group boundary as after a last release, and the isolated core stays held
-in warm reset until ISO_RELEASE.
+The dissolve is a group boundary (see `Shadow and active settings`_) and a completed exit
+for the heartbeat, as a last release is, and the isolated core stays held in warm reset
+until ISO_RELEASE.
 
 For example, if the slot-0 member of a full triple takes the answer in cycle t, the three
 members' answer-cycle outputs (t, t+1 and t+2) meet at the compare in t+2. A divergence of
@@ -1026,7 +1029,8 @@ write it takes effect at the end of the access phase, so PENDING is set from the
 cycle. The shadow set is copied at the end of the first cycle in which PENDING is set and
 either no group exists or a group boundary occurs. PENDING reads 0 from the next cycle.
 The group boundaries are a new group's release (slot 0 leaving warm reset), an exit's last
-release and a group's entry into the safe state. Without PENDING a boundary copies nothing.
+release, the dissolve of an exit whose last member is isolated (see `Exit tail`_) and a
+group's entry into the safe state. Without PENDING a boundary copies nothing.
 For example, with no group, PENDING written in an access phase in cycle a is copied at the
 end of cycle a+1, and a write handed over in cycle a+1 or later is decided by the new set.
 
@@ -1555,8 +1559,11 @@ and releases them staggered as after a join, with the owner's platform reset vec
 hart ID. The group stays locked throughout. The quiesce state is timed by TIMER_QUIESCE,
 so the platform must not hold the request longer than that limit. A request that is high
 while the group is in its reset or release step is acted on once the group is LOCKED.
-After a SUCCESS exit answer no group warm reset starts, and the owner's request is acted
-on once the owner is released.
+Around an exit the request is ordered against the SUCCESS answer's decision cycle a (see
+`Errors against the answer`_). A request that the frame sees in cycle a-1 or earlier starts
+the group warm reset, so the answer's R beat is never presented and the EXIT reads are
+dropped with the flush. A request seen from cycle a on is acted on once the owner is
+released, as for a free core.
 
 The owner's request keeps this role after the owner was isolated from a triple, because the
 degraded group still runs on the owner's port under the owner's hart ID. The isolated owner
@@ -2039,7 +2046,10 @@ Contention
      - Members already released stay free and keep running. The others are held in the
        safe state. The error lights all ports the group had.
    * - An EXIT retry in the cycle after a BUSY answer's R handshake
-     - Counted. The arrival bits were cleared when the BUSY answer was given.
+     - Counted. The arrival bits were cleared when the BUSY code was chosen.
+   * - The port owner's warm reset request and a SUCCESS answer decided in cycle a
+     - A request seen in a-1 or earlier wins: group warm reset, no answer. One seen from a on
+       waits for the owner's release.
    * - SAFE_RELEASE of a group not in the safe state
      - Ignored, no error.
    * - Two errors in one cycle
