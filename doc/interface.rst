@@ -1466,10 +1466,12 @@ and the test starts when 1 is written to CST_CTRL.START.
 A start is refused (CST_STATUS.refused) if a test is running, if ENTRY is 6 or 7, if
 either core of the entry is a member of a group, if either is in the running join (in
 its call mask or accepted), or if the entry compares a group's outputs in the cycle of the
-START write's access phase or in the cycle after it. The last case covers the held compare of a degraded triple of slots 0 and 1,
-whose entry stays enabled in the cycle after the group dissolves (see `Exit tail`_), so a
-START written in that cycle or the cycle before is refused. Refusal rather than a deferred start keeps the
-self-test pattern away from a compare that is still judged, and software simply retries. An accepted start clears pass, fail and refused and sets busy.
+START write's access phase or in one of the two cycles after it. The last case covers the
+held compare of a degraded triple of slots 0 and 1, whose entry compares in the cycle after
+the group dissolves (see `Exit tail`_), so a START written in that cycle or in one of the
+two cycles before it is refused. Refusal rather than a deferred start keeps the self-test
+pattern away from a compare that is still judged, and software simply retries. An accepted
+start clears pass, fail and refused and sets busy.
 While the test runs, both cores run on as free cores and are left out of join snapshots.
 
 During the test both comparator inputs are taken from the first core of the entry, and a

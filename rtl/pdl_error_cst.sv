@@ -68,12 +68,14 @@ module pdl_error_cst
   end
 
   // Refusal on the claim cycle
-  // The claim comes two cycles after the START write. An entry that still compares a group's
-  // outputs of the write's cycle or the next, such as the held compare after a degraded
-  // triple dissolves, shows them at its two enable stages now and is refused as well.
+  // The claim comes two cycles after the START write. An entry that compares a group's
+  // outputs in the cycle before the write, the write's cycle or the next, such as the held
+  // compare after a degraded triple dissolves, shows them at its two enable stages and one
+  // register of ours, and is refused as well.
   logic conflict;
   core_mask_t in_group;
   core_mask_t in_join;
+  entry_mask_t enable_q2;
   logic [7:0] entry_in_use;
 
   always_comb begin
@@ -81,7 +83,7 @@ module pdl_error_cst
       in_group[core] = stat_i.table_q.core[core].member;
     end
     in_join  = (stat_i.join_state != JOIN_IDLE) ? (stat_i.snapshot | stat_i.accepted) : '0;
-    entry_in_use = 8'(cmp_enable_i) | 8'(cmp_enable_q_i);
+    entry_in_use = 8'(cmp_enable_i) | 8'(cmp_enable_q_i) | 8'(enable_q2);
     conflict = |(entry_cores & (in_group | in_join)) || entry_in_use[entry_q];
   end
 
@@ -120,6 +122,14 @@ module pdl_error_cst
       CST_DRAIN: if (drain_q) state_d = CST_IDLE;
       default:   state_d = CST_IDLE;
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q2 <= '0;
+    end else begin
+      enable_q2 <= cmp_enable_q_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
