@@ -196,8 +196,11 @@ package pdl_seq_pkg;
           default: ctrl.core[c].warm_reset = frame_busy;
         endcase
       end else if (core.isolated && carried[c]) begin
-        // An isolated owner must not see its own port, which still carries the group
-        ctrl.core[c].source = lowest(state.table_q.group[carried_group[c]].members);
+        // An isolated owner must not see its own port, which still carries the group, nor the
+        // port of a member already released by the exit, which runs free
+        ctrl.core[c].source = lowest(
+            state.table_q.group[carried_group[c]].members & ~state.released
+        );
       end
     end
 
@@ -324,7 +327,8 @@ package pdl_seq_pkg;
       freed[p] = leaving[p] || (carried[p] && late.dissolving[carried_group[p]]);
     end
 
-    // Cores released now run free, an isolated owner gets its own port back
+    // Cores released now run free, an isolated owner gets its own port back or looks at a
+    // member that has not left yet
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       if (leaving[c]) begin
         ctrl.core[c] = '0;
@@ -333,6 +337,10 @@ package pdl_seq_pkg;
         ctrl.core[c].warm_reset = frame_busy || early.held[c];
       end else if (freed[c] && early.table_q.core[c].isolated) begin
         ctrl.core[c].source = core_idx_t'(c);
+      end else if (carried[c] && early.table_q.core[c].isolated) begin
+        ctrl.core[c].source = lowest(
+            early.table_q.group[carried_group[c]].members & ~early.released & ~leaving
+        );
       end
     end
 
