@@ -817,23 +817,28 @@ Each member's EXIT read sets that member's arrival bit in the cycle of its AR ha
 as the member itself sees it. The first arrival starts the exit timer and the group state
 becomes EXIT. When all live members have arrived and the group's EXIT read (the leader's
 in a pair, the voted one in a triple) is pending at the group's port, that read is
-answered with one of two codes.
+answered with one of two codes. The code is chosen in that cycle, which comes at least one
+cycle before the answer's R beat is presented.
 
 - SUCCESS (0) if the group has nothing else outstanding, neither at the port nor in the
   voted path,
 - BUSY (2) otherwise.
 
 Like any window read, the answer leaves the port only once the port has no read
-outstanding at the interconnect (see `Order of local answers`_). After BUSY the group stays
-in EXIT, and its exit timer keeps running, until the answer has left. If the port hands the
-answer's R beat over in cycle b, the arrival bits clear and the group returns to LOCKED in
-cycle b+2, which stops the timer. A BUSY answer held behind a read that outlasts the
-TIMER_EXIT limit therefore ends in ERR_TIMER_EXIT and the safe state, and the safe state
-drops the answer.
+outstanding at the interconnect (see `Order of local answers`_). A BUSY answer clears the
+arrival bits in the cycle after its code is chosen, before its R beat can reach any member,
+so every EXIT read handed over after the BUSY answer's R handshake is counted, also a retry
+in the very next cycle. The group is shown in EXIT, and its exit timer keeps running, until
+the answer has left. If the port hands the answer's R beat over in cycle b, the group is
+shown as LOCKED in cycle b+2, which stops the timer. From b+3 it is shown in EXIT again if
+a retry has arrived by then, and the timer starts afresh. A BUSY answer held behind a read
+that outlasts the TIMER_EXIT limit therefore ends in ERR_TIMER_EXIT and the safe state,
+and the safe state drops the answer.
 
 The members receive the answer through their normal input path. After a SUCCESS answer
 the group's request readys are low. Each member is released in the cycle after it
-consumes the answer (its R handshake as it sees it). From its release cycle the member's
+consumes the answer (its R handshake as it sees it), unless it was outvoted (see `Errors
+against the answer`_). From its release cycle the member's
 inputs come from its own port, that port is free (writes pass the firewall), and the
 port's lock pin shows free from the next cycle. The group is compared until its last
 member is released, and the group dissolves (GROUP_NONE) at that release. A pending
@@ -868,7 +873,8 @@ The time from the last member's EXIT read handshake to the last release is limit
    * - t+2
      - Core 3 hands over its EXIT read (it saw ARREADY high two cycles late).
    * - t+3
-     - Core 1 sees R with RDATA 0 and consumes it.
+     - Core 1 sees R with RDATA 0 and consumes it. The answer is decided in this cycle (a),
+       so an error of the pair judged in t+3 or earlier would have withheld it.
    * - t+4
      - Core 1 is released. Port 1 is free.
    * - t+5
@@ -876,11 +882,70 @@ The time from the last member's EXIT read handshake to the last release is limit
    * - t+6
      - Core 3 is released, the group dissolves. Lock pin of port 3 shows free from t+7.
 
+.. list-table:: Triple exit of cores 0, 1 and 2 with nothing outstanding
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - What is seen
+   * - t
+     - Member 0 hands over its EXIT read. Members 1 and 2 hand over theirs in t+1 and t+2.
+   * - t+5
+     - The voted EXIT read is presented on the group's side of port 0.
+   * - t+7
+     - The SUCCESS answer enters the voted response buffer and member 0 consumes it. The
+       answer is decided in this cycle (a).
+   * - t+8
+     - Member 0 is released, member 1 consumes the answer.
+   * - t+9
+     - Member 1 is released, member 2 consumes the answer.
+   * - t+10
+     - Member 2 is released, the group dissolves. This is 8 cycles after member 2's EXIT
+       read in its own cycle t+2.
+
 A stray EXIT read from one member of a pair makes the pair diverge, so it ends in a
 mismatch and the safe state. The safe state clears the arrival bits before the exit timer
 can expire, and the lock pins keep their value until SAFE_RELEASE. In a triple, a stray
 EXIT from one member is outvoted. Isolating that member clears its arrival bit, and the
 group returns to LOCKED if no live member has arrived.
+
+Errors against the answer
+-------------------------
+
+A SUCCESS answer is decided in the cycle in which the group's port first presents its R
+beat, to the leader in a pair or to the voted response buffer in a triple, where member 0
+sees it in the same cycle. We call this cycle a. With the members' RREADY high the beat is
+taken in a, and with nothing outstanding a is three cycles after the last member's EXIT
+read in a pair and seven cycles after it in a triple, counted in slot-0 time (a member in
+slot k hands its read over k cycles after the slot-0 cycle).
+
+An error of the group that is judged in cycle a or earlier wins over the answer. An error
+is judged in the cycle before the pins first show it. A divergence that the pair leader
+drives in cycle t is judged in t+3, so it wins for t up to a-3, and one that the checker
+drives first in its own cycle u is judged in u+1, so it wins for u up to a-1. A
+divergence that triple member k drives in its own cycle u is judged in u-k+4 and wins for
+u up to a+k-4. Every other error source wins if its pins show it in cycle a+1 or earlier.
+
+- An error whose reaction is the safe state (a pair mismatch, no majority, and every other
+  group error in `Reaction`_): the port does not present the R beat from the cycle of the
+  judgment on, so no member takes an EXIT answer. A beat presented before the judgment
+  stays presented until it is taken, as AXI requires. The group enters the safe state as
+  for any error. The safe state drops the pending EXIT read and clears the arrival bits,
+  and all members, the leader and member 0 included, stay members and are held in warm
+  reset.
+- An outvote in a full triple: the outvoted member is isolated and is not released by
+  the exit. It still sees the answer's beat in its usual cycle and may take it before its
+  isolation takes effect (no later than 3 cycles after the pins show the error), but the
+  release does not follow. The EXIT read stays answered for the other two members. They
+  take the beat in their usual cycles (a+k for slot k) and are released as usual. The
+  group dissolves at the later of their last release and the cycle the isolation takes
+  effect, so the outvoted core is a member until it is isolated. Isolation clears its
+  arrival bit.
+
+An error judged after cycle a follows `Exit tail`_. For example, if the leader of a pair
+drives a divergence in cycle a-3, the pins show ERR_MISMATCH in a+1, neither member takes
+an answer and both are held in warm reset by a+4. If it drives it in a-2, the leader takes
+the answer in a and is released in a+1, and the checker, due in a+2, is released or held.
 
 Triple voting and degrade
 =========================
@@ -920,9 +985,19 @@ of a degraded one. The pins light on the ports of every core the group had in th
 before the judgment.
 
 The reaction applies only to cores that are still members. A released core runs free and
-is neither held in warm reset nor isolated. A member that takes its answer between the
-judgment and the reaction can be released or held; the first-error record and
-GROUP_STATUS tell which.
+is neither held in warm reset nor isolated. An error judged after the answer was decided
+(after cycle a, see `Errors against the answer`_) does not withdraw it. A member due to
+take the answer between the judgment and the reaction either takes it and is released, or
+is held. The first-error record and GROUP_STATUS tell which. An outvoted member is the
+exception. It is released only if it takes the answer before the cycle after its judgment
+(member 0 before the judgment cycle itself). Otherwise it is isolated, whether or not it
+took the answer.
+
+If the last unreleased member of a full triple is outvoted after the other two were
+released, it is isolated and the group dissolves in the cycle the isolation takes effect.
+The dissolve is a group boundary (see `Shadow and active settings`_) and a completed exit
+for the heartbeat, as a last release is, and the isolated core stays held in warm reset
+until ISO_RELEASE.
 
 For example, if the slot-0 member of a full triple takes the answer in cycle t, the three
 members' answer-cycle outputs (t, t+1 and t+2) meet at the compare in t+2. A divergence of
@@ -954,7 +1029,8 @@ write it takes effect at the end of the access phase, so PENDING is set from the
 cycle. The shadow set is copied at the end of the first cycle in which PENDING is set and
 either no group exists or a group boundary occurs. PENDING reads 0 from the next cycle.
 The group boundaries are a new group's release (slot 0 leaving warm reset), an exit's last
-release and a group's entry into the safe state. Without PENDING a boundary copies nothing.
+release, the dissolve of an exit whose last member is isolated (see `Exit tail`_) and a
+group's entry into the safe state. Without PENDING a boundary copies nothing.
 For example, with no group, PENDING written in an access phase in cycle a is copied at the
 end of cycle a+1, and a write handed over in cycle a+1 or later is decided by the new set.
 
@@ -1388,8 +1464,14 @@ and the test starts when 1 is written to CST_CTRL.START.
      - 2, 3
 
 A start is refused (CST_STATUS.refused) if a test is running, if ENTRY is 6 or 7, if
-either core of the entry is a member of a group, or if either is in the running join (in
-its call mask or accepted). An accepted start clears pass, fail and refused and sets busy.
+either core of the entry is a member of a group, if either is in the running join (in
+its call mask or accepted), or if the entry compares a group's outputs in the cycle of the
+START write's access phase or in one of the two cycles after it. The last case covers the
+held compare of a degraded triple of slots 0 and 1, whose entry compares in the cycle after
+the group dissolves (see `Exit tail`_), so a START written in that cycle or in one of the
+two cycles before it is refused. Refusal rather than a deferred start keeps the self-test
+pattern away from a compare that is still judged, and software simply retries. An accepted
+start clears pass, fail and refused and sets busy.
 While the test runs, both cores run on as free cores and are left out of join snapshots.
 
 During the test both comparator inputs are taken from the first core of the entry, and a
@@ -1479,8 +1561,16 @@ and releases them staggered as after a join, with the owner's platform reset vec
 hart ID. The group stays locked throughout. The quiesce state is timed by TIMER_QUIESCE,
 so the platform must not hold the request longer than that limit. A request that is high
 while the group is in its reset or release step is acted on once the group is LOCKED.
-After a SUCCESS exit answer no group warm reset starts, and the owner's request is acted
-on once the owner is released.
+Around an exit the request is ordered against the SUCCESS answer's decision cycle a (see
+`Errors against the answer`_). A request that the frame sees in cycle a-1 or earlier starts
+the group warm reset, so the answer's R beat is never presented and the EXIT reads are
+dropped with the flush. A request seen from cycle a on is acted on once the owner is
+released, as for a free core.
+
+The owner's request keeps this role after the owner was isolated from a triple, because the
+degraded group still runs on the owner's port under the owner's hart ID. The isolated owner
+stays isolated and in warm reset throughout, and the two live members are held and
+released as above.
 
 The warm reset requests of the other members are ignored while they are members. A
 request still high when a core is released from a group (exit, or ISO_RELEASE after the
@@ -1950,12 +2040,18 @@ Contention
        snapshot.
    * - ISO_RELEASE of a core whose port carries a group
      - PSLVERR, nothing done for any named core.
-   * - An exit answer and a group error in the same cycle
-     - The error wins. No answer is given, the EXIT reads are dropped and the group
-       enters the safe state.
-   * - A group error after the SUCCESS answer, before the last release
+   * - A SUCCESS answer decided in cycle a and a group error judged in cycle a or earlier
+     - The error wins (see `Errors against the answer`_). For a safe-state error no member
+       takes the answer, the EXIT reads are dropped and the group enters the safe state.
+       An outvoted member is isolated, not released, and the other two leave.
+   * - A group error judged after cycle a, before the last release
      - Members already released stay free and keep running. The others are held in the
        safe state. The error lights all ports the group had.
+   * - An EXIT retry in the cycle after a BUSY answer's R handshake
+     - Counted. The arrival bits were cleared when the BUSY code was chosen.
+   * - The port owner's warm reset request and a SUCCESS answer decided in cycle a
+     - A request seen in a-1 or earlier wins: group warm reset, no answer. One seen from a on
+       waits for the owner's release.
    * - SAFE_RELEASE of a group not in the safe state
      - Ignored, no error.
    * - Two errors in one cycle

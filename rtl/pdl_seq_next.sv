@@ -367,6 +367,7 @@ module pdl_seq_next
       // A BUSY answer leaves the port only behind the port's earlier reads. The group is
       // shown in EXIT, with its timer running, until the port's read hold drops.
       d.exit_waiting[g] = q.exit_waiting[g] && port_seq_stat_i[owner].read_hold;
+      d.exit_rearm[g] = q.exit_waiting[g] && !port_seq_stat_i[owner].read_hold;
 
       // Member exit reads, counted in the member's own view
       arrivals = q.exit_arrived & members;
@@ -426,7 +427,8 @@ module pdl_seq_next
             lead_now = q.exit_lead[g] || core_seq_rfire_i[lead];
             // A safe request in the cycle of the last release keeps the group and takes
             // back this cycle's releases
-            if (!safe && lead_now) leaving[g] = due & core_seq_rfire_i;
+            // An outvoted member is not released, it waits for its isolation
+            if (!safe && lead_now) leaving[g] = due & core_seq_rfire_i & ~err_seq_i.hold;
             in_tail[g] = !safe;
             tail_lead[g] = lead_now;
             tail_since[g] = since_now;
@@ -435,11 +437,14 @@ module pdl_seq_next
               dissolving[g] = 1'b1;
               dissolved_members[g] = members;
             end
-          end else if (member[owner] && members[owner] && plat_seq_reset_req_i[owner]) begin
-            // Group warm reset, pending exit reads are dropped with the flush
+          end else if (((member[owner] && members[owner]) || isolated[owner]) &&
+                       plat_seq_reset_req_i[owner]) begin
+            // Group warm reset, pending exit reads are dropped with the flush. An isolated
+            // owner's request still counts, the group runs on its port under its hart ID.
             entry.state = GROUP_QUIESCE;
             arrivals = '0;
             d.exit_waiting[g] = 1'b0;
+            d.exit_rearm[g] = 1'b0;
           end else if (arrivals == members && shown_exit[owner] && !safe) begin
             exit_answer[g] = 1'b1;
             exit_busy[g] = busy;
@@ -498,6 +503,7 @@ module pdl_seq_next
         arrivals = '0;
         d.exit_success[g] = 1'b0;
         d.exit_waiting[g] = 1'b0;
+        d.exit_rearm[g] = 1'b0;
         d.exit_lead[g] = 1'b0;
         d.exit_since[g] = '0;
         d.step[g] = '0;
@@ -582,6 +588,7 @@ module pdl_seq_next
       d.rewarm[form_group] = 1'b0;
       d.exit_success[form_group] = 1'b0;
       d.exit_waiting[form_group] = 1'b0;
+      d.exit_rearm[form_group] = 1'b0;
       d.exit_lead[form_group] = 1'b0;
       d.exit_since[form_group] = '0;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
