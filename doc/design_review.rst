@@ -6,7 +6,11 @@ The plan was reviewed twice before design work (rows DR and R2), and the finishe
 was reviewed once more against its code and tests (rows R3). Each row is a case that broke
 the design, with the fix and the test or run that covers it. Rows R3-6 to R3-10 were
 found by the tests that the R3 review asked for. Rows FS were found by the fault
-simulation of the safety units (``make faultsim``).
+simulation of the safety units (``make faultsim``). Rows X come from a review of the exit
+redesign, in which an error judged in or before the cycle of a SUCCESS answer wins over it.
+That review read the changed specification and the protocol models, worked the cases below
+cycle by cycle in the specification's own cycle numbers, and ran ``make model``. It did not
+read the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -398,3 +402,71 @@ simulation of the safety units (``make faultsim``).
      - None yet. The constant bits could be left out of the sequencer's outputs and
        formed by the port, where the frame's own synthesis folds them into the read data.
      - none
+   * - X-1
+     - A pair leader holds RREADY low when the SUCCESS answer of its exit is presented in
+       cycle p and raises it in a > p, so the answer is decided in a. The leader drives a
+       divergence in a-3, judged in a. The rule lets the error win, so the port must not
+       hand the beat over in a, but AXI does not let it withdraw a beat presented since p.
+       Either AXI is broken toward a healthy leader or the leader is released although
+       the error was judged before the answer.
+     - serious
+     - fix: the decision cycle a is the first cycle in which the SUCCESS beat is presented
+       (to the leader in a pair, into the voted response buffer in a triple), and an error
+       judged after it follows the exit tail. With RREADY high nothing changes. Open.
+     - top_exit_leader_rready
+   * - X-2
+     - Full triple, member 2 outvoted by a judgment in cycle a (or a-1). Members 0 and 1
+       take the answer in a and a+1 and are released by a+2, where the group dissolves at
+       the last of their releases. The isolation of member 2 may take effect as late as
+       a+4 (its warm reset rises within 3 cycles of the pins). Between the two, core 2 is
+       neither a member, released nor isolated. The reaction then finds no member, and core
+       2 runs free with an EXIT read that is never answered. Members 0 or 1 outvoted in a
+       give the same gap before member 2's release in a+3.
+     - serious
+     - fix: the group dissolves at the later of the live members' last release and the
+       isolation taking effect, as for an outvote after the other two were released. Open.
+       The pipeline model keeps the fixed rule and shows the gap with the rule as written.
+     - top_exit_outvote_decision, make model (seq_pipeline, dissolve check)
+   * - X-3
+     - The owner's platform warm reset request is sampled high at the edge of cycle a-1,
+       so the frame sees it in a, the cycle the SUCCESS beat is handed over. The group is
+       still in EXIT in a, so a group warm reset starts, while "after a SUCCESS answer no
+       group warm reset starts". Either the members are held and restarted at the owner's
+       vector, or the leader is released in a+1 and then reset as a free core. The
+       specification gives no order.
+     - minor
+     - fix: a request seen in a or earlier is treated like an error judged there (no beat
+       is handed over, the group warm reset starts), and a request seen from a+1 waits
+       for the owner's release. Open, the contention table needs the row.
+     - make model (seq_pipeline, warm reset in the decision cycle)
+   * - X-4
+     - TIMER_EXIT at its minimum of 32. A pair's EXIT reads arrive from cycle t behind a
+       read that returns after 26 cycles, so BUSY is handed over in b = t+27 and the leader
+       retries in b+1. The group stays in EXIT, so the exit timer is not restarted, and it
+       expires in t+32 while the retry's exit runs (SUCCESS in b+4, checker due in b+6).
+       The group ends in the safe state with ERR_TIMER_EXIT, although the wait was shorter
+       than the limit and software followed its contract.
+     - minor
+     - fix: the exit timer restarts at the BUSY answer's R handshake. Open.
+     - top_exit_busy_retry_timer
+   * - X-5
+     - The specification says a BUSY answer clears the arrival bits in the cycle after it
+       is given, before its R beat can reach any member, but says in which cycle BUSY is
+       given only for SUCCESS (its handshake). If BUSY is given in the cycle of its own
+       handshake b, the clear in b+1 meets the leader's retry in b+1, and the text does
+       not say that the retry's arrival wins.
+     - minor
+     - fix: state that BUSY is given in the cycle all live members have arrived with the
+       read pending, at least one cycle before its handshake, as the pipeline model does.
+       Open.
+     - make model (seq_pipeline, retry check), top_exit_busy_retry_timer
+   * - X-6
+     - The last unreleased member of a full triple is outvoted after the other two were
+       released, and the group dissolves when the isolation takes effect. The exit tail
+       calls this a group boundary, but the firewall's list of boundaries does not, and the
+       heartbeat does not say whether it counts as a completed exit. A pending firewall
+       copy is then made in the next cycle (no group) instead of at the dissolve.
+     - minor
+     - fix: list the isolation dissolve among the firewall's boundaries and say whether it
+       restarts the heartbeat. Open.
+     - top_exit_outvote_last_member
