@@ -588,6 +588,7 @@ module pdl_frame_tb;
 `endif
   `include "top_exit_tail.svh"
   `include "top_exit_race.svh"
+  `include "top_exit_cases.svh"
   `include "top_random.svh"
 `ifndef PDL_NETLIST
   `include "top_fw_protect.svh"
@@ -623,6 +624,7 @@ module pdl_frame_tb;
 `endif
   `PDL_TEST_GROUP(exit_tail_tests)
   `PDL_TEST_GROUP(exit_race_tests)
+  `PDL_TEST_GROUP(exit_case_tests)
   `PDL_TEST_GROUP(random_tests)
 `ifndef PDL_NETLIST
   `PDL_TEST_GROUP(fw_protect_tests)

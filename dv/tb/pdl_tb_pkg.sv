@@ -100,6 +100,9 @@ package pdl_tb_pkg;
   localparam int unsigned SET_ISSUE = 2;
   localparam int unsigned SET_BURST = 3;
 
+  // OP_EXIT b[3]: after a BUSY answer, read EXIT again in the next cycle if nothing is outstanding
+  localparam int unsigned EXIT_RETRY_AT_ONCE = 8;
+
   typedef struct packed {
     op_e kind;
     logic [63:0] a;
@@ -454,8 +457,12 @@ package pdl_tb_pkg;
             remaining = 64'hE1;
             phase = 1;
           end else if (phase == 2) begin
-            if (last_answer.data[63:0] == WIN_CODE_BUSY) phase = 3;
-            else begin
+            if (last_answer.data[63:0] == WIN_CODE_BUSY) begin
+              if (op.b[3] && outstanding() == 0) begin
+                window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
+                phase = 1;
+              end else phase = 3;
+            end else begin
               next_op();
               if (op.b[2] && last_answer.data[63:0] == WIN_CODE_SUCCESS) run_program();
             end

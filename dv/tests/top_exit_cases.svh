@@ -1,0 +1,240 @@
+// Directed cases from the review of the exit redesign (design review rows X)
+
+localparam int unsigned CASE_SLOW_LATENCY = 27;
+
+// Group formed with the tail program, idle in WFI and woken by an interrupt, so that its EXIT
+// answer lands at a fixed offset from the wake-up
+task automatic case_wake(core_mask_t members, output longint unsigned wake);
+  int port;
+  int unsigned waited;
+  port = -1;
+  for (int c = NUM_CORES - 1; c >= 0; c--) if (members[c]) port = c;
+  tail_program(PROG_TEST);
+  u_irq.quiet_all();
+  if ($countones(members) == 2) form_pair(members, PROG_TEST);
+  else form_triple(members, PROG_TEST);
+  waited = 0;
+  while (waited < 4000) begin
+    bit ready;
+    ready = 1;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (members[c] && (cores[c].pc != TAIL_WFI_STEP || cores[c].outstanding() != 0)) ready = 0;
+    if (ready) break;
+    @(negedge clk);
+    waited++;
+  end
+  if (waited >= 4000) tb_error("members did not reach their WFI step");
+  cycles(8);
+  events_clear();
+  for (int c = 0; c < NUM_CORES; c++) tail_reset_rose[c].delete();
+  u_irq.drive(0, port, 1, 0.2ns);
+  waited = 0;
+  while (meip_rose[port].size() == 0 && waited < 20) begin
+    @(negedge clk);
+    waited++;
+  end
+  wake = (meip_rose[port].size() != 0) ? meip_rose[port][0] : cycle;
+  if (meip_rose[port].size() == 0) tb_error($sformatf("interrupt did not reach core %0d", port));
+endtask
+
+// Cycle of the port owner's SUCCESS handshake without any flip, as an offset from the wake-up
+task automatic case_measure(core_mask_t members, output longint signed answer_at);
+  longint unsigned wake;
+  int port;
+  port = -1;
+  for (int c = NUM_CORES - 1; c >= 0; c--) if (members[c]) port = c;
+  case_wake(members, wake);
+  wait_group(0, GROUP_NONE, 600);
+  cycles(10);
+  answer_at = longint'(tail_handshake(port)) - longint'(wake);
+  if (tail_handshake(port) == 0) tb_error("measure: the port owner took no SUCCESS answer");
+  tb_info($sformatf("measure: SUCCESS taken %0d cycles after the wake-up", answer_at));
+endtask
+
+// Full triple of cores 0 to 2. The member of slot flips its WFI output at slot-0 time a+offset,
+// where a is the SUCCESS handshake of slot 0. The voter judges it in a+offset+4, so offset -4
+// is judged in a and -3 in a+1. The member must take no answer and end isolated and held, and
+// the other two leave with SUCCESS in their usual cycles.
+task automatic test_exit_outvote(int unsigned slot, int offset);
+  core_mask_t members;
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned answer;
+  longint unsigned flip_at;
+  longint unsigned pins_at;
+  logic [31:0] value;
+  members = 4'b0111;
+  case_measure(members, answer_at);
+
+  case_wake(members, wake);
+  answer = longint'(wake) + answer_at;
+  flip_at = longint'(answer) + offset;
+  pins_at = flip_at + 5;
+  if (flip_at + slot < cycle + 2) tb_error($sformatf("flip at %0d scheduled too late", flip_at));
+  inject(slot, INJECT_WFI, flip_at + slot);
+  wait_group(0, GROUP_NONE, 600);
+  cycles(30);
+
+  for (int c = 0; c < 3; c++) begin
+    longint unsigned at;
+    longint unsigned rose;
+    logic [63:0] code;
+    int count;
+    count = race_exit_answers(c, at, code);
+    if (c == slot) begin
+      if (count != 0)
+        tb_error($sformatf("outvoted core %0d took an EXIT answer in %0d, judged in %0d", c, at,
+                           pins_at - 1));
+      if (!race_reset_rose(c, wake, rose) || rose > pins_at + 3)
+        tb_error($sformatf("outvoted core %0d not held by %0d", c, pins_at + 3));
+      if (frame_core_reset[c] !== 1'b1)
+        tb_error($sformatf("outvoted core %0d left warm reset after its group dissolved", c));
+    end else begin
+      if (count != 1 || code != WIN_CODE_SUCCESS || at != answer + c)
+        tb_error($sformatf("core %0d took %0d answers, first %0d in %0d, due SUCCESS in %0d", c,
+                           count, code, at, answer + c));
+      if (race_reset_rose(c, wake, rose))
+        tb_error($sformatf("core %0d released in %0d was put in warm reset in %0d", c, at + 1, rose));
+    end
+  end
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+  reg_expect(REG_ERR_FIRST, 32'h8000_0000 | (32'(slot) << 8) | 32'(ERR_OUTVOTE));
+  reg_expect(REG_GROUP0, 32'h0, 32'h7);
+  reg_expect(REG_ISOLATED, 32'(1 << slot), 32'hF);
+
+  // Its port carries no group any more, so the core comes back through ISO_RELEASE
+  reg_write(REG_ISO_RELEASE, 32'(1 << slot));
+  cycles(6);
+  reg_read(REG_ISOLATED, value);
+  if (value[slot]) tb_error($sformatf("ISO_RELEASE of core %0d refused after the dissolve", slot));
+endtask
+
+// Pair of cores 0 and 2 with TIMER_EXIT at its minimum. The EXIT reads wait behind a slow read,
+// are answered BUSY, and the leader reads EXIT again in the cycle after the BUSY handshake. The
+// wait is shorter than the limit, so the retried exit must complete without ERR_TIMER_EXIT.
+task automatic test_exit_busy_retry_timer();
+  longint unsigned first_read;
+  longint unsigned busy_at;
+  longint unsigned retry_at;
+  longint unsigned last_release;
+  int unsigned seen;
+  program_clear(PROG_TEST);
+  program_set(PROG_TEST, 0, OP_STATUS);
+  program_set(PROG_TEST, 1, OP_TRAFFIC, 20, TF_MIXED);
+  program_set(PROG_TEST, 2, OP_FENCE);
+  program_set(PROG_TEST, 3, OP_SET, SET_RREADY, 100);
+  program_set(PROG_TEST, 4, OP_DELAY, 40);
+  program_set(PROG_TEST, 5, OP_READ, SLOW_BASE, 0, 3);
+  program_set(PROG_TEST, 6, OP_EXIT, 0, EXIT_RETRY_AT_ONCE, TAIL_EXIT_ID);
+  program_set(PROG_TEST, 7, OP_STATUS);
+  program_set(PROG_TEST, 8, OP_FENCE);
+  port_config[0].slow_latency = CASE_SLOW_LATENCY;
+  form_pair(4'b0101, PROG_TEST);
+  reg_write(REG_TIMER_EXIT, 32'd0);
+  events_clear();
+  wait_group(0, GROUP_NONE, 2000);
+  cycles(20);
+  port_config[0].slow_latency = 400;
+
+  expect_answer(0, 1, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_BUSY);
+  expect_answer(0, 2, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_SUCCESS);
+  expect_answer(2, 1, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_BUSY);
+  expect_answer(2, 2, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_SUCCESS);
+  reg_expect(REG_ERR_STATUS, 32'h0);
+  reg_expect(REG_GROUP0, 32'h0, 32'h7);
+
+  // The case must be hit: retry in b+1, BUSY wait below the limit, whole exit above it
+  first_read = 0;
+  retry_at = 0;
+  seen = 0;
+  foreach (core_ar_taken[0][i])
+    if (window_offset(core_ar_taken[0][i].addr, WIN_OFS_EXIT)) begin
+      if (seen == 0) first_read = core_ar_taken[0][i].at;
+      else if (seen == 1) retry_at = core_ar_taken[0][i].at;
+      seen++;
+    end
+  busy_at = (cores[0].answers.size() > 1) ? cores[0].answers[1].when : 0;
+  last_release = exit_release_cycle(2);
+  tb_info($sformatf("first EXIT %0d, BUSY taken %0d, retry %0d, checker released %0d", first_read,
+                    busy_at, retry_at, last_release));
+  if (seen != 2 || retry_at != busy_at + 1)
+    tb_error($sformatf("case not hit: %0d EXIT reads, retry in %0d after BUSY in %0d", seen,
+                       retry_at, busy_at));
+  if (busy_at - first_read >= 32 || last_release - first_read < 33)
+    tb_error($sformatf("case not hit: BUSY wait %0d, whole exit %0d cycles", busy_at - first_read,
+                       last_release - first_read));
+endtask
+
+// Pair of cores 0 and 2. The leader holds RREADY low when its SUCCESS answer is first presented
+// (cycle p) and takes it about five cycles later. A leader divergence judged between p and the
+// handshake comes after the answer was decided in p, so the beat stays presented and the leader
+// takes it, while the checker is released or held. Once presented, the beat must stay until
+// its handshake or a warm reset of the leader.
+task automatic test_exit_leader_rready();
+  core_mask_t members;
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned present_at;
+  longint unsigned flip_at;
+  longint unsigned took_at;
+  logic [63:0] code;
+  bit presented;
+  members = 4'b0101;
+  case_measure(members, answer_at);
+
+  case_wake(members, wake);
+  present_at = longint'(wake) + answer_at;
+  fork
+    begin
+      // Same RREADY on both members, the checker two cycles behind
+      while (cycle < present_at - 2) @(negedge clk);
+      cores[0].rready_percent = 0;
+      cycles(2);
+      cores[2].rready_percent = 0;
+      cycles(3);
+      cores[0].rready_percent = 100;
+      cycles(2);
+      cores[2].rready_percent = 100;
+    end
+    begin
+      // Presented beat held until taken or reset
+      presented = 0;
+      for (int i = 0; i < 40; i++) begin
+        @(posedge clk);
+        #0.1ns;
+        if (frame_core_rsp[0].r_valid && frame_core_rsp[0].r.id == TAIL_EXIT_ID) presented = 1;
+        else if (presented && frame_core_reset[0] !== 1'b1)
+          tb_error($sformatf("EXIT answer withdrawn from core 0 in %0d before its handshake", cycle));
+        if (presented && core_frame_req[0].r_ready) presented = 0;
+      end
+    end
+  join_none
+  flip_at = present_at - 1;
+  inject(0, INJECT_WFI, flip_at);
+
+  // The checker, due after the judgment, is released or held in the safe state
+  for (int i = 0; i < 600 && !(model.group_state[0] inside {GROUP_NONE, GROUP_SAFE}); i++)
+    @(negedge clk);
+  cycles(40);
+
+  if (race_exit_answers(0, took_at, code) != 1 || code != WIN_CODE_SUCCESS)
+    tb_error("leader took no SUCCESS answer that was presented before the judgment");
+  else if (took_at <= present_at)
+    tb_error($sformatf("case not hit: leader took the answer in %0d, presented in %0d", took_at,
+                       present_at));
+  else if (took_at < flip_at + 3)
+    tb_error($sformatf("case not hit: handshake %0d before the judgment %0d", took_at, flip_at + 3));
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_MISMATCH));
+endtask
+
+task automatic exit_case_tests(string name, output bit found);
+  found = 1;
+  case (name)
+    "top_exit_outvote_decision_slot0": test_exit_outvote(0, -4);
+    "top_exit_outvote_decision_slot2": test_exit_outvote(2, -4);
+    "top_exit_outvote_last_member": test_exit_outvote(2, -3);
+    "top_exit_busy_retry_timer": test_exit_busy_retry_timer();
+    "top_exit_leader_rready": test_exit_leader_rready();
+    default: found = 0;
+  endcase
+endtask
