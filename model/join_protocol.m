@@ -425,9 +425,11 @@ begin
       if all_bits & port[p].op = OP_EXIT & port[p].seen & port[p].answer = ANS_NONE &
          port[p].source = group_source(g) then
         if busy then
-          -- the group stays in EXIT until the answer has left the port
+          -- the arrival bits clear as BUSY is given, and the group stays in EXIT until the
+          -- answer has left the port
           answer(p, ANS_BUSY);
           groups[g].waiting := true;
+          for c : core_t do groups[g].exit_bit[c] := false; endfor;
         else
           assert groups[g].software = GS_EXITING "exit granted without the members' consent";
           answer(p, ANS_SUCCESS);
@@ -610,9 +612,17 @@ ruleset g : group_t do
 end;
 
 -- answers reach whoever issued the access
+-- a SUCCESS answer is decided when it is handed over, so a judged divergence whose reaction
+-- is the safe state holds it back
+function success_held(p : core_t) : boolean;
+begin
+  return port[p].answer = ANS_SUCCESS & divergence.active & divergence.judged &
+         !divergence.outvote & !divergence.gone & port[p].source = group_source(divergence.group);
+end;
+
 ruleset p : core_t do
   rule "answer handed over"
-    port[p].answer != ANS_NONE
+    port[p].answer != ANS_NONE & !success_held(p)
   ==>
   var a : answer_t;
   var o : op_t;
@@ -642,11 +652,13 @@ ruleset p : core_t do
             assert groups[g].tail "success without a tail";
             groups[g].software := GS_DONE;
           elsif a = ANS_BUSY then
-            -- the arrival bits clear and the group returns to LOCKED once BUSY has left
+            -- the group returns to LOCKED once BUSY has left, unless an EXIT arrived during
+            -- the wait (a stray one, as no member can retry before)
             assert groups[g].waiting & groups[g].state = G_EXIT "BUSY left a group that was not waiting";
-            for c : core_t do groups[g].exit_bit[c] := false; endfor;
             groups[g].waiting := false;
-            groups[g].state := G_LOCKED;
+            if forall c : core_t do !groups[g].exit_bit[c] endforall then
+              groups[g].state := G_LOCKED;
+            endif;
             if groups[g].software = GS_EXITING then groups[g].software := GS_RUN; endif;
           endif;
         endif;
@@ -691,7 +703,8 @@ ruleset g : group_t; c : core_t do
 
   rule "member consumes the exit answer"
     groups[g].state != G_NONE & groups[g].software = GS_DONE & groups[g].tail & groups[g].members[c] &
-    groups[g].state = G_EXIT
+    groups[g].state = G_EXIT &
+    !(divergence.active & divergence.judged & divergence.outvote & divergence.group = g & c = faulty)
   ==>
   begin
     release_member(g, c);
@@ -968,6 +981,9 @@ invariant "a divergence is dropped only once judged"
 
 invariant "an owed divergence keeps its group until judged"
   (divergence.active & !divergence.gone) -> groups[divergence.group].state != G_NONE;
+
+invariant "no core is left a member without its group"
+  forall c : core_t do software[c] = SW_MEMBER -> member[c] endforall;
 
 invariant "a group in the safe state holds every member it has not released"
   forall g : group_t do

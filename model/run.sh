@@ -13,30 +13,54 @@ if ! command -v rumur > /dev/null; then
     { apt-get update > /dev/null 2>&1 && apt-get install -y rumur >> "$build/install.log" 2>&1; }
 fi
 
-# Each model is split on one choice of its environment, one value per run, and its covers
-# count over all its runs
-runs="join_protocol:FAULTY:0 join_protocol:FAULTY:1 join_protocol:FAULTY:2 join_protocol:FAULTY:3
-      seq_pipeline:OPEN_SIZE:2 seq_pipeline:OPEN_SIZE:3"
+# Each model is split on choices of its environment, one value each per run, and its covers
+# count over all its runs. NAME=VALUE sets the constants NAME_FIRST and NAME_LAST, or NAME.
+# The longest parts come first, so that MODEL_JOBS parallel runs finish together.
+runs="seq_pipeline:OPEN_SIZE=3,VERDICT=1,CST_STARTS=0,STRAY_ACCESSES=0
+      seq_pipeline:OPEN_SIZE=3,VERDICT=2,CST_STARTS=0,STRAY_ACCESSES=0
+      seq_pipeline:OPEN_SIZE=2,VERDICT=1,CST_STARTS=0
+      seq_pipeline:OPEN_SIZE=3,VERDICT=1,CST_STARTS=1,PLATFORM_RESETS=0,STRAY_ACCESSES=0
+      seq_pipeline:OPEN_SIZE=3,VERDICT=2,CST_STARTS=1,PLATFORM_RESETS=0,STRAY_ACCESSES=0
+      seq_pipeline:OPEN_SIZE=2,VERDICT=1,CST_STARTS=1,PLATFORM_RESETS=0,STRAY_ACCESSES=0
+      join_protocol:FAULTY=0 join_protocol:FAULTY=1 join_protocol:FAULTY=2 join_protocol:FAULTY=3"
 
-failed=0
-passed=0
-for run in $runs; do
-  IFS=: read -r model name value <<< "$run"
-  case_name="$model.$(echo "$name" | tr 'A-Z_' 'a-z-')-$value"
+runs=${MODEL_RUNS:-$runs}
+
+jobs=${MODEL_JOBS:-1}
+rm -f "$build"/join_protocol.*.log "$build"/seq_pipeline.*.log "$build"/*.result
+
+# One part: build, run and judge, with its verdict line left in a result file
+run_part() {
+  local run=$1 model choices case_name source log set_ok choice name value start status
+  local seconds processor states errors missed only_covers verdict
+  model=${run%%:*}
+  choices=${run#*:}
+  case_name="$model.$(echo "$choices" | tr 'A-Z_,=' 'a-z-.-')"
   source="$build/$case_name.m"
   log="$build/$case_name.log"
   rm -f "$log"
 
-  sed -e "s/^  ${name}_FIRST : .*;/  ${name}_FIRST : $value;/" \
-    -e "s/^  ${name}_LAST : .*;/  ${name}_LAST : $value;/" "$here/$model.m" > "$source"
-  if [ "$(grep -c "^  ${name}_\(FIRST\|LAST\) : $value;" "$source")" -ne 2 ] ||
+  cp "$here/$model.m" "$source"
+  set_ok=true
+  for choice in ${choices//,/ }; do
+    name=${choice%%=*}
+    value=${choice#*=}
+    if grep -q "^  ${name}_FIRST : " "$source"; then
+      sed -i -e "s/^  ${name}_FIRST : .*;/  ${name}_FIRST : $value;/" \
+        -e "s/^  ${name}_LAST : .*;/  ${name}_LAST : $value;/" "$source"
+      [ "$(grep -c "^  ${name}_\(FIRST\|LAST\) : $value;" "$source")" -eq 2 ] || set_ok=false
+    else
+      sed -i -e "s/^  ${name} : .*;/  ${name} : $value;/" "$source"
+      [ "$(grep -c "^  ${name} : $value;" "$source")" -eq 1 ] || set_ok=false
+    fi
+  done
+  if ! $set_ok ||
     ! rumur --threads "$threads" --deadlock-detection stuck "$source" \
       --output "$build/$case_name.c" > "$build/$case_name.build.log" 2>&1 ||
     ! cc -O2 -mcx16 -o "$build/$case_name" "$build/$case_name.c" -lpthread \
       >> "$build/$case_name.build.log" 2>&1; then
-    echo "$case_name: build error, see $build/$case_name.build.log"
-    failed=$((failed + 1))
-    continue
+    echo "$case_name: build error, see $build/$case_name.build.log" > "$build/$case_name.result"
+    return
   fi
 
   # The limit is on processor time, so a loaded machine does not cut a run short
@@ -45,7 +69,7 @@ for run in $runs; do
   TIMEFORMAT=%U
   { time (
     ulimit -t "$limit"
-    timeout $((limit * 4)) "$build/$case_name" > "$log" 2>&1
+    timeout $((limit * 10)) "$build/$case_name" > "$log" 2>&1
   ); } 2> "$build/$case_name.time" || status=$?
   seconds=$(($(date +%s) - start))
   processor=$(grep -E '^[0-9.]+$' "$build/$case_name.time" | tail -1 || true)
@@ -69,8 +93,27 @@ for run in $runs; do
     verdict="no state count in $log"
   fi
   echo "$case_name: $verdict (${states:-no count}, ${processor:-unknown} s processor, $seconds s wall," \
-    "threads $threads)"
-  if [ "$verdict" = pass ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+    "threads $threads)" > "$build/$case_name.result"
+}
+
+# Parts run MODEL_JOBS at a time, each under its own processor-time limit
+for run in $runs; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
+  run_part "$run" &
+done
+wait
+
+failed=0
+passed=0
+for run in $runs; do
+  case_name="${run%%:*}.$(echo "${run#*:}" | tr 'A-Z_,=' 'a-z-.-')"
+  if [ -f "$build/$case_name.result" ]; then
+    cat "$build/$case_name.result"
+    if grep -q ": pass (" "$build/$case_name.result"; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  else
+    echo "$case_name: no result"
+    failed=$((failed + 1))
+  fi
 done
 
 # Every cover of a model must be hit in one of its runs

@@ -7,6 +7,17 @@ const
   -- make model checks one APB join size per run
   OPEN_SIZE_FIRST : 2;
   OPEN_SIZE_LAST : 3;
+  -- and one kind of judged error per run: 1 safe state, 2 outvote
+  VERDICT_FIRST : 1;
+  VERDICT_LAST : 2;
+  -- a judged error's reaction lands at the edge of the judgment cycle or up to this many
+  -- cycles later
+  REACT_LAST : 3;
+  -- comparator self-test starts, platform warm resets and stray window accesses per run,
+  -- also chosen per run by make model
+  CST_STARTS : 1;
+  PLATFORM_RESETS : 1;
+  STRAY_ACCESSES : 1;
 
 type
   core_t : 0..NUM_CORES-1;
@@ -26,6 +37,8 @@ type
   beat_t : enum { R_NONE, R_STALE, R_ANSWER };
   answer_t : enum { A_NONE, A_REJECT, A_SUCCESS, A_BUSY, A_OKAY, A_SLVERR };
   output_t : enum { O_NONE, O_OWED, O_FREE };
+  verdict_t : enum { V_NONE, V_SAFE, V_OUTVOTE };
+  age_t : 0..REACT_LAST;
 
   core_mask_t : array[core_t] of boolean;
   entry_mask_t : array[entry_t] of boolean;
@@ -37,6 +50,7 @@ type
     port : core_t;
     formed : core_mask_t;
     exit_success : boolean;
+    exit_given : boolean;
     exit_waiting : boolean;
     exit_lead : boolean;
     exit_since : since_t;
@@ -84,6 +98,7 @@ var
   window_group : array[core_t] of boolean;
   busy : core_mask_t;
   exit_view : core_mask_t;
+  exit_view_q : core_mask_t;
   platform_reset : core_mask_t;
   apb : op_t;
   join_expire : boolean;
@@ -99,17 +114,30 @@ var
   finishing : core_mask_t;
   local_r : core_mask_t;
   local_read : core_mask_t;
+  local_success : core_mask_t;
   beat_now : array[core_t] of beat_t;
   beats : array[core_t] of array[0..1] of beat_t;
+
+  -- a judged group error waiting for its reaction
+  verdict : verdict_t;
+  verdict_group : group_t;
+  verdict_core : core_t;
+  verdict_age : age_t;
+
+  -- comparator self-test, one start per run
+  cst_request : entry_mask_t;
+  cst_on : boolean;
+  cst_entry : entry_t;
+  cst_left : 0..CST_STARTS;
 
   -- one event besides window accesses per cycle
   event_used : boolean;
 
   -- environment budget
   faults_left : 0..1;
-  resets_left : 0..1;
+  resets_left : 0..PLATFORM_RESETS;
   joins_left : 0..1;
-  accesses_left : 0..1;
+  accesses_left : 0..STRAY_ACCESSES;
 
   -- ghosts
   rank : array[core_t] of rank_t;
@@ -166,6 +194,22 @@ begin
   return NUM_GROUPS;
 end;
 
+-- an outvoted member whose isolation has not landed yet
+function outvote_pending(c : core_t) : boolean;
+begin
+  return verdict = V_OUTVOTE & verdict_core = c;
+end;
+
+-- a SUCCESS beat leaves only from a group in EXIT with no safe-state error judged
+function success_may_leave(p : core_t) : boolean;
+var g : 0..NUM_GROUPS;
+begin
+  g := carrier(p);
+  if g = NUM_GROUPS then return false; endif;
+  return groups[g].state = G_EXIT & groups[g].exit_success & !control[p].flush &
+         !(verdict = V_SAFE & verdict_group = g);
+end;
+
 function op_size(o : op_t) : size_t;
 begin
   if o = OP_REQ3 then return 3; else return 2; endif;
@@ -178,6 +222,7 @@ begin
   undefine e.size;
   undefine e.port;
   e.exit_success := false;
+  e.exit_given := false;
   e.exit_waiting := false;
   e.exit_lead := false;
   e.exit_since := 0;
@@ -336,6 +381,8 @@ begin
     window_group[c] := false;
     busy[c] := false;
     exit_view[c] := false;
+    exit_view_q[c] := false;
+    local_success[c] := false;
     platform_reset[c] := false;
     isolate[c] := false;
     iso_release[c] := false;
@@ -353,9 +400,16 @@ begin
     driven[c][0] := O_FREE;
     driven[c][1] := O_FREE;
   endfor;
-  for e : entry_t do tail_compare[e] := false; endfor;
+  for e : entry_t do tail_compare[e] := false; cst_request[e] := false; endfor;
   undefine tail_group;
   safe_seen := false;
+  verdict := V_NONE;
+  undefine verdict_group;
+  undefine verdict_core;
+  verdict_age := 0;
+  cst_on := false;
+  undefine cst_entry;
+  cst_left := CST_STARTS;
   for g : group_t do
     undefine groups[g];
     clear_group(groups[g]);
@@ -370,9 +424,9 @@ begin
   join_expire := false;
   event_used := false;
   faults_left := 1;
-  resets_left := 1;
+  resets_left := PLATFORM_RESETS;
   joins_left := 1;
-  accesses_left := 1;
+  accesses_left := STRAY_ACCESSES;
   undefine next_rank;
   decode();
 end;
@@ -419,13 +473,16 @@ ruleset p : core_t do
 
   -- a local read answer leaves only once the port has no read at the interconnect, a
   -- local write answer once it has no write there
+  -- a judged safe-state error holds a SUCCESS beat back from the judgment cycle on
   rule "source takes the local answer"
-    !event_used & local_r[p] & beat_now[p] = R_NONE & !(busy[p] & reads[p] = local_read[p])
+    !event_used & local_r[p] & beat_now[p] = R_NONE & !(busy[p] & reads[p] = local_read[p]) &
+    (local_success[p] -> success_may_leave(p))
   ==>
   begin
     event_used := true;
     local_r[p] := false;
     local_read[p] := false;
+    local_success[p] := false;
     beat_now[p] := R_ANSWER;
   end;
 
@@ -454,13 +511,18 @@ ruleset p : core_t do
     platform_reset[p] := false;
   end;
 
-  rule "voter names a member"
-    !event_used & member[p] & faults_left > 0 & groups[group_id[p]].size = 3
+  rule "voter judges an outvote"
+    !event_used & member[p] & faults_left > 0 & groups[group_id[p]].size = 3 &
+    VERDICT_FIRST <= 2 & VERDICT_LAST >= 2 &
+    (groups[group_id[p]].state = G_LOCKED | groups[group_id[p]].state = G_EXIT)
   ==>
   begin
     event_used := true;
     faults_left := faults_left - 1;
-    isolate[p] := true;
+    verdict := V_OUTVOTE;
+    verdict_group := group_id[p];
+    verdict_core := p;
+    verdict_age := 0;
   end;
 
   rule "APB ISO_RELEASE"
@@ -482,6 +544,18 @@ ruleset n : OPEN_SIZE_FIRST..OPEN_SIZE_LAST do
   end;
 end;
 
+-- a refused start leaves no trace in the model, and a started test outlasts the run
+ruleset e : entry_t do
+  rule "APB starts a comparator self-test"
+    !event_used & cst_left > 0 & !cst_on
+  ==>
+  begin
+    event_used := true;
+    cst_left := cst_left - 1;
+    cst_request[e] := true;
+  end;
+end;
+
 rule "observer: join timer expires"
   !event_used & join_state != J_IDLE & !join_expire
 ==>
@@ -491,13 +565,18 @@ begin
 end;
 
 ruleset g : group_t do
-  rule "error reaction: safe state"
-    !event_used & groups[g].state != G_NONE & groups[g].state != G_SAFE & faults_left > 0
+  -- a mismatch, no majority, timer or any other error whose reaction is the safe state
+  rule "error judged: safe state"
+    !event_used & groups[g].state != G_NONE & groups[g].state != G_SAFE & faults_left > 0 &
+    VERDICT_FIRST <= 1
   ==>
   begin
     event_used := true;
     faults_left := faults_left - 1;
-    safe[g] := true;
+    verdict := V_SAFE;
+    verdict_group := g;
+    undefine verdict_core;
+    verdict_age := 0;
     safe_seen := true;
   end;
 
@@ -512,8 +591,10 @@ end;
 
 -- the clock edge
 
+-- the reaction to a judged error lands at one of the edges its bound allows
+ruleset land : boolean do
 rule "clock"
-  true
+  (land -> verdict != V_NONE) & (verdict != V_NONE & verdict_age = REACT_LAST -> land)
 ==>
 var q_member : core_mask_t;
 var q_isolated : core_mask_t;
@@ -575,7 +656,28 @@ var staying : core_mask_t;
 var new_tail : entry_mask_t;
 var a : core_t;
 var b : core_t;
+var owner_reset : boolean;
+var given_now : boolean;
+var decided : boolean;
+var lead_mask : core_mask_t;
+var fresh_exit : core_mask_t;
+var cst_refused : entry_mask_t;
 begin
+  -- reaction to the judged error, if it lands at this edge
+  if land then
+    if verdict = V_SAFE then safe[verdict_group] := true; endif;
+    if verdict = V_OUTVOTE then isolate[verdict_core] := true; endif;
+  endif;
+
+  -- an entry under comparator self-test compares no group
+  if cst_on then
+    assert !compare_enable(cst_entry) "a compare entry under self-test is enabled";
+  endif;
+  for e : entry_t do
+    cst_refused[e] := compare_enable(e) | member[entry_first(e)] | member[entry_second(e)] |
+                      call[entry_first(e)] | call[entry_second(e)] |
+                      accepted[entry_first(e)] | accepted[entry_second(e)];
+  endfor;
   -- compare of this cycle: every locked output of a member, never a free core's
   for e : entry_t do
     if compare_enable(e) then
@@ -597,8 +699,9 @@ begin
   endfor;
   for c : core_t do
     outputs[c] := output_now(c);
-    -- the outputs before a group warm reset or a reaction are not owed
-    if !safe_seen & !isolated[c] & output_compared(c) = O_OWED &
+    -- the outputs before a group warm reset or a reaction are not owed, nor those of a member
+    -- already judged outvoted
+    if !safe_seen & !isolated[c] & !outvote_pending(c) & output_compared(c) = O_OWED &
        !(member[c] & groups[group_id[c]].state != G_LOCKED & groups[group_id[c]].state != G_EXIT) then
       assert exists e : entry_t do in_entry(e, c) & compare_enable(e) endexists
         "a member's output up to its answer cycle is not compared";
@@ -616,10 +719,13 @@ begin
   endfor;
 
   -- member views of R: slot s sees the port's handshake s cycles late
+  -- an outvoted member is shown no R beat from the cycle after its judgment, member 0
+  -- none from the judgment cycle itself
   for c : core_t do
     rfire[c] := false;
     if member[c] then
-      rfire[c] := view(groups[group_id[c]].port, slot[c]) != R_NONE;
+      rfire[c] := view(groups[group_id[c]].port, slot[c]) != R_NONE &
+                  !(outvote_pending(c) & (verdict_age >= 1 | slot[c] = 0));
     endif;
   endfor;
 
@@ -655,7 +761,8 @@ begin
   endfor;
 
   for c : core_t do
-    eligible[c] := free_core[c] & !untested[c] & !released[c] & !platform_reset[c] & !held[c];
+    eligible[c] := free_core[c] & !untested[c] & !released[c] & !platform_reset[c] & !held[c] &
+                   !(cst_on & in_entry(cst_entry, c));
   endfor;
   group_count := 0;
   triple_exists := false;
@@ -813,10 +920,13 @@ begin
     group_busy := entry.state != G_NONE & busy[owner];
     group_safe := safe[g] & entry.state != G_NONE & entry.state != G_SAFE;
 
+    decided := false;
     for c : core_t do
       arrivals[c] := exit_arrived[c] & members[c];
+      fresh_exit[c] := false;
       if !entry.exit_success & (entry.state = G_RELEASE | entry.state = G_LOCKED | entry.state = G_EXIT) then
-        arrivals[c] := arrivals[c] | (exit_view[c] & members[c]);
+        arrivals[c] := arrivals[c] | (exit_view_q[c] & members[c]);
+        fresh_exit[c] := exit_view_q[c] & members[c] & !exit_arrived[c] & !group_safe;
       endif;
       if isolate[c] & members[c] & !q_released[c] then
         members[c] := false;
@@ -846,8 +956,17 @@ begin
         entry.step := entry.step + 1;
       endif;
     case G_LOCKED, G_EXIT:
-      if q_groups[g].exit_success then
-        lead := lowest(members);
+      -- the owner's request resets the group also after the owner was isolated, and it wins
+      -- over a SUCCESS answer until the answer's beat has been handed over
+      owner_reset := platform_reset[owner] & !q_released[owner] & (members[owner] | isolated[owner]);
+      given_now := q_groups[g].exit_given | (q_groups[g].exit_success & beat_now[owner] = R_ANSWER);
+      if q_groups[g].exit_success & (given_now | !owner_reset) then
+        entry.exit_given := given_now;
+        -- members 1 and 2 take the answer as usual when another member is outvoted
+        for c : core_t do
+          lead_mask[c] := members[c] & !(outvote_pending(c) & !q_released[c]);
+        endfor;
+        lead := lowest(lead_mask);
         lead_slot := slot_in(q_groups[g].formed, entry.size, lead);
         lead_now := q_groups[g].exit_lead | rfire[lead];
         if q_groups[g].exit_lead then since_now := q_groups[g].exit_since; else since_now := 0; endif;
@@ -891,29 +1010,38 @@ begin
             endif;
           endfor;
         endif;
+        -- the group dissolves at its last release, or when its last unreleased member is
+        -- isolated, and leaves no member behind
         if (forall c : core_t do members[c] -> released[c] endforall) & !group_safe then
           for c : core_t do
+            assert !(members[c] & !released[c]) "a member is left behind by the dissolve";
             arrivals[c] := false;
             if q_groups[g].formed[c] then released[c] := false; endif;
           endfor;
           clear_group(entry);
         endif;
-      elsif member[owner] & members[owner] & platform_reset[owner] then
+      elsif owner_reset then
         entry.state := G_QUIESCE;
         entry.exit_waiting := false;
+        entry.exit_success := false;
+        entry.exit_given := false;
+        entry.exit_lead := false;
+        entry.exit_since := 0;
         for c : core_t do arrivals[c] := false; endfor;
       elsif q_groups[g].exit_waiting then
         -- BUSY waits at the port behind its reads, the group stays in EXIT until the
-        -- cycle after the answer's handshake
+        -- cycle after the answer's handshake and is then shown LOCKED for one cycle, so a
+        -- retry that has already arrived starts the exit timer afresh
         read_hold := local_r[owner] | beat_now[owner] = R_ANSWER;
         if !read_hold then
           entry.exit_waiting := false;
-          if none(arrivals) then entry.state := G_LOCKED; else entry.state := G_EXIT; endif;
+          entry.state := G_LOCKED;
         else
           entry.state := G_EXIT;
         endif;
       elsif (forall c : core_t do arrivals[c] = members[c] endforall) & shown_exit[owner] & !group_safe then
         assert window_group[owner] "group answer to a core's own access";
+        decided := true;
         if !group_busy then
           if entry.size = 2 then
             assert !accepts_now[owner] "pair port open in the cycle its exit is granted";
@@ -961,6 +1089,7 @@ begin
       entry.members := members;
       for c : core_t do arrivals[c] := false; endfor;
       entry.exit_success := false;
+      entry.exit_given := false;
       entry.exit_waiting := false;
       entry.exit_lead := false;
       entry.exit_since := 0;
@@ -977,6 +1106,14 @@ begin
     for c : core_t do
       if q_groups[g].members[c] then exit_arrived[c] := arrivals[c]; endif;
       if members[c] then exit_arrived[c] := arrivals[c]; endif;
+    endfor;
+
+    -- every EXIT read a member hands over outside the tail is counted, also a retry in the
+    -- cycle after a BUSY answer's handshake
+    for c : core_t do
+      if fresh_exit[c] & !decided & members[c] & (entry.state = G_LOCKED | entry.state = G_EXIT) then
+        assert exit_arrived[c] "an EXIT read handed over is not counted";
+      endif;
     endfor;
     groups[g] := entry;
   endfor;
@@ -1038,6 +1175,7 @@ begin
       assert !control[p].flush & !control[p].clear_read "answer to a port that is dropping its access";
       if window[p] = OP_JOIN then assert answer[p] = A_REJECT "JOIN answered other than reject"; endif;
       local_read[p] := window[p] = OP_JOIN | window[p] = OP_EXIT;
+      local_success[p] := answer[p] = A_SUCCESS;
       window[p] := OP_NONE;
       window_group[p] := false;
       local_r[p] := true;
@@ -1045,7 +1183,7 @@ begin
       window[p] := OP_NONE;
       window_group[p] := false;
     endif;
-    if control[p].flush then local_r[p] := false; local_read[p] := false; endif;
+    if control[p].flush then local_r[p] := false; local_read[p] := false; local_success[p] := false; endif;
   endfor;
 
   for p : core_t do
@@ -1063,8 +1201,9 @@ begin
     beat_now[p] := R_NONE;
   endfor;
 
-  -- pulses end with the edge
+  -- pulses end with the edge, and the EXIT handshakes reach the sequencer through a register
   for c : core_t do
+    exit_view_q[c] := exit_view[c] & member[c];
     exit_view[c] := false;
     isolate[c] := false;
     iso_release[c] := false;
@@ -1079,12 +1218,41 @@ begin
 
   tail_compare := new_tail;
   if none_entry(new_tail) then undefine tail_group; endif;
+
+  -- the judged error waits for its reaction, which finds nothing once its group or member
+  -- is gone
+  if land then
+    verdict := V_NONE;
+  elsif verdict != V_NONE then
+    verdict_age := verdict_age + 1;
+    if verdict = V_SAFE & groups[verdict_group].state = G_NONE then verdict := V_NONE; endif;
+    if verdict = V_OUTVOTE & !member[verdict_core] then verdict := V_NONE; endif;
+  endif;
+  if verdict = V_NONE then
+    undefine verdict_group;
+    undefine verdict_core;
+    verdict_age := 0;
+  endif;
   for c : core_t do
     driven[c][1] := driven[c][0];
     driven[c][0] := outputs[c];
   endfor;
 
   decode();
+
+  -- a self-test start is refused while its entry compares a group in the write's cycle or
+  -- the next, and while a core of it is a member or in the running join
+  for e : entry_t do
+    if cst_request[e] then
+      if !(cst_refused[e] | compare_enable(e) |
+           call[entry_first(e)] | call[entry_second(e)] | accepted[entry_first(e)] |
+           accepted[entry_second(e)] | snapshot[entry_first(e)] | snapshot[entry_second(e)]) then
+        cst_on := true;
+        cst_entry := e;
+      endif;
+    endif;
+    cst_request[e] := false;
+  endfor;
 
   -- a BUSY answer that waits keeps its group in EXIT and its cores out of any join
   for g : group_t do
@@ -1113,6 +1281,7 @@ begin
       "two groups on one port";
   endfor;
 end;
+end;
 
 -- situations the run must reach
 cover "barrier open with a held arrival"
@@ -1137,3 +1306,19 @@ cover "held slot-1 compare in a full triple's exit tail"
   (exists e : entry_t do tail_compare[e] endexists) & groups[tail_group].state != G_NONE;
 cover "held compare after a degraded triple dissolved"
   (exists e : entry_t do tail_compare[e] endexists) & groups[tail_group].state = G_NONE;
+cover "safe-state error judged while a SUCCESS beat waits"
+  verdict = V_SAFE & exists p : core_t do local_success[p] & carrier(p) = verdict_group endexists;
+cover "outvote judged while a SUCCESS beat waits"
+  verdict = V_OUTVOTE & exists p : core_t do local_success[p] & carrier(p) = verdict_group endexists;
+cover "outvoted member left with the others released"
+  verdict = V_OUTVOTE & groups[verdict_group].state != G_NONE & groups[verdict_group].exit_given &
+  forall c : core_t do (groups[verdict_group].members[c] & c != verdict_core) -> released[c] endforall;
+cover "group warm reset by an isolated owner"
+  exists g : group_t do groups[g].state = G_QUIESCE & isolated[groups[g].port] endexists;
+cover "EXIT retry in the cycle after a BUSY handshake reaches the sequencer"
+  exists c : core_t do
+    exit_view_q[c] & member[c] & slot[c] = 0 & !groups[group_id[c]].exit_success &
+    beats[groups[group_id[c]].port][1] = R_ANSWER
+  endexists;
+cover "comparator self-test running"
+  cst_on;
