@@ -100,8 +100,10 @@ package pdl_tb_pkg;
   localparam int unsigned SET_ISSUE = 2;
   localparam int unsigned SET_BURST = 3;
 
-  // OP_EXIT b[3]: after a BUSY answer, read EXIT again in the next cycle if nothing is outstanding
+  // OP_EXIT b[3]: after a BUSY answer, read EXIT again in the next cycle if nothing is
+  // outstanding; b[4]: a write presented d cycles after the first EXIT read is issued
   localparam int unsigned EXIT_RETRY_AT_ONCE = 8;
+  localparam int unsigned EXIT_LATE_WRITE = 16;
 
   typedef struct packed {
     op_e kind;
@@ -454,6 +456,10 @@ package pdl_tb_pkg;
             window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
             if (remaining != 64'hE1 && op.b[0]) push_read(make_ax(data_address(), 1, 2, 4), TAG_NONE);
             if (remaining != 64'hE1 && op.b[1]) random_write_now();
+            if (remaining != 64'hE1 && op.b[4]) begin
+              random_write_now();
+              aw_queue[aw_queue.size() - 1].not_before = local_cycle + op.d;
+            end
             remaining = 64'hE1;
             phase = 1;
           end else if (phase == 2) begin

@@ -53,8 +53,9 @@ endtask
 
 // Full triple of cores 0 to 2. The member of slot flips its WFI output at slot-0 time a+offset,
 // where a is the SUCCESS handshake of slot 0. The voter judges it in a+offset+4, so offset -4
-// is judged in a and -3 in a+1. The member must take no answer and end isolated and held, and
-// the other two leave with SUCCESS in their usual cycles.
+// is judged in a and -3 in a+1. The member may still take its answer in its usual cycle but
+// is never released: it ends isolated and held, and the other two leave with SUCCESS in their
+// usual cycles.
 task automatic test_exit_outvote(int unsigned slot, int offset);
   core_mask_t members;
   longint signed answer_at;
@@ -82,9 +83,9 @@ task automatic test_exit_outvote(int unsigned slot, int offset);
     int count;
     count = race_exit_answers(c, at, code);
     if (c == slot) begin
-      if (count != 0)
-        tb_error($sformatf("outvoted core %0d took an EXIT answer in %0d, judged in %0d", c, at,
-                           pins_at - 1));
+      if (count > 1 || (count == 1 && at != answer + c))
+        tb_error($sformatf("outvoted core %0d took %0d EXIT answers, first in %0d, due in %0d", c,
+                           count, at, answer + c));
       if (!race_reset_rose(c, wake, rose) || rose > pins_at + 3)
         tb_error($sformatf("outvoted core %0d not held by %0d", c, pins_at + 3));
       if (frame_core_reset[c] !== 1'b1)
@@ -227,6 +228,97 @@ task automatic test_exit_leader_rready();
   reg_expect(REG_ERR_STATUS, 32'(1 << ERR_MISMATCH));
 endtask
 
+// Pair of cores 0 and 2. The owner's platform warm reset request is raised at offset d from the
+// SUCCESS handshake a, for d from -2 to 1. Each run must end one way or the other: the group warm
+// reset wins (neither member takes an answer and the checker is held), or the exit wins (both
+// take SUCCESS in their cycles and the checker is never held). Once the exit wins at some
+// offset, it must win at every later one.
+task automatic test_exit_owner_reset();
+  core_mask_t members;
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned answer;
+  bit exit_won;
+  string outcomes;
+  members = 4'b0101;
+  case_measure(members, answer_at);
+  exit_won = 0;
+  outcomes = "";
+  for (int d = -2; d <= 1; d++) begin
+    longint unsigned at0;
+    longint unsigned at2;
+    longint unsigned rose;
+    logic [63:0] code0;
+    logic [63:0] code2;
+    int took0;
+    int took2;
+    bit held2;
+    case_wake(members, wake);
+    answer = longint'(wake) + answer_at;
+    while (longint'(cycle) < longint'(answer) + d) @(negedge clk);
+    platform_reset(0, 6);
+    for (int i = 0; i < 300 && !(model.group_state[0] inside {GROUP_NONE, GROUP_LOCKED}); i++)
+      @(negedge clk);
+    cycles(40);
+    took0 = race_exit_answers(0, at0, code0);
+    took2 = race_exit_answers(2, at2, code2);
+    held2 = race_reset_rose(2, wake, rose);
+    if (held2 && took0 == 0 && took2 == 0) begin
+      if (exit_won) tb_error($sformatf("offset %0d: group warm reset won after the exit won earlier", d));
+      outcomes = {outcomes, $sformatf(" %0d:reset", d)};
+    end else if (!held2 && took0 == 1 && took2 == 1 && code0 == WIN_CODE_SUCCESS &&
+                 code2 == WIN_CODE_SUCCESS && at0 == answer && at2 == answer + 2) begin
+      exit_won = 1;
+      outcomes = {outcomes, $sformatf(" %0d:exit", d)};
+    end else begin
+      tb_error($sformatf({"offset %0d: mixed outcome, leader %0d answers (first %0d), checker ",
+                          "%0d answers (first %0d), checker held %b"}, d, took0, at0, took2, at2,
+                         held2));
+      outcomes = {outcomes, $sformatf(" %0d:mixed", d)};
+    end
+  end
+  tb_info($sformatf("outcomes by offset:%s", outcomes));
+endtask
+
+// Pair of cores 0 and 2 whose members present a store d cycles after their EXIT read, for d from
+// 1 to 5, so that one of them meets the cycles between the SUCCESS code and the answer. Every
+// store a member hands over must complete at that member, whether the exit is answered BUSY or
+// the store waits until the member is free.
+task automatic test_exit_late_store();
+  string placed;
+  placed = "";
+  for (int d = 1; d <= 5; d++) begin
+    longint unsigned exit_at;
+    longint unsigned store_at;
+    program_clear(PROG_TEST);
+    program_set(PROG_TEST, 0, OP_STATUS);
+    program_set(PROG_TEST, 1, OP_TRAFFIC, 20, TF_MIXED);
+    program_set(PROG_TEST, 2, OP_FENCE);
+    program_set(PROG_TEST, 3, OP_SET, SET_RREADY, 100);
+    program_set(PROG_TEST, 4, OP_EXIT, 0, EXIT_LATE_WRITE, TAIL_EXIT_ID, d);
+    program_set(PROG_TEST, 5, OP_FENCE);
+    program_set(PROG_TEST, 6, OP_STATUS);
+    form_pair(4'b0101, PROG_TEST);
+    events_clear();
+    for (int i = 0; i < 3000 && !(model.group_state[0] inside {GROUP_NONE, GROUP_SAFE}); i++)
+      @(negedge clk);
+    cycles(200);
+    exit_at = 0;
+    store_at = 0;
+    foreach (core_ar_taken[0][i])
+      if (window_offset(core_ar_taken[0][i].addr, WIN_OFS_EXIT) && exit_at == 0)
+        exit_at = core_ar_taken[0][i].at;
+    foreach (core_aw_taken[0][i])
+      if (core_aw_taken[0][i].at > exit_at && store_at == 0) store_at = core_aw_taken[0][i].at;
+    placed = {placed, $sformatf(" %0d:%0d", d, longint'(store_at) - longint'(exit_at))};
+    for (int c = 0; c < NUM_CORES; c += 2)
+      if (cores[c].outstanding() != 0 || cores[c].pc != 7)
+        tb_error($sformatf("delay %0d: core %0d stopped at step %0d with %0d transfers open", d, c,
+                           cores[c].pc, cores[c].outstanding()));
+  end
+  tb_info($sformatf("store handshake after the EXIT read, by delay:%s", placed));
+endtask
+
 task automatic exit_case_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -235,6 +327,8 @@ task automatic exit_case_tests(string name, output bit found);
     "top_exit_outvote_last_member": test_exit_outvote(2, -3);
     "top_exit_busy_retry_timer": test_exit_busy_retry_timer();
     "top_exit_leader_rready": test_exit_leader_rready();
+    "top_exit_owner_reset": test_exit_owner_reset();
+    "top_exit_late_store": test_exit_late_store();
     default: found = 0;
   endcase
 endtask
