@@ -9,8 +9,10 @@ found by the tests that the R3 review asked for. Rows FS were found by the fault
 simulation of the safety units (``make faultsim``). Rows X come from a review of the exit
 redesign, in which an error judged in or before the cycle of a SUCCESS answer wins over it.
 That review read the changed specification and the protocol models, worked the cases below
-cycle by cycle in the specification's own cycle numbers, and ran ``make model``. It did not
-read the RTL.
+cycle by cycle in the specification's own cycle numbers, ran ``make model`` and the directed
+tests named in the rows against the RTL from before the redesign. It did not read the RTL.
+Rows X-1 to X-6 were found on the first version of the change and are settled in the
+specification, row X-7 on the version that settles them.
 
 .. list-table::
    :header-rows: 1
@@ -405,68 +407,91 @@ read the RTL.
    * - X-1
      - A pair leader holds RREADY low when the SUCCESS answer of its exit is presented in
        cycle p and raises it in a > p, so the answer is decided in a. The leader drives a
-       divergence in a-3, judged in a. The rule lets the error win, so the port must not
+       divergence in p-1, judged in p+2. The rule lets the error win, so the port must not
        hand the beat over in a, but AXI does not let it withdraw a beat presented since p.
-       Either AXI is broken toward a healthy leader or the leader is released although
-       the error was judged before the answer.
+       The RTL before the redesign keeps the beat, and the leader takes SUCCESS after the
+       judgment (presented in 594, judged in 596, taken in 598), which the changed
+       specification forbids.
      - serious
-     - fix: the decision cycle a is the first cycle in which the SUCCESS beat is presented
-       (to the leader in a pair, into the voted response buffer in a triple), and an error
-       judged after it follows the exit tail. With RREADY high nothing changes. Open.
+     - The decision cycle a is now the first cycle in which the SUCCESS beat is presented
+       (to the leader in a pair, to the voted response buffer in a triple). A beat presented
+       before a judgment stays presented until taken, and an error judged after a follows
+       the exit tail. With RREADY high nothing changes.
      - top_exit_leader_rready
    * - X-2
-     - Full triple, member 2 outvoted by a judgment in cycle a (or a-1). Members 0 and 1
+     - Full triple, member 2 outvoted by a judgment in cycle a or a-1. Members 0 and 1
        take the answer in a and a+1 and are released by a+2, where the group dissolves at
        the last of their releases. The isolation of member 2 may take effect as late as
-       a+4 (its warm reset rises within 3 cycles of the pins). Between the two, core 2 is
+       a+4 (its warm reset rises within 3 cycles of the pins). In between, core 2 is
        neither a member, released nor isolated. The reaction then finds no member, and core
-       2 runs free with an EXIT read that is never answered. Members 0 or 1 outvoted in a
-       give the same gap before member 2's release in a+3.
+       2 runs free with an EXIT read that is never answered. Member 0 or 1 outvoted in a
+       leaves the same gap before member 2's release in a+3.
      - serious
-     - fix: the group dissolves at the later of the live members' last release and the
-       isolation taking effect, as for an outvote after the other two were released. Open.
-       The pipeline model keeps the fixed rule and shows the gap with the rule as written.
-     - top_exit_outvote_decision, make model (seq_pipeline, dissolve check)
+     - The group now dissolves at the later of the other members' last release and the
+       isolation taking effect, so the outvoted core is a member until it is isolated. It
+       may still take the answer in its usual cycle, but is not released. Both protocol
+       models find the gap with the first rule and keep the settled one.
+     - top_exit_outvote_decision_slot0, top_exit_outvote_decision_slot2, make model
+       (join_protocol and seq_pipeline dissolve checks)
    * - X-3
-     - The owner's platform warm reset request is sampled high at the edge of cycle a-1,
-       so the frame sees it in a, the cycle the SUCCESS beat is handed over. The group is
-       still in EXIT in a, so a group warm reset starts, while "after a SUCCESS answer no
-       group warm reset starts". Either the members are held and restarted at the owner's
-       vector, or the leader is released in a+1 and then reset as a free core. The
-       specification gives no order.
+     - The frame sees the owner's platform warm reset request in cycle a, the cycle the
+       SUCCESS beat is handed over. The group is still in EXIT in a, so a group warm reset
+       starts, while "after a SUCCESS answer no group warm reset starts". Either the
+       members are held and restarted at the owner's vector, or the leader is released in
+       a+1 and then reset as a free core. The specification gives no order.
      - minor
-     - fix: a request seen in a or earlier is treated like an error judged there (no beat
-       is handed over, the group warm reset starts), and a request seen from a+1 waits
-       for the owner's release. Open, the contention table needs the row.
-     - make model (seq_pipeline, warm reset in the decision cycle)
+     - Settled with a row in the contention table: a request seen in a-1 or earlier starts
+       the group warm reset and the beat is never presented, one seen from a on is acted on
+       after the owner's release.
+     - top_exit_owner_reset (checks that each offset ends one way or the other and that
+       the outcome changes once, not at which offset)
    * - X-4
-     - TIMER_EXIT at its minimum of 32. A pair's EXIT reads arrive from cycle t behind a
-       read that returns after 26 cycles, so BUSY is handed over in b = t+27 and the leader
-       retries in b+1. The group stays in EXIT, so the exit timer is not restarted, and it
-       expires in t+32 while the retry's exit runs (SUCCESS in b+4, checker due in b+6).
-       The group ends in the safe state with ERR_TIMER_EXIT, although the wait was shorter
-       than the limit and software followed its contract.
+     - TIMER_EXIT at its minimum of 32. A pair's EXIT reads wait behind a read of 27
+       cycles, BUSY is handed over in b and the leader retries in b+1. The group stays in
+       EXIT, so the exit timer runs on from the first attempt and expires while the retried
+       exit completes. Reproduced on the RTL before the redesign, which already keeps such a
+       group in EXIT: first EXIT read in 295, BUSY taken in 323, retry in 324, checker
+       released in 330, ERR_TIMER_EXIT on the availability pins in 331, although the wait
+       was shorter than the limit and software followed its contract.
      - minor
-     - fix: the exit timer restarts at the BUSY answer's R handshake. Open.
+     - The group is now shown LOCKED in b+2 in every case, and a retry that has arrived
+       returns it to EXIT from b+3 with a fresh exit timer.
      - top_exit_busy_retry_timer
    * - X-5
      - The specification says a BUSY answer clears the arrival bits in the cycle after it
-       is given, before its R beat can reach any member, but says in which cycle BUSY is
-       given only for SUCCESS (its handshake). If BUSY is given in the cycle of its own
-       handshake b, the clear in b+1 meets the leader's retry in b+1, and the text does
-       not say that the retry's arrival wins.
+       is given, before its R beat can reach any member, but gives the cycle in which an
+       answer is given only for SUCCESS (its handshake). If BUSY is also given in its
+       handshake cycle b, the clear in b+1 meets the leader's retry in b+1, and the text
+       does not say that the retry wins.
      - minor
-     - fix: state that BUSY is given in the cycle all live members have arrived with the
-       read pending, at least one cycle before its handshake, as the pipeline model does.
-       Open.
-     - make model (seq_pipeline, retry check), top_exit_busy_retry_timer
+     - The code is now chosen in the cycle all live members have arrived with the read
+       pending, at least one cycle before the beat is presented, and the arrival bits clear
+       in the cycle after, as both protocol models do.
+     - make model (seq_pipeline retry check), top_exit_busy_retry_timer (the retry in b+1
+       is counted)
    * - X-6
      - The last unreleased member of a full triple is outvoted after the other two were
        released, and the group dissolves when the isolation takes effect. The exit tail
        calls this a group boundary, but the firewall's list of boundaries does not, and the
-       heartbeat does not say whether it counts as a completed exit. A pending firewall
-       copy is then made in the next cycle (no group) instead of at the dissolve.
+       heartbeat does not say whether it counts as a completed exit. A reader of the
+       firewall section makes a pending copy in the cycle after the dissolve instead.
      - minor
-     - fix: list the isolation dissolve among the firewall's boundaries and say whether it
-       restarts the heartbeat. Open.
-     - top_exit_outvote_last_member
+     - The firewall's list of boundaries now holds the isolation dissolve, and it counts as
+       a completed exit for the heartbeat.
+     - top_exit_outvote_last_member (isolation and dissolve only, not the boundary)
+   * - X-7
+     - Pair of cores 1 and 3. The SUCCESS code is chosen in t+2, when the checker's EXIT read
+       arrives and nothing is outstanding, and the beat is presented to the leader in
+       a = t+3. "After a SUCCESS answer the group's request readys are low" does not say
+       whether from the code's cycle or from a+1, and only AR waits behind the pending EXIT
+       read. If AWREADY is high in t+3, a store the leader hands over there is outstanding
+       after a SUCCESS answer. Its B reaches port 1 in t+5 at the earliest and the leader,
+       free from t+4, takes it. The checker hands over the same AW in t+5 but is released in
+       t+6, before the B reaches it through its two-cycle delay, so its write never
+       completes.
+     - minor
+     - fix: the group's request readys are low from the cycle after the code is chosen (in
+       the members' slot-delayed views), so nothing is accepted between the code and the
+       beat. A healthy core does not issue a store before its EXIT load returns, so this
+       needs a core that breaks the software contract. Open.
+     - none yet: the core model issues no request while its EXIT read is pending
