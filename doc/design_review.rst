@@ -494,4 +494,6 @@ specification, row X-7 on the version that settles them.
        the members' slot-delayed views), so nothing is accepted between the code and the
        beat. A healthy core does not issue a store before its EXIT load returns, so this
        needs a core that breaks the software contract. Open.
-     - none yet: the core model issues no request while its EXIT read is pending
+     - top_exit_late_store (a store 1 to 5 cycles behind the EXIT read must complete at
+       both members; the RTL before the redesign takes it only from t+4, so the window is
+       not entered there)

@@ -95,7 +95,8 @@ task automatic test_exit_outvote(int unsigned slot, int offset);
         tb_error($sformatf("core %0d took %0d answers, first %0d in %0d, due SUCCESS in %0d", c,
                            count, code, at, answer + c));
       if (race_reset_rose(c, wake, rose))
-        tb_error($sformatf("core %0d released in %0d was put in warm reset in %0d", c, at + 1, rose));
+        tb_error($sformatf("core %0d released in %0d was put in warm reset in %0d", c, at + 1,
+                           rose));
     end
   end
   reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
@@ -205,7 +206,8 @@ task automatic test_exit_leader_rready();
         #0.1ns;
         if (frame_core_rsp[0].r_valid && frame_core_rsp[0].r.id == TAIL_EXIT_ID) presented = 1;
         else if (presented && frame_core_reset[0] !== 1'b1)
-          tb_error($sformatf("EXIT answer withdrawn from core 0 in %0d before its handshake", cycle));
+          tb_error($sformatf("EXIT answer withdrawn from core 0 in %0d before its handshake",
+                             cycle));
         if (presented && core_frame_req[0].r_ready) presented = 0;
       end
     end
@@ -224,7 +226,8 @@ task automatic test_exit_leader_rready();
     tb_error($sformatf("case not hit: leader took the answer in %0d, presented in %0d", took_at,
                        present_at));
   else if (took_at < flip_at + 3)
-    tb_error($sformatf("case not hit: handshake %0d before the judgment %0d", took_at, flip_at + 3));
+    tb_error($sformatf("case not hit: handshake %0d before the judgment %0d", took_at,
+                       flip_at + 3));
   reg_expect(REG_ERR_STATUS, 32'(1 << ERR_MISMATCH));
 endtask
 
@@ -241,6 +244,7 @@ task automatic test_exit_owner_reset();
   bit exit_won;
   string outcomes;
   members = 4'b0101;
+  error_limit = 400;
   case_measure(members, answer_at);
   exit_won = 0;
   outcomes = "";
@@ -248,10 +252,6 @@ task automatic test_exit_owner_reset();
     longint unsigned at0;
     longint unsigned at2;
     longint unsigned rose;
-    logic [63:0] code0;
-    logic [63:0] code2;
-    int took0;
-    int took2;
     bit held2;
     case_wake(members, wake);
     answer = longint'(wake) + answer_at;
@@ -260,20 +260,20 @@ task automatic test_exit_owner_reset();
     for (int i = 0; i < 300 && !(model.group_state[0] inside {GROUP_NONE, GROUP_LOCKED}); i++)
       @(negedge clk);
     cycles(40);
-    took0 = race_exit_answers(0, at0, code0);
-    took2 = race_exit_answers(2, at2, code2);
+    at0 = tail_handshake(0);
+    at2 = tail_handshake(2);
     held2 = race_reset_rose(2, wake, rose);
-    if (held2 && took0 == 0 && took2 == 0) begin
-      if (exit_won) tb_error($sformatf("offset %0d: group warm reset won after the exit won earlier", d));
+    if (held2 && at0 == 0 && at2 == 0) begin
+      if (exit_won)
+        tb_error($sformatf("offset %0d: group warm reset won after the exit won earlier", d));
       outcomes = {outcomes, $sformatf(" %0d:reset", d)};
-    end else if (!held2 && took0 == 1 && took2 == 1 && code0 == WIN_CODE_SUCCESS &&
-                 code2 == WIN_CODE_SUCCESS && at0 == answer && at2 == answer + 2) begin
+    end else if (!held2 && at0 == answer && at2 == answer + 2) begin
       exit_won = 1;
       outcomes = {outcomes, $sformatf(" %0d:exit", d)};
     end else begin
-      tb_error($sformatf({"offset %0d: mixed outcome, leader %0d answers (first %0d), checker ",
-                          "%0d answers (first %0d), checker held %b"}, d, took0, at0, took2, at2,
-                         held2));
+      tb_error($sformatf({"offset %0d: mixed outcome, SUCCESS taken by the leader in %0d and ",
+                          "the checker in %0d, checker held %b, a in %0d"}, d, at0, at2, held2,
+                         answer));
       outcomes = {outcomes, $sformatf(" %0d:mixed", d)};
     end
   end
