@@ -444,7 +444,9 @@ specification, row X-7 on the version that settles them.
        the group warm reset and the beat is never presented, one seen from a on is acted on
        after the owner's release.
      - top_exit_owner_reset (checks that each offset ends one way or the other and that
-       the outcome changes once, not at which offset)
+       the outcome changes once, not at which offset; the RTL before the redesign resets
+       the group for a request raised two cycles before the handshake and lets the exit win
+       from one cycle before, where the reference model still expects the reset)
    * - X-4
      - TIMER_EXIT at its minimum of 32. A pair's EXIT reads wait behind a read of 27
        cycles, BUSY is handed over in b and the leader retries in b+1. The group stays in
