@@ -341,6 +341,8 @@ var g : group_t;
 begin
   if member[c] then
     g := group_id[c];
+    -- an outvoted member's outputs after its judgment are not voted any more
+    if outvote_pending(c) then return O_NONE; endif;
     if groups[g].state = G_LOCKED | groups[g].state = G_EXIT then return O_OWED; endif;
     return O_NONE;
   endif;
