@@ -6,7 +6,13 @@ The plan was reviewed twice before design work (rows DR and R2), and the finishe
 was reviewed once more against its code and tests (rows R3). Each row is a case that broke
 the design, with the fix and the test or run that covers it. Rows R3-6 to R3-10 were
 found by the tests that the R3 review asked for. Rows FS were found by the fault
-simulation of the safety units (``make faultsim``).
+simulation of the safety units (``make faultsim``). Rows X come from a review of the exit
+redesign, in which an error judged in or before the cycle of a SUCCESS answer wins over it.
+That review read the changed specification and the protocol models, worked the cases below
+cycle by cycle in the specification's own cycle numbers, ran ``make model`` and the directed
+tests named in the rows against the RTL from before the redesign. It did not read the RTL.
+Rows X-1 to X-6 were found on the first version of the change and are settled in the
+specification, row X-7 on the version that settles them.
 
 .. list-table::
    :header-rows: 1
@@ -398,3 +404,98 @@ simulation of the safety units (``make faultsim``).
      - None yet. The constant bits could be left out of the sequencer's outputs and
        formed by the port, where the frame's own synthesis folds them into the read data.
      - none
+   * - X-1
+     - A pair leader holds RREADY low when the SUCCESS answer of its exit is presented in
+       cycle p and raises it in a > p, so the answer is decided in a. The leader drives a
+       divergence in p-1, judged in p+2. The rule lets the error win, so the port must not
+       hand the beat over in a, but AXI does not let it withdraw a beat presented since p.
+       The RTL before the redesign keeps the beat, and the leader takes SUCCESS after the
+       judgment (presented in 594, judged in 596, taken in 598), which the changed
+       specification forbids.
+     - serious
+     - The decision cycle a is now the first cycle in which the SUCCESS beat is presented
+       (to the leader in a pair, to the voted response buffer in a triple). A beat presented
+       before a judgment stays presented until taken, and an error judged after a follows
+       the exit tail. With RREADY high nothing changes.
+     - top_exit_leader_rready
+   * - X-2
+     - Full triple, member 2 outvoted by a judgment in cycle a or a-1. Members 0 and 1
+       take the answer in a and a+1 and are released by a+2, where the group dissolves at
+       the last of their releases. The isolation of member 2 may take effect as late as
+       a+4 (its warm reset rises within 3 cycles of the pins). In between, core 2 is
+       neither a member, released nor isolated. The reaction then finds no member, and core
+       2 runs free with an EXIT read that is never answered. Member 0 or 1 outvoted in a
+       leaves the same gap before member 2's release in a+3.
+     - serious
+     - The group now dissolves at the later of the other members' last release and the
+       isolation taking effect, so the outvoted core is a member until it is isolated. It
+       may still take the answer in its usual cycle, but is not released. Both protocol
+       models find the gap with the first rule and keep the settled one.
+     - top_exit_outvote_decision_slot0, top_exit_outvote_decision_slot2, make model
+       (join_protocol and seq_pipeline dissolve checks)
+   * - X-3
+     - The frame sees the owner's platform warm reset request in cycle a, the cycle the
+       SUCCESS beat is handed over. The group is still in EXIT in a, so a group warm reset
+       starts, while "after a SUCCESS answer no group warm reset starts". Either the
+       members are held and restarted at the owner's vector, or the leader is released in
+       a+1 and then reset as a free core. The specification gives no order.
+     - minor
+     - Settled with a row in the contention table: a request seen in a-1 or earlier starts
+       the group warm reset and the beat is never presented, one seen from a on is acted on
+       after the owner's release.
+     - top_exit_owner_reset (checks that each offset ends one way or the other and that
+       the outcome changes once, not at which offset; the RTL before the redesign resets
+       the group for a request raised two cycles before the handshake and lets the exit win
+       from one cycle before, where the reference model still expects the reset)
+   * - X-4
+     - TIMER_EXIT at its minimum of 32. A pair's EXIT reads wait behind a read of 27
+       cycles, BUSY is handed over in b and the leader retries in b+1. The group stays in
+       EXIT, so the exit timer runs on from the first attempt and expires while the retried
+       exit completes. Reproduced on the RTL before the redesign, which already keeps such a
+       group in EXIT: first EXIT read in 295, BUSY taken in 323, retry in 324, checker
+       released in 330, ERR_TIMER_EXIT on the availability pins in 331, although the wait
+       was shorter than the limit and software followed its contract.
+     - minor
+     - The group is now shown LOCKED in b+2 in every case, and a retry that has arrived
+       returns it to EXIT from b+3 with a fresh exit timer.
+     - top_exit_busy_retry_timer
+   * - X-5
+     - The specification says a BUSY answer clears the arrival bits in the cycle after it
+       is given, before its R beat can reach any member, but gives the cycle in which an
+       answer is given only for SUCCESS (its handshake). If BUSY is also given in its
+       handshake cycle b, the clear in b+1 meets the leader's retry in b+1, and the text
+       does not say that the retry wins.
+     - minor
+     - The code is now chosen in the cycle all live members have arrived with the read
+       pending, at least one cycle before the beat is presented, and the arrival bits clear
+       in the cycle after, as both protocol models do.
+     - make model (seq_pipeline retry check), top_exit_busy_retry_timer (the retry in b+1
+       is counted)
+   * - X-6
+     - The last unreleased member of a full triple is outvoted after the other two were
+       released, and the group dissolves when the isolation takes effect. The exit tail
+       calls this a group boundary, but the firewall's list of boundaries does not, and the
+       heartbeat does not say whether it counts as a completed exit. A reader of the
+       firewall section makes a pending copy in the cycle after the dissolve instead.
+     - minor
+     - The firewall's list of boundaries now holds the isolation dissolve, and it counts as
+       a completed exit for the heartbeat.
+     - top_exit_outvote_last_member (isolation and dissolve only, not the boundary)
+   * - X-7
+     - Pair of cores 1 and 3. The SUCCESS code is chosen in t+2, when the checker's EXIT read
+       arrives and nothing is outstanding, and the beat is presented to the leader in
+       a = t+3. "After a SUCCESS answer the group's request readys are low" does not say
+       whether from the code's cycle or from a+1, and only AR waits behind the pending EXIT
+       read. If AWREADY is high in t+3, a store the leader hands over there is outstanding
+       after a SUCCESS answer. Its B reaches port 1 in t+5 at the earliest and the leader,
+       free from t+4, takes it. The checker hands over the same AW in t+5 but is released in
+       t+6, before the B reaches it through its two-cycle delay, so its write never
+       completes.
+     - minor
+     - fix: the group's request readys are low from the cycle after the code is chosen (in
+       the members' slot-delayed views), so nothing is accepted between the code and the
+       beat. A healthy core does not issue a store before its EXIT load returns, so this
+       needs a core that breaks the software contract. Open.
+     - top_exit_late_store (a store 1 to 5 cycles behind the EXIT read must complete at
+       both members; the RTL before the redesign takes it only from t+4, so the window is
+       not entered there)
