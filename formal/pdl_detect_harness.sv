@@ -53,6 +53,15 @@ module pdl_detect_harness
       .cmp_expect_q_o        (expect_q)
   );
 
+  // The voter's complement rails agree with its true flags
+  voter_rail_t voter_rail;
+
+  assign voter_rail = '{
+          outvote: ~(unit_flags_i[2][ERR_OUTVOTE] | voter_named_i),
+          no_majority: ~unit_flags_i[2][ERR_NO_MAJORITY],
+          live: '1
+      };
+
   pdl_error u_error (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -71,6 +80,7 @@ module pdl_detect_harness
       .fw_err_i              (unit_flags_i[6]),
       .voter_err_named_i     (voter_named_i),
       .voter_err_live_i      ('0),
+      .voter_err_n_i         (voter_rail),
       .seq_err_stat_i        (seq_stat_i),
       .regs_err_cfg_i        (cfg_i),
       .regs_err_cmd_i        (cmd_i),

@@ -47,6 +47,8 @@ module pdl_lock_harness
       .seq_port_ctrl_o     (),
       .seq_core_ctrl_o     (),
       .seq_vote_ctrl_o     (),
+      .seq_vote_ctrl_n_o   (),
+      .seq_port_ctrl_par_o (),
       .seq_cmp_enable_o    (),
       .seq_port_lock_o     (lock_o),
       .seq_port_status_o   (),

@@ -40,6 +40,7 @@ module pdl_port_harness
       .port_noc_req_o      (noc_req_o),
       .noc_port_rsp_i      (noc_rsp_i),
       .seq_port_ctrl_i     (ctrl_i),
+      .seq_port_ctrl_par_i (port_ctrl_parity(ctrl_i, status_i)),
       .seq_port_lock_i     (lock_i),
       .regs_port_win_base_i(win_base_i),
       .fw_port_active_i    (fw_active_i),
@@ -52,6 +53,7 @@ module pdl_port_harness
       .port_err_parity_o   (),
       .port_err_fw_copy_o  (),
       .port_err_fw_parity_o(),
+      .port_err_ctrl_copy_o(),
       .port_ctrl_win_par_o ()
   );
 

@@ -22,6 +22,8 @@ module pdl_vote_harness
   logic expect_q;
   logic push;
   slot_t select;
+  logic push_n;
+  slot_t select_n;
 
   pdl_compare_matrix u_matrix (
       .clk_i                 (clk_i),
@@ -40,34 +42,41 @@ module pdl_vote_harness
   );
 
   pdl_voter u_voter (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .seq_vote_ctrl_i    (vote_ctrl_i),
-      .cmp_vote_pair_i    (pair_q),
-      .cmp_vote_enable_i  (enable_q),
-      .cmp_vote_expect_i  (expect_q),
-      .voter_path_push_o  (push),
-      .voter_path_select_o(select),
-      .voter_err_o        (),
-      .voter_seq_named_o  ()
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .seq_vote_ctrl_i      (vote_ctrl_i),
+      .seq_vote_ctrl_n_i    (~vote_ctrl_i),
+      .cmp_vote_pair_i      (pair_q),
+      .cmp_vote_enable_i    (enable_q),
+      .cmp_vote_expect_i    (expect_q),
+      .voter_path_push_o    (push),
+      .voter_path_select_o  (select),
+      .voter_path_push_n_o  (push_n),
+      .voter_path_select_n_o(select_n),
+      .voter_err_o          (),
+      .voter_err_live_o     (),
+      .voter_seq_named_o    (),
+      .voter_err_n_o        ()
   );
 
   pdl_vote_path u_vote_path (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .seq_vote_ctrl_i    (vote_ctrl_i),
-      .desk_vote_cmp_i    (desk_cmp_i),
-      .voter_path_push_i  (push),
-      .voter_path_select_i(select),
-      .core_vote_req_i    (core_req_i),
-      .vote_port_req_o    (vote_req_o),
-      .vote_port_par_o    (vote_par_o),
-      .port_vote_rsp_i    (port_rsp_i),
-      .port_vote_stat_i   (port_stat_i),
-      .vote_repl_ready_o  (),
-      .vote_repl_view_o   (),
-      .vote_seq_busy_o    (),
-      .vote_err_o         ()
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .seq_vote_ctrl_i      (vote_ctrl_i),
+      .desk_vote_cmp_i      (desk_cmp_i),
+      .voter_path_push_i    (push),
+      .voter_path_select_i  (select),
+      .voter_path_push_n_i  (push_n),
+      .voter_path_select_n_i(select_n),
+      .core_vote_req_i      (core_req_i),
+      .vote_port_req_o      (vote_req_o),
+      .vote_port_par_o      (vote_par_o),
+      .port_vote_rsp_i      (port_rsp_i),
+      .port_vote_stat_i     (port_stat_i),
+      .vote_repl_ready_o    (),
+      .vote_repl_view_o     (),
+      .vote_seq_busy_o      (),
+      .vote_err_o           ()
   );
 
 `ifdef FORMAL

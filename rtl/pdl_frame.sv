@@ -115,12 +115,15 @@ module pdl_frame
   core_mask_t port_err_parity;
   core_mask_t port_err_fw_copy;
   core_mask_t port_err_fw_parity;
+  core_mask_t port_err_ctrl_copy;
   core_mask_t port_repl_win_ready;
   core_mask_t repl_seq_win_ready;
 
   port_ctrl_t [NUM_CORES-1:0] seq_port_ctrl;
   core_ctrl_t [NUM_CORES-1:0] seq_core_ctrl;
   vote_ctrl_t seq_vote_ctrl;
+  vote_ctrl_t seq_vote_ctrl_n;
+  core_mask_t seq_port_ctrl_par;
   entry_mask_t seq_cmp_enable;
   logic [NUM_CORES-1:0][1:0] seq_port_lock;
   win_status_t [NUM_CORES-1:0] seq_port_status;
@@ -148,6 +151,9 @@ module pdl_frame
   err_flags_t voter_err;
   core_mask_t voter_seq_named;
   core_mask_t voter_err_live;
+  logic voter_path_push_n;
+  slot_t voter_path_select_n;
+  voter_rail_t voter_err_n;
 
   axi_req_t vote_port_req;
   req_par_t vote_port_par;
@@ -202,6 +208,7 @@ module pdl_frame
     port_err[ERR_PAR_PORT] = port_err_parity;
     port_err[ERR_FW_COPY] = port_err_fw_copy;
     port_err[ERR_FW_PARITY] = port_err_fw_parity;
+    port_err[ERR_CTRL_COPY] = port_err_ctrl_copy;
   end
 
   // Output deskew and parity
@@ -230,6 +237,7 @@ module pdl_frame
         .port_noc_req_o      (frame_port_req_o[port]),
         .noc_port_rsp_i      (port_frame_rsp_i[port]),
         .seq_port_ctrl_i     (seq_port_ctrl[port]),
+        .seq_port_ctrl_par_i (seq_port_ctrl_par[port]),
         .seq_port_lock_i     (seq_port_lock[port]),
         .regs_port_win_base_i(regs_cfg.win_base),
         .fw_port_active_i    (fw_active),
@@ -243,6 +251,7 @@ module pdl_frame
         .port_err_parity_o   (port_err_parity[port]),
         .port_err_fw_copy_o  (port_err_fw_copy[port]),
         .port_err_fw_parity_o(port_err_fw_parity[port]),
+        .port_err_ctrl_copy_o(port_err_ctrl_copy[port]),
         .port_win_ready_o    (port_repl_win_ready[port])
     );
   end
@@ -297,35 +306,41 @@ module pdl_frame
 
   // Voter and voted path
   pdl_voter u_voter (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .seq_vote_ctrl_i    (seq_vote_ctrl),
-      .cmp_vote_pair_i    (cmp_pair_q),
-      .cmp_vote_enable_i  (cmp_enable_q),
-      .cmp_vote_expect_i  (cmp_expect_q),
-      .voter_path_push_o  (voter_path_push),
-      .voter_path_select_o(voter_path_select),
-      .voter_err_o        (voter_err),
-      .voter_err_live_o   (voter_err_live),
-      .voter_seq_named_o  (voter_seq_named)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .seq_vote_ctrl_i      (seq_vote_ctrl),
+      .seq_vote_ctrl_n_i    (seq_vote_ctrl_n),
+      .cmp_vote_pair_i      (cmp_pair_q),
+      .cmp_vote_enable_i    (cmp_enable_q),
+      .cmp_vote_expect_i    (cmp_expect_q),
+      .voter_path_push_o    (voter_path_push),
+      .voter_path_select_o  (voter_path_select),
+      .voter_path_push_n_o  (voter_path_push_n),
+      .voter_path_select_n_o(voter_path_select_n),
+      .voter_err_o          (voter_err),
+      .voter_err_live_o     (voter_err_live),
+      .voter_seq_named_o    (voter_seq_named),
+      .voter_err_n_o        (voter_err_n)
   );
 
   pdl_vote_path u_vote_path (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .seq_vote_ctrl_i    (seq_vote_ctrl),
-      .desk_vote_cmp_i    (desk_cmp),
-      .voter_path_push_i  (voter_path_push),
-      .voter_path_select_i(voter_path_select),
-      .core_vote_req_i    (core_frame_req_i),
-      .vote_port_req_o    (vote_port_req),
-      .vote_port_par_o    (vote_port_par),
-      .port_vote_rsp_i    (port_core_rsp[1:0]),
-      .port_vote_stat_i   (port_ctrl_stat[1:0]),
-      .vote_repl_ready_o  (vote_repl_ready),
-      .vote_repl_view_o   (vote_repl_view),
-      .vote_seq_busy_o    (vote_seq_busy),
-      .vote_err_o         (vote_err)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .seq_vote_ctrl_i      (seq_vote_ctrl),
+      .desk_vote_cmp_i      (desk_cmp),
+      .voter_path_push_i    (voter_path_push),
+      .voter_path_select_i  (voter_path_select),
+      .voter_path_push_n_i  (voter_path_push_n),
+      .voter_path_select_n_i(voter_path_select_n),
+      .core_vote_req_i      (core_frame_req_i),
+      .vote_port_req_o      (vote_port_req),
+      .vote_port_par_o      (vote_port_par),
+      .port_vote_rsp_i      (port_core_rsp[1:0]),
+      .port_vote_stat_i     (port_ctrl_stat[1:0]),
+      .vote_repl_ready_o    (vote_repl_ready),
+      .vote_repl_view_o     (vote_repl_view),
+      .vote_seq_busy_o      (vote_seq_busy),
+      .vote_err_o           (vote_err)
   );
 
   // Group sequencer
@@ -348,6 +363,8 @@ module pdl_frame
       .seq_port_ctrl_o     (seq_port_ctrl),
       .seq_core_ctrl_o     (seq_core_ctrl),
       .seq_vote_ctrl_o     (seq_vote_ctrl),
+      .seq_vote_ctrl_n_o   (seq_vote_ctrl_n),
+      .seq_port_ctrl_par_o (seq_port_ctrl_par),
       .seq_cmp_enable_o    (seq_cmp_enable),
       .seq_port_lock_o     (seq_port_lock),
       .seq_port_status_o   (seq_port_status),
@@ -403,6 +420,7 @@ module pdl_frame
       .fw_err_i              (fw_err),
       .voter_err_named_i     (voter_seq_named),
       .voter_err_live_i      (voter_err_live),
+      .voter_err_n_i         (voter_err_n),
       .seq_err_stat_i        (seq_stat),
       .regs_err_cfg_i        (regs_cfg),
       .regs_err_cmd_i        (regs_cmd),

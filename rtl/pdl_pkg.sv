@@ -424,6 +424,18 @@ package pdl_pkg;
 
   localparam int unsigned STAMP_W = 48;
 
+  // Voter flags in complement form, formed from the complement selection copy
+  typedef struct packed {
+    core_mask_t outvote;
+    core_mask_t no_majority;
+    core_mask_t live;
+  } voter_rail_t;
+
+  // Parity of a port's controls and STATUS word, sent from the sequencer's copy B
+  function automatic logic port_ctrl_parity(port_ctrl_t ctrl, win_status_t status);
+    return ^{ctrl, status};
+  endfunction
+
   // Compare matrix entry of two cores, entries ordered (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
   // Callers pass loop indices as integers; only the two index bits are meaningful
   /* verilator lint_off UNUSEDSIGNAL */

@@ -21,6 +21,7 @@ module pdl_port
     output axi_req_t          port_noc_req_o,
     input  axi_rsp_t          noc_port_rsp_i,
     input  port_ctrl_t        seq_port_ctrl_i,
+    input  logic              seq_port_ctrl_par_i,
     input  logic        [1:0] seq_port_lock_i,
     input  granule_t          regs_port_win_base_i,
     input  fw_set_t           fw_port_active_i,
@@ -34,6 +35,7 @@ module pdl_port
     output logic              port_err_parity_o,
     output logic              port_err_fw_copy_o,
     output logic              port_err_fw_parity_o,
+    output logic              port_err_ctrl_copy_o,
     output logic              port_win_ready_o
 );
 
@@ -614,6 +616,21 @@ module pdl_port
   end
 
   assign port_err_parity_o = parity_error_q;
+
+  // Sequencer controls and STATUS word against the parity formed from its copy B. The
+  // sequencer's own output compare reads these nets ahead of their branch to us.
+  logic ctrl_parity_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_parity_error_q <= 1'b0;
+    end else begin
+      ctrl_parity_error_q <= port_ctrl_parity(seq_port_ctrl_i, seq_port_status_i) !=
+          seq_port_ctrl_par_i;
+    end
+  end
+
+  assign port_err_ctrl_copy_o = ctrl_parity_error_q;
 
   // Status
   assign stalled = ar_copy_valid_q || aw_copy_valid_q || w_copy_valid_q;

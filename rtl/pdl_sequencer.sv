@@ -32,6 +32,8 @@ module pdl_sequencer
     output port_ctrl_t  [NUM_CORES-1:0]      seq_port_ctrl_o,
     output core_ctrl_t  [NUM_CORES-1:0]      seq_core_ctrl_o,
     output vote_ctrl_t                       seq_vote_ctrl_o,
+    output vote_ctrl_t                       seq_vote_ctrl_n_o,
+    output logic        [NUM_CORES-1:0]      seq_port_ctrl_par_o,
     output entry_mask_t                      seq_cmp_enable_o,
     output logic        [NUM_CORES-1:0][1:0] seq_port_lock_o,
     output win_status_t [NUM_CORES-1:0]      seq_port_status_o,
@@ -354,5 +356,15 @@ module pdl_sequencer
     seq_stat_o
   };
   assign outputs_b = {port_ctrl_b, ctrl_b.core, ctrl_b.vote, cmp_enable_b, ctrl_b.status, stat_b};
+
+  // Checks at the readers, from copy B
+  // The output compare taps each output net ahead of its branch out of the unit, so the voter
+  // compares its controls with their complement and each port compares its controls and
+  // STATUS word with their parity.
+  assign seq_vote_ctrl_n_o = stored_ctrl_b.vote;
+
+  for (genvar p = 0; p < NUM_CORES; p++) begin : gen_port_parity
+    assign seq_port_ctrl_par_o[p] = port_ctrl_parity(port_ctrl_b[p], ctrl_b.status[p]);
+  end
 
 endmodule

@@ -12,6 +12,8 @@ module pdl_vote_path
     input  core_cmp_t  [NUM_CORES-1:0] desk_vote_cmp_i,
     input  logic                       voter_path_push_i,
     input  slot_t                      voter_path_select_i,
+    input  logic                       voter_path_push_n_i,
+    input  slot_t                      voter_path_select_n_i,
     input  axi_req_t   [NUM_CORES-1:0] core_vote_req_i,
     output axi_req_t                   vote_port_req_o,
     output req_par_t                   vote_port_par_o,
@@ -218,8 +220,14 @@ module pdl_vote_path
 
   assign vote_repl_ready_o = credit_ready;
 
-  // Pushes, only for a handshake as member 0 saw it
-  assign push = (voter_path_push_i && open_path) ? (selected_valid & push_ready) : '0;
+  // Pushes, only for a handshake as member 0 saw it, and only when both voter copies push
+  logic voter_push;
+  logic voter_rail_error;
+
+  assign voter_push = voter_path_push_i && !voter_path_push_n_i;
+  assign voter_rail_error = (voter_path_push_i == voter_path_push_n_i) ||
+      (voter_path_select_i != ~voter_path_select_n_i);
+  assign push = (voter_push && open_path) ? (selected_valid & push_ready) : '0;
 
   // Request buffers
   pdl_vote_request_buffer #(
@@ -413,7 +421,7 @@ module pdl_vote_path
     vote_err_o = '0;
     if (|{request_parity_error, response_parity_error}) vote_err_o[ERR_PAR_BUFFER] = group_cores;
     if (|{request_index_error, response_index_error}) vote_err_o[ERR_BUF_INDEX] = group_cores;
-    if (|{request_copy_error, credit_copy_error, response_copy_error}) begin
+    if (|{request_copy_error, credit_copy_error, response_copy_error, voter_rail_error}) begin
       vote_err_o[ERR_CTRL_COPY] = active ? group_cores : '1;
     end
   end

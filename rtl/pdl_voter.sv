@@ -4,27 +4,31 @@
 // Applications with Functional Safety Relevance" (section III). A member counts as live if it
 // was live when it drove the outputs being judged. Live members disagreeing with the selected
 // one are named and masked from the next cycle by the voter's own register. The selection is
-// computed twice, the second copy in complement form, and checked two-rail.
+// computed twice, the second copy in complement form from the controls of the sequencer's copy
+// B, and checked two-rail. The push, the selection and the error flags leave in both forms, and
+// the voted path and the error unit check each pair where they use it.
 module pdl_voter
   import pdl_pkg::*;
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    // The port and the holds are read by the voted path only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  vote_ctrl_t                         seq_vote_ctrl_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  vote_ctrl_t                         seq_vote_ctrl_n_i,
     input  logic        [NUM_ENTRIES-1:0][1:0] cmp_vote_pair_i,
     input  entry_mask_t                        cmp_vote_enable_i,
     input  logic                               cmp_vote_expect_i,
     output logic                               voter_path_push_o,
     output slot_t                              voter_path_select_o,
+    output logic                               voter_path_push_n_o,
+    output slot_t                              voter_path_select_n_o,
     output err_flags_t                         voter_err_o,
     output core_mask_t                         voter_err_live_o,
-    output core_mask_t                         voter_seq_named_o
+    output core_mask_t                         voter_seq_named_o,
+    output voter_rail_t                        voter_err_n_o
 );
 
-  localparam int unsigned RAIL_W = 3 * MAX_SLOTS + 4 + MAX_SLOTS * (CORE_IDX_W + 1);
+  localparam int unsigned CTRL_W = $bits(vote_ctrl_t);
+  localparam int unsigned RAIL_W = 3 * MAX_SLOTS + 4 + MAX_SLOTS * (CORE_IDX_W + 1) + CTRL_W;
 
   logic                       push_a;
   slot_t                      select_a;
@@ -44,6 +48,12 @@ module pdl_voter
   logic       [MAX_SLOTS-1:0] silent_n;
   logic                       copy_error;
   core_mask_t                 group_cores;
+  // The port and the holds are compared in the rail only
+  /* verilator lint_off UNUSEDSIGNAL */
+  vote_ctrl_t                 ctrl_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ctrl_b = ~seq_vote_ctrl_n_i;
 
   // Selection copies
   pdl_vote_select u_select (
@@ -69,10 +79,10 @@ module pdl_voter
   pdl_vote_select_n u_select_n (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .active_i         (seq_vote_ctrl_i.active),
-      .flush_i          (seq_vote_ctrl_i.flush),
-      .member_i         (seq_vote_ctrl_i.member),
-      .live_i           (seq_vote_ctrl_i.live),
+      .active_i         (ctrl_b.active),
+      .flush_i          (ctrl_b.flush),
+      .member_i         (ctrl_b.member),
+      .live_i           (ctrl_b.live),
       .pair_i           (cmp_vote_pair_i),
       .enable_i         (cmp_vote_enable_i),
       .expect_i         (cmp_vote_expect_i),
@@ -89,25 +99,48 @@ module pdl_voter
   pdl_vote_rail #(
       .WIDTH(RAIL_W)
   ) u_rail (
-      .true_i({push_a, select_a, named_a, no_majority_a, mask_a, member_a, active_a, voting_a}),
+      .true_i({
+        push_a,
+        select_a,
+        named_a,
+        no_majority_a,
+        mask_a,
+        member_a,
+        active_a,
+        voting_a,
+        seq_vote_ctrl_i
+      }),
       .complement_i({
-        push_n, select_n, named_n, no_majority_n, mask_n, member_n, active_n, silent_n
+        push_n,
+        select_n,
+        named_n,
+        no_majority_n,
+        mask_n,
+        member_n,
+        active_n,
+        silent_n,
+        seq_vote_ctrl_n_i
       }),
       .error_o(copy_error)
   );
 
-  // A push leaves only when both copies agree on it.
-  assign voter_path_push_o   = push_a & ~push_n;
-  assign voter_path_select_o = select_a;
+  // The voted path pushes only when both copies agree on it
+  assign voter_path_push_o     = push_a;
+  assign voter_path_select_o   = select_a;
+  assign voter_path_push_n_o   = push_n;
+  assign voter_path_select_n_o = select_n;
 
   // Group as the compare pairs saw it, a cycle before we judge their results
   logic group_seen_q;
+  logic group_unseen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_seen_q <= 1'b0;
+      group_seen_q   <= 1'b0;
+      group_unseen_q <= 1'b1;
     end else begin
-      group_seen_q <= seq_vote_ctrl_i.active;
+      group_seen_q   <= seq_vote_ctrl_i.active;
+      group_unseen_q <= seq_vote_ctrl_n_i.active;
     end
   end
 
@@ -141,5 +174,29 @@ module pdl_voter
       voter_err_o[ERR_CTRL_COPY] = (|active_a) ? group_cores : '1;
     end
   end
+
+  // Complement flags, from the complement copy alone
+  core_mask_t group_cores_n;
+  core_mask_t voting_cores_n;
+  core_mask_t named_cores_n;
+  core_mask_t majority_cores_n;
+
+  always_comb begin
+    group_cores_n  = '1;
+    voting_cores_n = '1;
+    named_cores_n  = '1;
+    for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+      if (!active_n[k]) group_cores_n[~member_n[k]] = 1'b0;
+      if (!silent_n[k]) voting_cores_n[~member_n[k]] = 1'b0;
+      if (!named_n[k]) named_cores_n[~member_n[k]] = 1'b0;
+    end
+    majority_cores_n = group_unseen_q ? voting_cores_n : group_cores_n;
+  end
+
+  assign voter_err_n_o = '{
+          outvote: named_cores_n,
+          no_majority: no_majority_n ? '1 : majority_cores_n,
+          live: voting_cores_n
+      };
 
 endmodule
