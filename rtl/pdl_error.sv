@@ -48,27 +48,22 @@ module pdl_error
   // Voter decisions
   // Outvote and no majority skip our input register, like the compare pairs, because the
   // voter decides one cycle after the comparator and the pins must still follow at t+5.
-  // The complement pin copy takes them from the voter's complement copy, so a flag stuck
-  // on one rail already shows on the pins as a broken pair.
   err_flags_t voter_fast;
-  err_flags_t voter_fast_b;
   err_flags_t voter_slow;
 
   always_comb begin
     voter_fast = '0;
     voter_fast[ERR_OUTVOTE] = voter_err_i[ERR_OUTVOTE] | voter_err_named_i;
     voter_fast[ERR_NO_MAJORITY] = voter_err_i[ERR_NO_MAJORITY];
-    voter_fast_b = '0;
-    voter_fast_b[ERR_OUTVOTE] = ~voter_err_n_i.outvote;
-    voter_fast_b[ERR_NO_MAJORITY] = ~voter_err_n_i.no_majority;
     voter_slow = voter_err_i;
     voter_slow[ERR_OUTVOTE] = '0;
     voter_slow[ERR_NO_MAJORITY] = '0;
   end
 
   // Voter flag rails
-  // Each flag must come with its complement in every cycle. A core whose rails agree is
-  // named for ERR_CTRL_COPY.
+  // Each flag must come with its complement from the voter's complement copy in every cycle.
+  // A core whose rails agree is named for ERR_CTRL_COPY, which reaches the pins one cycle
+  // after the flag would have.
   core_mask_t voter_rail_cores;
 
   assign voter_rail_cores = ~(voter_fast[ERR_OUTVOTE] ^ voter_err_n_i.outvote)
@@ -352,7 +347,7 @@ module pdl_error
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .unit_flags_i        (unit_flags),
-      .fast_flags_i        (voter_fast_b),
+      .fast_flags_i        (voter_fast),
       .cmp_pair_i          (cmp_err_pair_i),
       .cmp_enable_i        (cmp_err_enable_i),
       .cmp_expect_i        (cmp_err_expect_i),
