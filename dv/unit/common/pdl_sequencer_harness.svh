@@ -48,12 +48,33 @@
       .seq_port_ctrl_o     (seq_port_ctrl),
       .seq_core_ctrl_o     (seq_core_ctrl),
       .seq_vote_ctrl_o     (seq_vote_ctrl),
+      .seq_vote_ctrl_n_o   (seq_vote_ctrl_n),
+      .seq_port_ctrl_par_o (seq_port_ctrl_par),
       .seq_cmp_enable_o    (seq_cmp_enable),
       .seq_port_lock_o     (seq_port_lock),
       .seq_port_status_o   (seq_port_status),
       .seq_stat_o          (seq_stat),
       .seq_err_o           (seq_err)
   );
+
+  // Checks the voter and the ports make against copy B
+  vote_ctrl_t seq_vote_ctrl_n;
+  logic [NUM_CORES-1:0] seq_port_ctrl_par;
+  logic reader_rails_ok;
+  int unsigned reader_rail_errors = 0;
+
+  always_comb begin
+    reader_rails_ok = seq_vote_ctrl_n == ~seq_vote_ctrl;
+    for (int unsigned p = 0; p < NUM_CORES; p++) begin
+      if (seq_port_ctrl_par[p] != port_ctrl_parity(seq_port_ctrl[p], seq_port_status[p])) begin
+        reader_rails_ok = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !reader_rails_ok) reader_rail_errors <= reader_rail_errors + 1;
+  end
 
   // Request parity as the ports form it
   for (genvar p = 0; p < NUM_CORES; p++) begin : gen_request_parity

@@ -48,6 +48,7 @@ module tb_pdl_error;
   cfg_t cfg;
   cmd_t cmd;
   win_req_t [NUM_CORES-1:0] win_req;
+  voter_rail_t voter_rail_flip = '0;
 
   // DUT outputs
   win_rsp_t [NUM_CORES-1:0] win_rsp;
@@ -79,6 +80,9 @@ module tb_pdl_error;
       .fw_err_i              (unit_err[6]),
       .voter_err_named_i     (named),
       .voter_err_live_i      (voting),
+      .voter_err_n_i         (~{unit_err[2][ERR_OUTVOTE] | named,
+                                unit_err[2][ERR_NO_MAJORITY],
+                                voting} ^ voter_rail_flip),
       .seq_err_stat_i        (stat),
       .regs_err_cfg_i        (cfg),
       .regs_err_cmd_i        (cmd),
@@ -1162,6 +1166,23 @@ module tb_pdl_error;
             "outvote in the dissolve cycle lit ports %b, expected the group's 0111",
             err_stat.integrity
             ));
+      clear_all();
+    end
+
+    // Voter flag rails
+    // Each complement bit of the outvote, no-majority and live masks flipped for one cycle
+    // must raise ERR_CTRL_COPY on that core, as if a unit had flagged it. The model takes the
+    // flag from the named slot, which drives no input for this source.
+    for (int rail_bit = 0; rail_bit < $bits(voter_rail_t); rail_bit++) begin
+      table_kind_e kind;
+      kind = rail_bit % 2 == 0 ? KIND_TRIPLE : KIND_DEGRADED;
+      set_table(make_table(kind));
+      clear_stage();
+      staged_flags[UNIT_NAMED][ERR_CTRL_COPY] = core_mask_t'(1) << (rail_bit % NUM_CORES);
+      voter_rail_flip = voter_rail_t'(1) << rail_bit;
+      fire();
+      voter_rail_flip = '0;
+      check_outcome($sformatf("voter rail bit %0d", rail_bit));
       clear_all();
     end
 

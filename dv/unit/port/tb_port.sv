@@ -34,6 +34,13 @@ module tb;
   logic err_parity;
   logic err_fw_copy;
   logic err_fw_parity;
+  logic err_ctrl_copy;
+
+  // Bits flipped between the sequencer's controls and the port, or in their parity
+  port_ctrl_t ctrl_flip;
+  port_ctrl_t parity_flip;
+  win_status_t status_flip;
+  bit ctrl_copy_planted;
 
   pdl_port #(
       .PORT_INDEX(PORT_INDEX),
@@ -48,19 +55,21 @@ module tb;
       .vote_port_par_i     (vote_par),
       .port_noc_req_o      (noc_req),
       .noc_port_rsp_i      (noc_rsp),
-      .seq_port_ctrl_i     (ctrl),
+      .seq_port_ctrl_i     (ctrl ^ ctrl_flip),
+      .seq_port_ctrl_par_i (port_ctrl_parity(ctrl ^ parity_flip, status)),
       .seq_port_lock_i     (lock),
       .regs_port_win_base_i(win_base),
       .fw_port_active_i    (fw_set),
       .fw_port_refuse_all_i(refuse_all),
-      .seq_port_status_i   (status),
+      .seq_port_status_i   (status ^ status_flip),
       .port_ctrl_win_o     (win_req),
       .seq_port_win_i      (seq_win),
       .err_port_win_i      (err_win),
       .port_ctrl_stat_o    (stat),
       .port_err_parity_o   (err_parity),
       .port_err_fw_copy_o  (err_fw_copy),
-      .port_err_fw_parity_o(err_fw_parity)
+      .port_err_fw_parity_o(err_fw_parity),
+      .port_err_ctrl_copy_o(err_ctrl_copy)
   );
 
   // Bookkeeping
@@ -504,6 +513,7 @@ module tb;
     int found;
 
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb: watchdog expired after %0d cycles", cycle);
+    if (err_ctrl_copy && !ctrl_copy_planted) fail("control parity error with no bit flipped");
 
     source_req = stimulus_on_vote ? vote_req : core_req;
 
@@ -1594,6 +1604,40 @@ module tb;
     end
   endtask
 
+  // Each control and STATUS bit flipped on its way into the port for one cycle, behind the
+  // parity of the unflipped word. The port is idle, so only the error may follow. Mode, flush
+  // and clear would move the port, so they are flipped in the parity's copy instead.
+  task automatic test_ctrl_parity(port_mode_e mode, logic [1:0] lock_value);
+    localparam int unsigned CTRL_BITS = $bits(port_ctrl_t);
+    localparam int unsigned WORD_BITS = CTRL_BITS + $bits(win_status_t);
+    int unsigned flagged;
+    set_mode(mode, lock_value);
+    drain();
+    $assertoff(0, tb.u_dut);
+    ctrl_copy_planted = 1'b1;
+    flagged = 0;
+    for (int unsigned word_bit = 0; word_bit < WORD_BITS; word_bit++) begin
+      status = win_status_t'({rng.next(), rng.next()});
+      if (word_bit >= CTRL_BITS) status_flip[word_bit-CTRL_BITS] = 1'b1;
+      else if (port_ctrl_t'(1 << word_bit) == port_ctrl_t'('{hold: 1'b1, default: '0}))
+        ctrl_flip[word_bit] = 1'b1;
+      else parity_flip[word_bit] = 1'b1;
+      step();
+      ctrl_flip = '0;
+      parity_flip = '0;
+      status_flip = '0;
+      if (err_ctrl_copy) flagged++;
+      else fail($sformatf("control word bit %0d flipped without a parity error", word_bit));
+      step();
+      if (err_ctrl_copy) fail("control parity error after the flip was removed");
+      step(4);
+    end
+    ctrl_copy_planted = 1'b0;
+    $asserton(0, tb.u_dut);
+    $display("tb: %0d of %0d control word bits flagged", flagged, WORD_BITS);
+    drain();
+  endtask
+
   task automatic test_refuse_all();
     set_mode(PORT_FREE, 2'b01);
     refuse_all = 1'b1;
@@ -1664,6 +1708,10 @@ module tb;
     flush_epoch = 1'b0;
     fw_copy_forced = 1'b0;
     parity_expect = 1'b0;
+    ctrl_flip = '0;
+    parity_flip = '0;
+    status_flip = '0;
+    ctrl_copy_planted = 1'b0;
 
     // Valids and readys stay low in reset whatever both sides drive
     reset_junk = 1'b1;
@@ -1797,6 +1845,14 @@ module tb;
 
     begin_test("firewall stage occupancy");
     test_fw_occupancy();
+    end_test();
+
+    begin_test("control parity, free");
+    test_ctrl_parity(PORT_FREE, 2'b01);
+    end_test();
+
+    begin_test("control parity, pair");
+    test_ctrl_parity(PORT_PAIR, 2'b10);
     end_test();
 
     begin_test("refuse all");

@@ -679,6 +679,42 @@ module tb_pdl_sequencer;
     check(seq_err[ERR_CTRL_COPY] == '0, $sformatf("compare clean after %s", what));
   endtask
 
+  // An output stuck past the output compare's tap must show at its reader: a hold bit and a
+  // locked STATUS bit against the port's parity, and a vote control bit against its
+  // complement. Each is checked before an edge sees it. A released output keeps its forced
+  // value until its logic runs again, so a frame reset follows each release.
+  task automatic test_reader_rails();
+    $assertoff(0, dut);
+    tick();
+    stuck_port = seq_port_ctrl;
+    stuck_port[2].hold = !stuck_port[2].hold;
+    force dut.seq_port_ctrl_o = stuck_port;
+    #1;
+    check(!reader_rails_ok, "port hold bit past the compare tap");
+    release dut.seq_port_ctrl_o;
+    expect_output_clean_after_reset("the hold bit");
+    check(reader_rails_ok, "reader checks clean after the hold bit");
+
+    stuck_status = seq_port_status;
+    stuck_status[0].locked = !stuck_status[0].locked;
+    force dut.seq_port_status_o = stuck_status;
+    #1;
+    check(!reader_rails_ok, "locked STATUS bit past the compare tap");
+    release dut.seq_port_status_o;
+    expect_output_clean_after_reset("the locked bit");
+    check(reader_rails_ok, "reader checks clean after the locked bit");
+
+    stuck_vote = seq_vote_ctrl;
+    stuck_vote.member[1][0] = !stuck_vote.member[1][0];
+    force dut.seq_vote_ctrl_o = stuck_vote;
+    #1;
+    check(!reader_rails_ok, "vote member bit past the compare tap");
+    release dut.seq_vote_ctrl_o;
+    expect_output_clean_after_reset("the member bit");
+    check(reader_rails_ok, "reader checks clean after the member bit");
+    $asserton(0, dut);
+  endtask
+
   task automatic test_output_copy();
     // The bound checker sees the stuck outputs too
     $assertoff(0, dut);
@@ -880,11 +916,15 @@ module tb_pdl_sequencer;
     test_group_warm_reset();
     test_safe();
     test_isolation();
+    check(reader_rail_errors == 0, "reader checks clean before the planted faults");
+    test_reader_rails();
     test_copy_error();
     test_output_copy();
     test_request_parity();
     frame_reset();
     tick(12);
+    // The planted copy faults above move copy B away from A, so the count starts again
+    reader_rail_errors = 0;
     test_release_after_rejoin();
     frame_reset();
     tick(12);
@@ -893,6 +933,7 @@ module tb_pdl_sequencer;
     tick(12);
     test_triple_exit();
     test_random(400);
+    check(reader_rail_errors == 0, "reader checks clean after the planted faults");
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -108,6 +108,16 @@ module tb;
   slot_t voter_select;
   err_flags_t voter_err;
   core_mask_t voter_named;
+  core_mask_t voter_live;
+  logic voter_push_n;
+  slot_t voter_select_n;
+  voter_rail_t voter_err_n;
+
+  // Bits flipped on the complement rails by the rail cases
+  vote_ctrl_t ctrl_n_flip = '0;
+  logic push_n_flip = 1'b0;
+  slot_t select_n_flip = '0;
+  logic rail_fault_planted = 1'b0;
   axi_req_t port_req;
   req_par_t port_par;
   logic [2:0] repl_ready;
@@ -270,34 +280,41 @@ module tb;
   end
 
   pdl_voter u_voter (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .seq_vote_ctrl_i    (ctrl),
-      .cmp_vote_pair_i    (cmp_pair_q),
-      .cmp_vote_enable_i  (cmp_enable_q),
-      .cmp_vote_expect_i  (cmp_expect_q),
-      .voter_path_push_o  (voter_push),
-      .voter_path_select_o(voter_select),
-      .voter_err_o        (voter_err),
-      .voter_seq_named_o  (voter_named)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .seq_vote_ctrl_i      (ctrl),
+      .seq_vote_ctrl_n_i    (~ctrl ^ ctrl_n_flip),
+      .cmp_vote_pair_i      (cmp_pair_q),
+      .cmp_vote_enable_i    (cmp_enable_q),
+      .cmp_vote_expect_i    (cmp_expect_q),
+      .voter_path_push_o    (voter_push),
+      .voter_path_select_o  (voter_select),
+      .voter_path_push_n_o  (voter_push_n),
+      .voter_path_select_n_o(voter_select_n),
+      .voter_err_o          (voter_err),
+      .voter_err_live_o     (voter_live),
+      .voter_seq_named_o    (voter_named),
+      .voter_err_n_o        (voter_err_n)
   );
 
   pdl_vote_path u_path (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .seq_vote_ctrl_i    (ctrl),
-      .desk_vote_cmp_i    (desk),
-      .voter_path_push_i  (voter_push),
-      .voter_path_select_i(voter_select),
-      .core_vote_req_i    (core_req),
-      .vote_port_req_o    (port_req),
-      .vote_port_par_o    (port_par),
-      .port_vote_rsp_i    (port_rsp),
-      .port_vote_stat_i   (port_stat),
-      .vote_repl_ready_o  (repl_ready),
-      .vote_repl_view_o   (view),
-      .vote_seq_busy_o    (busy),
-      .vote_err_o         (path_err)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .seq_vote_ctrl_i      (ctrl),
+      .desk_vote_cmp_i      (desk),
+      .voter_path_push_i    (voter_push),
+      .voter_path_select_i  (voter_select),
+      .voter_path_push_n_i  (voter_push_n ^ push_n_flip),
+      .voter_path_select_n_i(voter_select_n ^ select_n_flip),
+      .core_vote_req_i      (core_req),
+      .vote_port_req_o      (port_req),
+      .vote_port_par_o      (port_par),
+      .port_vote_rsp_i      (port_rsp),
+      .port_vote_stat_i     (port_stat),
+      .vote_repl_ready_o    (repl_ready),
+      .vote_repl_view_o     (view),
+      .vote_seq_busy_o      (busy),
+      .vote_err_o           (path_err)
   );
 
   // Error reaction stand-in: isolate a named member, go to the safe state on no majority
@@ -689,8 +706,8 @@ module tb;
     if (busy) busy_high_cycles++;
 
     // Nothing in these units may report a buffer, index or copy error, except the copy error
-    // of a planted credit fault
-    if (credit_fault_planted) begin
+    // of a planted credit or rail fault
+    if (credit_fault_planted || rail_fault_planted) begin
       err_flags_t others;
       others = path_err;
       others[ERR_CTRL_COPY] = '0;
@@ -698,7 +715,13 @@ module tb;
     end else begin
       `CHECK(path_err == '0, "error flag of the voted path");
     end
-    `CHECK(voter_err[ERR_CTRL_COPY] == '0, "copy error of the voter");
+    if (!rail_fault_planted) begin
+      `CHECK(voter_err[ERR_CTRL_COPY] == '0, "copy error of the voter");
+      `CHECK(voter_push_n == !voter_push && voter_select_n == ~voter_select,
+             "complement push and selection");
+      `CHECK(voter_err_n == ~{voter_err[ERR_OUTVOTE], voter_err[ERR_NO_MAJORITY], voter_live},
+             "complement error flags");
+    end
 
     // Occupancies, and everything dropped when the path closes
     for (int unsigned ch = 0; ch < 3; ch++) begin
@@ -1178,6 +1201,47 @@ module tb;
     finish_case("credit_copy", "");
   endtask
 
+  // Rails into the voter and the voted path
+  // Each bit of the complement control word, the complement push and the complement selection
+  // is flipped for one cycle in turn under traffic. The voter must flag a control bit in that
+  // very cycle, and the voted path the push or selection, with nothing pushed.
+  localparam int unsigned CTRL_BITS = $bits(vote_ctrl_t);
+  localparam int unsigned RAIL_BITS = CTRL_BITS + 1 + $bits(slot_t);
+
+  task automatic case_rails();
+    int unsigned flagged;
+    int unsigned errors_before;
+    flagged = 0;
+    $assertoff(0, u_voter.u_voter_checker.a_copies);
+    for (int unsigned rail_bit = 0; rail_bit < RAIL_BITS; rail_bit++) begin
+      start_group(1'b0, traffic(40, 40, 60, 100), port_mode(PORT_READY_ALWAYS, 100, 0));
+      repeat (20) @(negedge clk);
+      rail_fault_planted = 1'b1;
+      errors_before = errors;
+      if (rail_bit < CTRL_BITS) ctrl_n_flip[rail_bit] = 1'b1;
+      else if (rail_bit == CTRL_BITS) push_n_flip = 1'b1;
+      else select_n_flip[rail_bit-CTRL_BITS-1] = 1'b1;
+      #1;
+      if (rail_bit < CTRL_BITS) begin
+        `CHECK(voter_err[ERR_CTRL_COPY] != '0, $sformatf(
+               "complement control bit %0d flipped without a copy error", rail_bit));
+      end else begin
+        `CHECK(path_err[ERR_CTRL_COPY] != '0, $sformatf(
+               "complement push or selection bit %0d flipped without a copy error", rail_bit));
+        if (rail_bit == CTRL_BITS) `CHECK(u_path.push == '0, "push with the push rails apart");
+      end
+      if (errors == errors_before) flagged++;
+      @(negedge clk);
+      ctrl_n_flip = '0;
+      push_n_flip = 1'b0;
+      select_n_flip = '0;
+      flush_group();
+      rail_fault_planted = 1'b0;
+    end
+    $asserton(0, u_voter.u_voter_checker.a_copies);
+    finish_case("rails", $sformatf("%0d of %0d rail bits flagged", flagged, RAIL_BITS));
+  endtask
+
   // Exit tail of a triple. The EXIT answer reaches the members through the voted buffers, each
   // member is released in the cycle after it takes the answer, and from the owner's release the
   // port belongs to the free owner, whose reads and writes are answered at once. None of those
@@ -1385,6 +1449,7 @@ module tb;
     case_flush();
     case_stray_lead();
     case_credit_copy();
+    case_rails();
     case_released_port(1'b0, 0);
     case_released_port(1'b1, 4);
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
