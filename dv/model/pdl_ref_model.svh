@@ -458,6 +458,8 @@ class pdl_ref_model;
     for (int c = 0; c < NUM_CORES; c++)
       if (cores[c] && member[c] && core_group[c] >= 0 && !released[c])
         lit |= group_formed[core_group[c]];
+    // A control copy error lights every port, whichever cores it names
+    if (source == ERR_CTRL_COPY) lit = '1;
 
     // A core the exit has released is no longer a member, but the outputs were driven while it
     // was one, and the specification leaves open whether the other member ports light too
