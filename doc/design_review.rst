@@ -395,6 +395,44 @@ simulation of the safety units (``make faultsim``).
        A stuck buffer changes a STATUS read or an answer, and no compare inside the
        sequencer can see it, because synthesis folds a compare of two constants away.
      - minor
-     - None yet. The constant bits could be left out of the sequencer's outputs and
-       formed by the port, where the frame's own synthesis folds them into the read data.
-     - none
+     - The STATUS words, their constant bits included, are checked at the ports against a
+       parity formed from copy B (FS-11). The unused data bits of the window answers are
+       still unchecked. They could be left out of the sequencer's outputs and formed by the
+       port, where the frame's own synthesis folds them into the read data.
+     - unit_port (control parity), for the STATUS part only
+   * - FS-9
+     - ``make faultsim`` found seven voter faults that changed the ports with no error in
+       time. The outvote flags, the naming of the outvoted member and the no-majority flag
+       were formed once, from the true selection copy after its rail check, and the push
+       left through one AND gate of both copies' pushes. A stuck flag or gate input dropped
+       an error or a voted request.
+     - serious
+     - The complement selection copy forms its own push, selection and outvote, no-majority
+       and live masks, and the voter sends them beside the true ones. The voted path pushes
+       only when both push rails say so, and raises ERR_CTRL_COPY when the push or the
+       selection rails are not complementary. The error unit checks each mask against its
+       complement in every cycle and raises ERR_CTRL_COPY on the cores where they are not,
+       one cycle after the flag would have reached the pins.
+     - unit_vote_path (rails), unit_error (voter rails), top_voter_rail_push,
+       top_voter_rail_select, top_voter_rail_outvote, make mutants (M44)
+   * - FS-10
+     - Both selection copies of the voter read the same vote controls, so a stuck control
+       bit (``make faultsim`` found a slot's core and the active flag) was common to both
+       and passed the rail check. Two of the three were caught 18 and 19 cycles after they
+       first changed the voter's outputs.
+     - serious
+     - The sequencer sends the vote controls a second time, from copy B in complement form.
+       The complement selection copy reads them, and the voter's rail check compares the two
+       control words in every cycle, so a stuck bit on either side is flagged in the cycle
+       it differs.
+     - unit_vote_path (rails), unit_sequencer (test_reader_rails), top_voter_rail_control
+   * - FS-11
+     - Two port hold bits and port 0's locked STATUS bit, stuck on the branch from the
+       sequencer output's last gate to the port, changed a core's response or STATUS read
+       with no error. The output compare (FS-5) reads each output net ahead of that branch.
+     - serious
+     - The sequencer sends each port the parity of its controls and STATUS word, formed from
+       copy B. The port compares it with what it reads in every cycle and raises
+       ERR_CTRL_COPY on its core one cycle later.
+     - unit_port (control parity), unit_sequencer (test_reader_rails), top_seq_port_hold,
+       top_seq_port_locked

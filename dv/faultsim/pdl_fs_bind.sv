@@ -41,6 +41,7 @@ bind pdl_voter pdl_fs_probe #(
     .IN_W ($bits({
           rst_ni,
           seq_vote_ctrl_i,
+          seq_vote_ctrl_n_i,
           cmp_vote_pair_i,
           cmp_vote_enable_i,
           cmp_vote_expect_i
@@ -48,15 +49,19 @@ bind pdl_voter pdl_fs_probe #(
     .OUT_W($bits({
           voter_path_push_o,
           voter_path_select_o,
+          voter_path_push_n_o,
+          voter_path_select_n_o,
           voter_err_o,
           voter_err_live_o,
-          voter_seq_named_o
+          voter_seq_named_o,
+          voter_err_n_o
       }))
 ) u_fs_probe (
     .clk_i(clk_i),
     .in_i ({
           rst_ni,
           seq_vote_ctrl_i,
+          seq_vote_ctrl_n_i,
           cmp_vote_pair_i,
           cmp_vote_enable_i,
           cmp_vote_expect_i
@@ -64,9 +69,12 @@ bind pdl_voter pdl_fs_probe #(
     .out_i({
           voter_path_push_o,
           voter_path_select_o,
+          voter_path_push_n_o,
+          voter_path_select_n_o,
           voter_err_o,
           voter_err_live_o,
-          voter_seq_named_o
+          voter_seq_named_o,
+          voter_err_n_o
       })
 );
 
@@ -91,6 +99,8 @@ bind pdl_sequencer pdl_fs_probe #(
           seq_port_ctrl_o,
           seq_core_ctrl_o,
           seq_vote_ctrl_o,
+          seq_vote_ctrl_n_o,
+          seq_port_ctrl_par_o,
           seq_cmp_enable_o,
           seq_port_lock_o,
           seq_port_status_o,
@@ -119,6 +129,8 @@ bind pdl_sequencer pdl_fs_probe #(
           seq_port_ctrl_o,
           seq_core_ctrl_o,
           seq_vote_ctrl_o,
+          seq_vote_ctrl_n_o,
+          seq_port_ctrl_par_o,
           seq_cmp_enable_o,
           seq_port_lock_o,
           seq_port_status_o,

@@ -23,17 +23,23 @@ case (unit)
     width = $bits({
         pdl_frame_tb.u_frame.u_voter.voter_path_push_o,
         pdl_frame_tb.u_frame.u_voter.voter_path_select_o,
+        pdl_frame_tb.u_frame.u_voter.voter_path_push_n_o,
+        pdl_frame_tb.u_frame.u_voter.voter_path_select_n_o,
         pdl_frame_tb.u_frame.u_voter.voter_err_o,
         pdl_frame_tb.u_frame.u_voter.voter_err_live_o,
-        pdl_frame_tb.u_frame.u_voter.voter_seq_named_o
+        pdl_frame_tb.u_frame.u_voter.voter_seq_named_o,
+        pdl_frame_tb.u_frame.u_voter.voter_err_n_o
     });
     if (width != file_width) $fatal(1, "replay of voter: %0d output bits in the file, %0d in the unit", file_width, width);
     force {
         pdl_frame_tb.u_frame.u_voter.voter_path_push_o,
         pdl_frame_tb.u_frame.u_voter.voter_path_select_o,
+        pdl_frame_tb.u_frame.u_voter.voter_path_push_n_o,
+        pdl_frame_tb.u_frame.u_voter.voter_path_select_n_o,
         pdl_frame_tb.u_frame.u_voter.voter_err_o,
         pdl_frame_tb.u_frame.u_voter.voter_err_live_o,
-        pdl_frame_tb.u_frame.u_voter.voter_seq_named_o
+        pdl_frame_tb.u_frame.u_voter.voter_seq_named_o,
+        pdl_frame_tb.u_frame.u_voter.voter_err_n_o
     } = value;
   end
   "sequencer": begin
@@ -42,6 +48,8 @@ case (unit)
         pdl_frame_tb.u_frame.u_sequencer.seq_port_ctrl_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_core_ctrl_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_vote_ctrl_o,
+        pdl_frame_tb.u_frame.u_sequencer.seq_vote_ctrl_n_o,
+        pdl_frame_tb.u_frame.u_sequencer.seq_port_ctrl_par_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_cmp_enable_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_port_lock_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_port_status_o,
@@ -54,6 +62,8 @@ case (unit)
         pdl_frame_tb.u_frame.u_sequencer.seq_port_ctrl_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_core_ctrl_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_vote_ctrl_o,
+        pdl_frame_tb.u_frame.u_sequencer.seq_vote_ctrl_n_o,
+        pdl_frame_tb.u_frame.u_sequencer.seq_port_ctrl_par_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_cmp_enable_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_port_lock_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_port_status_o,

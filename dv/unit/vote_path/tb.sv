@@ -1216,6 +1216,18 @@ module tb;
     for (int unsigned rail_bit = 0; rail_bit < RAIL_BITS; rail_bit++) begin
       start_group(1'b0, traffic(40, 40, 60, 100), port_mode(PORT_READY_ALWAYS, 100, 0));
       repeat (20) @(negedge clk);
+      // The push rail is broken in a cycle that pushes a request
+      if (rail_bit == CTRL_BITS) begin
+        int unsigned waited;
+        waited = 0;
+        #1;
+        while (u_path.push == '0 && waited < 200) begin
+          @(negedge clk);
+          #1;
+          waited++;
+        end
+        `CHECK(u_path.push != '0, "no request pushed to break the push rail on");
+      end
       rail_fault_planted = 1'b1;
       errors_before = errors;
       if (rail_bit < CTRL_BITS) ctrl_n_flip[rail_bit] = 1'b1;
@@ -1239,6 +1251,8 @@ module tb;
       rail_fault_planted = 1'b0;
     end
     $asserton(0, u_voter.u_voter_checker.a_copies);
+    // Each start of the group clears the error count, so the cases are counted here
+    `CHECK(flagged == RAIL_BITS, "a rail bit not flagged, or a push with the push rails apart");
     finish_case("rails", $sformatf("%0d of %0d rail bits flagged", flagged, RAIL_BITS));
   endtask
 
