@@ -46,13 +46,13 @@
 `define PDL_NET_SEQ_REQUEST_PARITY u_frame.port_ctrl_win_par[1]
 
 // A port's controls and STATUS word as it reads them, past the sequencer's output compare
-`define PDL_NET_PORT_HOLD(PORT) u_frame.gen_port[PORT].u_port.seq_port_ctrl_i.hold
-`define PDL_NET_PORT_LOCKED(PORT) u_frame.gen_port[PORT].u_port.seq_port_status_i.locked
+`define PDL_NET_PORT_CTRL(PORT) u_frame.gen_port[PORT].u_port.seq_port_ctrl_i
+`define PDL_NET_PORT_STATUS(PORT) u_frame.gen_port[PORT].u_port.seq_port_status_i
 
 // The voter's complement vote controls, the complement rails of its push and selection as the
-// voted path reads them, and the complement outvote mask as the error unit reads it
+// voted path reads them, and the complement flags as the error unit reads them
 `define PDL_NET_VOTER_CTRL_N u_frame.u_voter.seq_vote_ctrl_n_i
 `define PDL_NET_PATH_PUSH_N u_frame.u_vote_path.voter_path_push_n_i
 `define PDL_NET_PATH_SELECT_N u_frame.u_vote_path.voter_path_select_n_i
 `define PDL_NET_PATH_SELECT u_frame.u_vote_path.voter_path_select_i
-`define PDL_NET_ERROR_OUTVOTE_N u_frame.u_error.voter_err_n_i.outvote
+`define PDL_NET_ERROR_VOTER_N u_frame.u_error.voter_err_n_i

@@ -12,6 +12,9 @@ typedef enum int unsigned {
 // that time, so the error is the only effect. The port's hold and locked bits are stuck where
 // the port reads them, past the sequencer's output compare, so only the port's parity check
 // sees them and the first record names the port's core.
+port_ctrl_t stuck_port_ctrl;
+win_status_t stuck_port_status;
+
 task automatic test_seq_fault(seq_fault_e kind);
   longint unsigned now;
   int unsigned first_core;
@@ -29,7 +32,13 @@ task automatic test_seq_fault(seq_fault_e kind);
     default: first_core = 0;
   endcase
 
+  // The port's controls and STATUS word hold still while both pairs run, so they are forced
+  // whole with one bit changed
   @(negedge clk);
+  stuck_port_ctrl = `PDL_NET_PORT_CTRL(2);
+  stuck_port_ctrl.hold = 1'b1;
+  stuck_port_status = `PDL_NET_PORT_STATUS(3);
+  stuck_port_status.locked = 1'b0;
   now = cycle + 1;
   model.internal_fault(ERR_CTRL_COPY, first_core == 0 ? '1 : core_mask_t'(1 << first_core), now,
                        now + 5);
@@ -37,8 +46,8 @@ task automatic test_seq_fault(seq_fault_e kind);
   case (kind)
     SEQ_OUTPUT_ANSWER: force `PDL_NET_SEQ_ANSWER_BIT = 1'b1;
     SEQ_OUTPUT_STATUS: force `PDL_NET_SEQ_STATUS_BIT = 1'b1;
-    SEQ_PORT_HOLD: force `PDL_NET_PORT_HOLD(2) = 1'b1;
-    SEQ_PORT_LOCKED: force `PDL_NET_PORT_LOCKED(3) = 1'b0;
+    SEQ_PORT_HOLD: force `PDL_NET_PORT_CTRL(2) = stuck_port_ctrl;
+    SEQ_PORT_LOCKED: force `PDL_NET_PORT_STATUS(3) = stuck_port_status;
     default: force `PDL_NET_SEQ_REQUEST_PARITY = 1'b1;
   endcase
   cycles(2);
@@ -46,8 +55,8 @@ task automatic test_seq_fault(seq_fault_e kind);
   case (kind)
     SEQ_OUTPUT_ANSWER: release `PDL_NET_SEQ_ANSWER_BIT;
     SEQ_OUTPUT_STATUS: release `PDL_NET_SEQ_STATUS_BIT;
-    SEQ_PORT_HOLD: release `PDL_NET_PORT_HOLD(2);
-    SEQ_PORT_LOCKED: release `PDL_NET_PORT_LOCKED(3);
+    SEQ_PORT_HOLD: release `PDL_NET_PORT_CTRL(2);
+    SEQ_PORT_LOCKED: release `PDL_NET_PORT_STATUS(3);
     default: release `PDL_NET_SEQ_REQUEST_PARITY;
   endcase
   fork
@@ -78,6 +87,7 @@ typedef enum int unsigned {
 } voter_rail_e;
 
 vote_ctrl_t stuck_vote_ctrl_n;
+voter_rail_t stuck_voter_rail;
 
 task automatic test_voter_rail(voter_rail_e kind);
   longint unsigned now;
@@ -87,10 +97,13 @@ task automatic test_voter_rail(voter_rail_e kind);
 
   first_core = kind == VOTER_RAIL_OUTVOTE ? 1 : 0;
 
-  // Slot 1's core read as core 0 by the complement copy
+  // The complement copy reads slot 1's core as core 0, or the complement outvote mask names
+  // core 1. Both are forced whole from their values at the start, which hold still.
   @(negedge clk);
   stuck_vote_ctrl_n = `PDL_NET_VOTER_CTRL_N;
   stuck_vote_ctrl_n.member[1] = ~core_idx_t'(0);
+  stuck_voter_rail = `PDL_NET_ERROR_VOTER_N;
+  stuck_voter_rail.outvote = 4'b1101;
   now = cycle + 1;
   model.internal_fault(ERR_CTRL_COPY, first_core == 0 ? '1 : core_mask_t'(1 << first_core), now,
                        now + 5);
@@ -99,7 +112,7 @@ task automatic test_voter_rail(voter_rail_e kind);
     VOTER_RAIL_CONTROL: force `PDL_NET_VOTER_CTRL_N = stuck_vote_ctrl_n;
     VOTER_RAIL_PUSH: force `PDL_NET_PATH_PUSH_N = 1'b1;
     VOTER_RAIL_SELECT: force `PDL_NET_PATH_SELECT_N = `PDL_NET_PATH_SELECT;
-    default: force `PDL_NET_ERROR_OUTVOTE_N = 4'b1101;
+    default: force `PDL_NET_ERROR_VOTER_N = stuck_voter_rail;
   endcase
   cycles(2);
   @(negedge clk);
@@ -107,7 +120,7 @@ task automatic test_voter_rail(voter_rail_e kind);
     VOTER_RAIL_CONTROL: release `PDL_NET_VOTER_CTRL_N;
     VOTER_RAIL_PUSH: release `PDL_NET_PATH_PUSH_N;
     VOTER_RAIL_SELECT: release `PDL_NET_PATH_SELECT_N;
-    default: release `PDL_NET_ERROR_OUTVOTE_N;
+    default: release `PDL_NET_ERROR_VOTER_N;
   endcase
   fork
     begin
