@@ -23,6 +23,7 @@ module pdl_error
     input  err_flags_t                         fw_err_i,
     input  core_mask_t                         voter_err_named_i,
     input  core_mask_t                         voter_err_live_i,
+    input  voter_rail_t                        voter_err_n_i,
     input  seq_stat_t                          seq_err_stat_i,
     // Shared structs: we read the self-test settings and our own commands only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -60,6 +61,16 @@ module pdl_error
     voter_slow[ERR_NO_MAJORITY] = '0;
   end
 
+  // Voter flag rails
+  // Each flag must come with its complement from the voter's complement copy in every cycle.
+  // A core whose rails agree is named for ERR_CTRL_COPY, which reaches the pins one cycle
+  // after the flag would have.
+  core_mask_t voter_rail_cores;
+
+  assign voter_rail_cores = ~(voter_fast[ERR_OUTVOTE] ^ voter_err_n_i.outvote)
+      | ~(voter_fast[ERR_NO_MAJORITY] ^ voter_err_n_i.no_majority)
+      | ~(voter_err_live_i ^ voter_err_n_i.live);
+
   // Our own flags
   core_mask_t selftest_fail_q;
   core_mask_t cst_fail_cores;
@@ -71,6 +82,7 @@ module pdl_error
     own_flags = '0;
     own_flags[ERR_SELFTEST] = selftest_fail_q;
     own_flags[ERR_CMP_SELFTEST] = cst_fail_cores | idle_fail_q;
+    own_flags[ERR_CTRL_COPY] = voter_rail_cores;
   end
 
   err_flags_t [NUM_INPUTS-1:0] unit_flags;
