@@ -88,7 +88,9 @@ module tb_pdl_error;
       .regs_err_cmd_i        (cmd),
       .port_err_win_i        (win_req),
       .err_port_win_o        (win_rsp),
+      // verilator lint_off PINCONNECTEMPTY
       .err_port_hold_o       (),
+      // verilator lint_on PINCONNECTEMPTY
       .err_seq_o             (seq_req),
       .err_cmp_test_active_o (test_active),
       .err_cmp_test_entry_o  (test_entry),

@@ -1612,6 +1612,9 @@ module tb;
     localparam int unsigned CTRL_BITS = $bits(port_ctrl_t);
     localparam int unsigned WORD_BITS = CTRL_BITS + $bits(win_status_t);
     int unsigned flagged;
+    port_ctrl_t hold_only;
+    hold_only = '0;
+    hold_only.hold = 1'b1;
     set_mode(mode, lock_value);
     drain();
     $assertoff(0, tb.u_dut);
@@ -1620,7 +1623,7 @@ module tb;
     for (int unsigned word_bit = 0; word_bit < WORD_BITS; word_bit++) begin
       status = win_status_t'({rng.next(), rng.next()});
       if (word_bit >= CTRL_BITS) status_flip[word_bit-CTRL_BITS] = 1'b1;
-      else if (port_ctrl_t'(1 << word_bit) == port_ctrl_t'('{hold: 1'b1, default: '0}))
+      else if (port_ctrl_t'(1 << word_bit) == hold_only)
         ctrl_flip[word_bit] = 1'b1;
       else parity_flip[word_bit] = 1'b1;
       step();
