@@ -81,6 +81,9 @@ class pdl_ref_model;
   bit exit_idle_seen[NUM_GROUPS];
   bit exit_busy_seen[NUM_GROUPS];
   bit exit_success[NUM_GROUPS];
+  // A BUSY answer and the exit timer's start of the attempt it ended
+  longint unsigned exit_busy_at[NUM_GROUPS];
+  longint unsigned exit_busy_timer[NUM_GROUPS];
   core_mask_t exit_released[NUM_GROUPS];
   longint unsigned exit_release_at[NUM_GROUPS];
   longint unsigned group_reset_at[NUM_GROUPS];
@@ -165,6 +168,8 @@ class pdl_ref_model;
   int cst_first;
   int cst_second;
   longint unsigned cst_start_at;
+  // Last cycle in which an entry still compares the outputs of a dissolved group
+  longint unsigned entry_held_until[NUM_ENTRIES];
 
   // Timing
   longint unsigned frame_start;
@@ -291,6 +296,7 @@ class pdl_ref_model;
     cst_pass = 0;
     cst_fail = 0;
     cst_refused = 0;
+    for (int e = 0; e < NUM_ENTRIES; e++) entry_held_until[e] = 0;
     trigger_q = 0;
     trigger_sync = '{0, 0, 0};
     settle_until = now + 4;
@@ -306,6 +312,7 @@ class pdl_ref_model;
     exit_arrived[g] = 0;
     exit_deciding[g] = 0;
     exit_success[g] = 0;
+    exit_busy_at[g] = 0;
     exit_released[g] = 0;
     group_compare[g] = 0;
     group_degraded[g] = 0;
@@ -1121,7 +1128,19 @@ class pdl_ref_model;
     settle(now + 24);
   endfunction
 
-  // The slot-0 member's warm reset fell: the others follow one cycle per slot
+  // Live member of the lowest slot
+  function int first_live(int g);
+    int best;
+    best = -1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_members[g][c] || !group_live[g][c] || isolated[c]) continue;
+      if (best < 0 || core_slot[c] < core_slot[best]) best = c;
+    end
+    return best;
+  endfunction
+
+  // The slot-0 member's warm reset fell (in a triple without slot 0, the cycle it would have):
+  // the others follow one cycle per slot
   function void release_started(int g, longint unsigned now);
     for (int c = 0; c < NUM_CORES; c++) begin
       if (!member[c] || core_group[c] != g || core_slot[c] == 0 || isolated[c]) continue;
@@ -1196,7 +1215,8 @@ class pdl_ref_model;
         sb.note_reset_step(g, now);
       end
     end
-    if (!level && core_slot[c] == 0 && group_state[g] == GROUP_RESET) release_started(g, now);
+    if (!level && c == first_live(g) && group_state[g] == GROUP_RESET)
+      release_started(g, now - core_slot[c]);
   endfunction
 
   // Reserved-window access decoded at port p (for a write, once its data has arrived)
@@ -1233,9 +1253,13 @@ class pdl_ref_model;
     if (exit_arrived[g] == 0) begin
       exit_first_at[g] = now;
       group_state[g] = GROUP_EXIT;
-      timer_start[g] = now;
       timer_kind[g] = TIMER_EXIT;
       timer_running[g] = 1;
+
+      // A retry before the group is shown LOCKED again (b+2) keeps it in EXIT, and the timer
+      // runs on from the attempt that was answered BUSY
+      if (exit_busy_at[g] != 0 && now < exit_busy_at[g] + 2) timer_start[g] = exit_busy_timer[g];
+      else timer_start[g] = now;
     end
     exit_arrived[g][c] = 1;
     exit_last_at[g] = now;
@@ -1278,6 +1302,8 @@ class pdl_ref_model;
     end
     exit_deciding[g] = 0;
     if (code == WIN_CODE_BUSY) begin
+      exit_busy_at[g] = now;
+      exit_busy_timer[g] = timer_start[g];
       exit_arrived[g] = 0;
       group_state[g] = GROUP_LOCKED;
       timer_running[g] = 0;
@@ -1295,6 +1321,11 @@ class pdl_ref_model;
     int g;
     g = core_group[c];
     if (g < 0 || !exit_success[g] || released[c]) return;
+
+    // An outvoted member is shown no answer after its judgment, and member 0 none from it
+    if (outvote_final(c, sb.exit_shown[c]))
+      tb_error($sformatf("outvoted core %0d shown its EXIT answer in %0d, judged in %0d", c,
+                         sb.exit_shown[c], reaction_judged_at[c]));
 
     // A member that took the answer before the error was judged was released before it, so the
     // reaction must leave it alone
@@ -1317,12 +1348,56 @@ class pdl_ref_model;
       lock_pin[c].free();
       reaction_pending[c] = 0;
     end else lock_pin[c].change(0, now + 2, now + 2);
-    if ((exit_released[g] & group_live[g]) == group_live[g]) dissolve(g, now + 1);
+    exit_dissolve_check(g, now + 1);
     settle(now + 4);
   endfunction
 
+  // An outvoted member that can no longer take the answer in cycle when
+  function bit outvote_final(int c, longint unsigned when);
+    int g;
+    g = core_group[c];
+    if (g < 0 || !reaction_pending[c] || group_state[g] == GROUP_SAFE || reaction_judged_at[c] == 0)
+      return 0;
+    return when > reaction_judged_at[c] || (core_slot[c] == 0 && when >= reaction_judged_at[c]);
+  endfunction
+
+  // The exit dissolves the group at the last release of the members that take the answer. An
+  // outvoted member that can no longer take it does not count, and it stays isolated.
+  function void exit_dissolve_check(int g, longint unsigned now);
+    core_mask_t waiting;
+    waiting = group_live[g] & ~exit_released[g];
+    for (int c = 0; c < NUM_CORES; c++)
+      if (waiting[c] && outvote_final(c, now)) waiting[c] = 0;
+    if (exit_released[g] == 0 || waiting != 0) return;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_live[g][c] || exit_released[g][c]) continue;
+      group_live[g][c] = 0;
+      group_degraded[g] = 1;
+      isolated[c] = 1;
+      untested[c] = 1;
+      reaction_pending[c] = 0;
+      reaction_judged_at[c] = 0;
+      tb_info($sformatf("model: outvoted core %0d left out of the exit", c));
+    end
+    dissolve(g, now);
+  endfunction
+
   function void dissolve(int g, longint unsigned now);
+    int low;
+    int high;
     sb.exit_tail(g);
+
+    // A triple degraded to slots 0 and 1 compares its answer cycles in the cycle after
+    low = -1;
+    high = -1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_live[g][c]) continue;
+      if (core_slot[c] == 0) low = c;
+      if (core_slot[c] == 1) high = c;
+    end
+    if (group_size[g] == 3 && $countones(group_live[g]) == 2 && low >= 0 && high >= 0)
+      for (int e = 0; e < NUM_ENTRIES; e++)
+        if (entry_first(e) == low && entry_second(e) == high) entry_held_until[e] = now + 1;
     if (!group_live[g][group_port[g]]) lock_pin[group_port[g]].change(0, now + 1, now + 1);
     for (int c = 0; c < NUM_CORES; c++) begin
       if (group_members[g][c]) begin
@@ -1438,6 +1513,7 @@ class pdl_ref_model;
     if (exit_success[g] || exit_deciding[g]) begin
       if (!released[c]) begin
         reset_pin[c].change(1, seen, latest + 3);
+        if (c != group_port[g]) lock_pin[c].change(0, seen, latest + 4);
         reaction_pending[c] = 1;
         reaction_judged_at[c] = latest - 1;
       end
@@ -1473,9 +1549,7 @@ class pdl_ref_model;
     exit_arrived[g][c] = 0;
     if (c != group_port[g]) lock_pin[c].change(0, now, now + 4);
     tb_info($sformatf("model: core %0d isolated before taking its EXIT answer", c));
-    if (exit_success[g] && exit_released[g] != 0 &&
-        (exit_released[g] & group_live[g]) == group_live[g])
-      dissolve(g, now);
+    if (exit_success[g]) exit_dissolve_check(g, now);
     settle(now + 4);
   endfunction
 
@@ -1518,6 +1592,7 @@ class pdl_ref_model;
     second = entry_second(cst_entry);
     // An outvoted member has left the member mask, so its entry can be tested
     refuse = cst_busy || in_member_mask(first) || in_member_mask(second) ||
+        (entry_held_until[cst_entry] != 0 && now <= entry_held_until[cst_entry]) ||
         ((join_state != JOIN_IDLE) && (join_snapshot[first] || join_snapshot[second] ||
                                        join_accepted[first] || join_accepted[second]));
     if (refuse) begin
@@ -1701,9 +1776,15 @@ class pdl_ref_model;
         group_reset_at[g] = now;
         timer_start[g] = now;
         timer_kind[g] = TIMER_RESET;
-        for (int c = 0; c < NUM_CORES; c++)
-          if (group_members[g][c] && group_live[g][c] && core_slot[c] == 0)
-            reset_pin[c].change(0, now + RESET_CYCLES, now + RESET_CYCLES + 4);
+        // Slot k leaves reset RESET_CYCLES + k cycles into the step, and the first live slot
+        // is not slot 0 when the owner was isolated
+        begin
+          int first;
+          first = first_live(g);
+          if (first >= 0)
+            reset_pin[first].change(0, now + RESET_CYCLES + core_slot[first],
+                                    now + RESET_CYCLES + core_slot[first] + 4);
+        end
         settle(now + RESET_CYCLES + 8);
       end
       if (timer_running[g] && now >= timer_start[g] + timer_limit[timer_kind[g]]) begin
