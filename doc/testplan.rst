@@ -245,6 +245,30 @@ cycles at the pins.
      - top_dissolve_safe_pending, top_dissolve_timer, top_tail_pair, top_dissolve_isolate,
        top_race_outvote_slot0 (the failing top_race_pair runs are not counted)
 
+The race tests also report the offset of each divergence they drive from the cycle the
+exit answer is decided, from 8 cycles before it to 2 after it, once the flipped output has
+been seen at the core's pins in its intended cycle. The kinds are a pair leader, a pair
+checker, one member of a full triple (outvote) and one member of a degraded triple (no
+majority).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_exit_offset.kind``
+     - pair leader, pair checker, outvote, degraded
+     - top_race_pair_leader, top_race_pair_checker, top_race_outvote_slot0/1/2,
+       top_race_degraded01_slot0/1, top_race_degraded12_slot1/2
+   * - ``cg_exit_offset.offset``
+     - each offset from -8 to +2
+     - the same
+   * - ``cg_exit_offset.kind_offset``
+     - every kind at every offset
+     - the same
+
 Resets and self-tests
 =====================
 

@@ -359,6 +359,31 @@ module pdl_cover
     }
   endgroup
 
+  // Divergence at an offset from the slot-0 EXIT answer, reported by the race tests once the
+  // flip has landed in its cycle
+  covergroup cg_exit_offset with function sample (int kind_value, int offset_value);
+    kind: coverpoint kind_value {
+      bins pair_leader = {0};
+      bins pair_checker = {1};
+      bins outvote = {2};
+      bins degraded = {3};
+    }
+    offset: coverpoint offset_value {
+      bins before8 = {-8};
+      bins before7 = {-7};
+      bins before6 = {-6};
+      bins before5 = {-5};
+      bins before4 = {-4};
+      bins before3 = {-3};
+      bins before2 = {-2};
+      bins before1 = {-1};
+      bins answer = {0};
+      bins after1 = {1};
+      bins after2 = {2};
+    }
+    kind_offset: cross kind, offset;
+  endgroup
+
   cg_join join_cover = new();
   cg_group group_cover = new();
   cg_barrier barrier_cover = new();
@@ -377,6 +402,11 @@ module pdl_cover
   cg_selftest selftest_cover = new();
   cg_corner corner_cover = new();
   cg_exit_race race_cover = new();
+  cg_exit_offset offset_cover = new();
+
+  function automatic void exit_offset(int kind, int offset);
+    offset_cover.sample(kind, offset);
+  endfunction
 
   // Helpers
   function automatic bit in_active_region(axi_addr_t addr);

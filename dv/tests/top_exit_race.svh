@@ -1,7 +1,7 @@
 // Errors racing the exit answer, and groups dissolving under a waiting EXIT read
 
 // Offsets d of a flip at slot-0 time a+d, where a is the cycle slot 0 is shown the EXIT answer
-localparam int RACE_FIRST = -7;
+localparam int RACE_FIRST = -8;
 localparam int RACE_LAST = 4;
 
 typedef enum int {
@@ -54,68 +54,65 @@ function automatic bit race_reset_rose(int unsigned core, longint unsigned after
   return 0;
 endfunction
 
-// One run. In RACE_MEASURE answer_at is measured (relative to the slot-0 time of the wake-up
-// interrupt). Otherwise the member of slot flips (and in RACE_TWO also the one of second) at
-// offset from the slot-0 answer cycle. good is set if every check held.
-task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int second, int offset,
-                        inject_e kind, ref longint signed answer_at, output bit good);
+// Slots of the members, in core-index order
+function automatic void race_slots(core_mask_t members, output int core_of[MAX_SLOTS],
+                                   output int slot_of[NUM_CORES]);
   int unsigned size;
-  int unsigned errors_before;
+  int n;
+  size = $countones(members);
+  for (int k = 0; k < MAX_SLOTS; k++) core_of[k] = -1;
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    slot_of[c] = -1;
+    if (!members[c]) continue;
+    slot_of[c] = (size == 2) ? 2 * n : n;
+    core_of[slot_of[c]] = c;
+    n++;
+  end
+endfunction
+
+// Group formed (and degraded by an outvote of outvoted_slot unless that is negative), idle in
+// its WFI step, then woken by an interrupt on its port. wake is the slot-0 time at which the
+// interrupt reaches the members, and the error registers are clear from the wake-up on.
+task automatic race_wake(core_mask_t members, int outvoted_slot, string label,
+                         output longint unsigned wake, output bit ok);
   int core_of[MAX_SLOTS];
   int slot_of[NUM_CORES];
+  core_mask_t live;
+  int first;
   int port;
-  int lowest;
-  longint unsigned wake;
-  longint unsigned answer;
-  longint unsigned judged;
-  longint unsigned pins_at;
-  longint unsigned flip_at;
   int unsigned waited;
-  bit detect;
-  bit safe;
-  bit avail;
-  err_src_e source;
-  core_mask_t named;
-  core_mask_t subject;
-  core_mask_t held;
-  logic [31:0] status;
-  logic [31:0] ports;
-  logic [31:0] first_error;
-  logic [31:0] group0;
-  logic [31:0] group_status;
-  logic [31:0] isolated;
-  string label;
-
-  errors_before = error_count;
-  size = $countones(members);
-  label = (mode == RACE_MEASURE) ? "measure" :
-      (mode == RACE_TWO) ? $sformatf("slots %0d and %0d offset %0d", slot, second, offset) :
-      $sformatf("slot %0d offset %0d", slot, offset);
-  for (int k = 0; k < MAX_SLOTS; k++) core_of[k] = -1;
-  begin
-    int n;
-    n = 0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      slot_of[c] = -1;
-      if (!members[c]) continue;
-      slot_of[c] = (size == 2) ? 2 * n : n;
-      core_of[slot_of[c]] = c;
-      n++;
-    end
-  end
+  race_slots(members, core_of, slot_of);
   port = core_of[0];
+  live = members;
+  if (outvoted_slot >= 0) live[core_of[outvoted_slot]] = 0;
+  first = -1;
+  for (int k = MAX_SLOTS - 1; k >= 0; k--) if (core_of[k] >= 0 && live[core_of[k]]) first = core_of[k];
+  ok = 0;
+  wake = 0;
 
-  // Group, idle and waiting for the interrupt
   tail_program(PROG_TEST);
   u_irq.quiet_all();
-  if (size == 2) form_pair(members, PROG_TEST);
+  if ($countones(members) == 2) form_pair(members, PROG_TEST);
   else form_triple(members, PROG_TEST);
+  if (outvoted_slot >= 0) begin
+    inject(core_of[outvoted_slot], INJECT_WFI, cycle + 3);
+    cycles(40);
+    if (!model.group_degraded[0] || model.group_state[0] != GROUP_LOCKED ||
+        !model.isolated[core_of[outvoted_slot]])
+      tb_error($sformatf("%s: slot %0d was not outvoted", label, outvoted_slot));
+    reg_write(REG_ERR_PORT, 32'h0000_0F0F);
+    reg_write(REG_ERR_STATUS, 32'h007F_FFFE);
+    reg_write(REG_ERR_FIRST, 32'h8000_0000);
+  end
+
+  // Every live member idle and waiting for the interrupt
   waited = 0;
   while (waited < 4000) begin
     bit ready;
     ready = 1;
     for (int c = 0; c < NUM_CORES; c++)
-      if (members[c] && (cores[c].pc != TAIL_WFI_STEP || cores[c].outstanding() != 0)) ready = 0;
+      if (live[c] && (cores[c].pc != TAIL_WFI_STEP || cores[c].outstanding() != 0)) ready = 0;
     if (ready) break;
     @(negedge clk);
     waited++;
@@ -133,17 +130,78 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
   race_armed = 1;
   u_irq.drive(0, port, 1, 0.2ns);
   waited = 0;
-  while (meip_rose[port].size() == 0 && waited < 20) begin
+  while (meip_rose[first].size() == 0 && waited < 20) begin
     @(negedge clk);
     waited++;
   end
-  if (meip_rose[port].size() == 0) begin
-    tb_error($sformatf("%s: interrupt did not reach core %0d", label, port));
+  if (meip_rose[first].size() == 0) begin
+    tb_error($sformatf("%s: interrupt did not reach core %0d", label, first));
     race_armed = 0;
+    return;
+  end
+  wake = meip_rose[first][0] - slot_of[first];
+  ok = 1;
+endtask
+
+// One run. In RACE_MEASURE answer_at is measured (relative to the slot-0 time of the wake-up
+// interrupt). Otherwise the member of slot flips (and in RACE_TWO also the one of second) at
+// offset from the slot-0 answer cycle. With outvoted_slot set, the group is a degraded triple,
+// and a flip of one of its two members is a case of no majority. good is set if every check held.
+task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int second, int offset,
+                        inject_e kind, int outvoted_slot, ref longint signed answer_at,
+                        output bit good);
+  int unsigned size;
+  int unsigned errors_before;
+  int core_of[MAX_SLOTS];
+  int slot_of[NUM_CORES];
+  int port;
+  int first;
+  int lowest;
+  core_mask_t live;
+  core_mask_t outvoted;
+  longint unsigned wake;
+  longint unsigned answer;
+  longint unsigned judged;
+  longint unsigned pins_at;
+  longint unsigned flip_at;
+  int unsigned waited;
+  bit detect;
+  bit safe;
+  bit avail;
+  bit ok;
+  err_src_e source;
+  core_mask_t named;
+  core_mask_t subject;
+  core_mask_t held;
+  logic [31:0] status;
+  logic [31:0] ports;
+  logic [31:0] first_error;
+  logic [31:0] group0;
+  logic [31:0] group_status;
+  logic [31:0] isolated;
+  string label;
+
+  errors_before = error_count;
+  size = $countones(members);
+  label = (mode == RACE_MEASURE) ? "measure" :
+      (mode == RACE_TWO) ? $sformatf("slots %0d and %0d offset %0d", slot, second, offset) :
+      $sformatf("slot %0d offset %0d", slot, offset);
+  race_slots(members, core_of, slot_of);
+  port = core_of[0];
+  live = members;
+  outvoted = 0;
+  if (outvoted_slot >= 0) begin
+    outvoted[core_of[outvoted_slot]] = 1;
+    live[core_of[outvoted_slot]] = 0;
+  end
+  first = -1;
+  for (int k = MAX_SLOTS - 1; k >= 0; k--) if (core_of[k] >= 0 && live[core_of[k]]) first = core_of[k];
+
+  race_wake(members, outvoted_slot, label, wake, ok);
+  if (!ok) begin
     good = 0;
     return;
   end
-  wake = meip_rose[port][0];
   answer = longint'(wake) + answer_at;
 
   // Flips
@@ -176,15 +234,15 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
     longint unsigned last_read;
     last_read = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (!members[c]) continue;
+      if (!live[c]) continue;
       if (race_exit_answers(c, at, code) != 1 || code != WIN_CODE_SUCCESS) begin
         tb_error($sformatf("%s: core %0d did not take exactly one EXIT SUCCESS answer", label, c));
         continue;
       end
-      if (c == port) answer_at = longint'(at) - longint'(wake);
-      else if (at != tail_handshake(port) + slot_of[c])
-        tb_error($sformatf("%s: core %0d took the answer in %0d, slot 0 in %0d", label, c, at,
-                           tail_handshake(port)));
+      if (c == first) answer_at = longint'(at) - longint'(slot_of[c]) - longint'(wake);
+      else if (at != tail_handshake(first) + slot_of[c] - slot_of[first])
+        tb_error($sformatf("%s: core %0d took the answer in %0d, core %0d in %0d", label, c, at,
+                           first, tail_handshake(first)));
       foreach (core_ar_taken[c][i])
         if (window_offset(core_ar_taken[c][i].addr, WIN_OFS_EXIT) &&
             core_ar_taken[c][i].at - slot_of[c] > last_read)
@@ -197,24 +255,48 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
     return;
   end
 
-  // What the specification fixes. A member that takes the answer before the judgment is
-  // released before it, one that takes it from the judgment on may be released or held.
+  // Each flip landed in its intended cycle, and no other flag rose near it
+  for (int k = 0; k < 2; k++) begin
+    int culprit;
+    longint unsigned due;
+    bit seen;
+    if (k == 1 && mode != RACE_TWO) break;
+    culprit = core_of[(k == 0) ? slot : second];
+    due = flip_at + ((k == 0) ? slot : second);
+    seen = 0;
+    foreach (flag_rose[culprit][i]) begin
+      if (flag_rose[culprit][i] == due) seen = 1;
+      else if (flag_rose[culprit][i] + 6 >= due && flag_rose[culprit][i] <= due + 6)
+        tb_error($sformatf("%s: core %0d raised WFI or halted in %0d", label, culprit,
+                           flag_rose[culprit][i]));
+    end
+    if (!seen)
+      tb_error($sformatf("%s: core %0d did not flip its output in %0d", label, culprit, due));
+    else if (k == 0 && mode == RACE_ONE)
+      u_cover.exit_offset(size == 2 ? slot / 2 : outvoted != 0 ? 3 : 2, offset);
+  end
+
+  // What the specification fixes. The answer is decided in the cycle slot 0 is shown it, and an
+  // error judged then or earlier wins over it: no member takes it after a safe-state error, and
+  // an outvoted member takes none while the others leave. Judged later, a member that takes the
+  // answer before the judgment is released, and one due from the judgment on may be released or
+  // held, except an outvoted one, which is shown no answer after its judgment.
   detect = offset <= 0;
   pins_at = flip_at + ((size == 2) ? 4 : 5);
   judged = pins_at - 1;
   if (size == 2) begin
     source = ERR_MISMATCH;
     named = members;
-  end else if (mode == RACE_TWO) begin
+  end else if (mode == RACE_TWO || outvoted != 0) begin
     source = ERR_NO_MAJORITY;
-    named = members;
+    named = live;
   end else begin
     source = ERR_OUTVOTE;
     named = core_mask_t'(1 << core_of[slot]);
   end
   avail = ERR_AVAILABILITY_MASK[source];
   safe = detect && source != ERR_OUTVOTE;
-  subject = !detect ? '0 : (source == ERR_OUTVOTE) ? named : members;
+  subject = !detect ? '0 : (source == ERR_OUTVOTE) ? named : live;
   lowest = -1;
   for (int c = NUM_CORES - 1; c >= 0; c--) if (named[c]) lowest = c;
 
@@ -227,14 +309,24 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
     int count;
     bit was_reset;
     longint unsigned due;
-    if (!members[c]) continue;
+    if (!live[c]) continue;
     due = answer + slot_of[c];
     count = race_exit_answers(c, at, code);
     was_reset = race_reset_rose(c, wake, rose);
     if (count > 1) tb_error($sformatf("%s: core %0d took %0d EXIT answers", label, c, count));
     if (count != 0 && code != WIN_CODE_SUCCESS)
       tb_error($sformatf("%s: core %0d took EXIT answer %0d", label, c, code));
-    if (safe && judged <= answer) begin
+    if (source == ERR_OUTVOTE && subject[c] &&
+        (race_error_wins(judged, answer) || due > judged)) begin
+      // Outvoted before its answer: isolated and held, no answer
+      if (count != 0)
+        tb_error($sformatf("%s: outvoted core %0d took an EXIT answer in %0d, judged in %0d", label,
+                           c, at, judged));
+      if (!was_reset || rose > pins_at + 3)
+        tb_error($sformatf("%s: core %0d not held by %0d (warm reset rose in %0d)", label, c,
+                           pins_at + 3, rose));
+      held[c] = 1;
+    end else if (safe && race_error_wins(judged, answer)) begin
       // The error wins: no answer, every member held
       if (count != 0)
         tb_error($sformatf("%s: core %0d took an EXIT answer in %0d, error judged in %0d", label,
@@ -299,18 +391,26 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
   if (safe && held != 0) begin
     if (group0[2:0] != 3'(GROUP_SAFE) || (group0[7:4] & held) != held)
       tb_error($sformatf("%s: GROUP0 %h with held cores %b", label, group0, held));
-    if (isolated[3:0] != 0) tb_error($sformatf("%s: ISOLATED %h before SAFE_RELEASE", label, isolated));
+    if (isolated[3:0] != outvoted)
+      tb_error($sformatf("%s: ISOLATED %h before SAFE_RELEASE", label, isolated));
   end else if (group0[2:0] != 3'(GROUP_NONE)) begin
     tb_error($sformatf("%s: GROUP0 %h, expected no group", label, group0));
   end
   for (int c = 0; c < NUM_CORES; c++) begin
+    bit locked;
     if (!members[c]) continue;
+    // The port of a safe group stays locked, also when its owner was outvoted before
+    locked = safe && (held[c] || (c == port && held != 0));
+    if (sm_view.locked[c] !== locked)
+      tb_error($sformatf("%s: port %0d lock %b, core held %b", label, c, sm_view.locked[c], held[c]));
+    if (outvoted[c]) begin
+      if (isolated[c] !== 1'b1) tb_error($sformatf("%s: outvoted core %0d not isolated", label, c));
+      continue;
+    end
     if (group_status[8*c] != (safe && held[c]))
       tb_error($sformatf("%s: GROUP_STATUS %h, core %0d held %b", label, group_status, c, held[c]));
     if (source == ERR_OUTVOTE && detect && isolated[c] != held[c])
       tb_error($sformatf("%s: ISOLATED %h, core %0d held %b", label, isolated, c, held[c]));
-    if (sm_view.locked[c] !== (safe && held[c]))
-      tb_error($sformatf("%s: port %0d lock %b, core held %b", label, c, sm_view.locked[c], held[c]));
   end
 
   // SAFE_RELEASE isolates exactly the held members
@@ -318,7 +418,7 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
     reg_write(REG_SAFE_RELEASE, 32'h1);
     cycles(6);
     reg_read(REG_ISOLATED, isolated);
-    if (isolated[3:0] != held)
+    if (isolated[3:0] != (held | outvoted))
       tb_error($sformatf("%s: ISOLATED %h after SAFE_RELEASE, held %b", label, isolated, held));
     reg_expect(REG_GROUP0, 32'h0, 32'h7);
   end
@@ -329,10 +429,17 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
   good = error_count == errors_before;
 endtask
 
+// The error wins over the exit answer when it is judged in or before the cycle the answer is
+// decided, in which slot 0 takes it
+function automatic bit race_error_wins(longint unsigned judged, longint unsigned answer);
+  return judged <= answer;
+endfunction
+
 // Sweep the offsets for one flipping member, or for two. One member flips its WFI output (odd
 // seeds) or halt status (even seeds) for a cycle, and in RACE_TWO a second one flips the other
 // output in the same slot-0 cycle. A first run without a flip measures a.
-task automatic test_exit_race(core_mask_t members, race_mode_e mode, int slot, int second);
+task automatic test_exit_race(core_mask_t members, race_mode_e mode, int slot, int second,
+                              int outvoted_slot = -1);
   longint signed answer_at;
   string failed;
   bit good;
@@ -343,10 +450,10 @@ task automatic test_exit_race(core_mask_t members, race_mode_e mode, int slot, i
   error_limit = 400;
   answer_at = 0;
   failed = "";
-  race_run(members, RACE_MEASURE, 0, 0, 0, kind, answer_at, good);
+  race_run(members, RACE_MEASURE, 0, 0, 0, kind, outvoted_slot, answer_at, good);
   if (!good) return;
   for (int offset = RACE_FIRST; offset <= RACE_LAST; offset++) begin
-    race_run(members, mode, slot, second, offset, kind, answer_at, good);
+    race_run(members, mode, slot, second, offset, kind, outvoted_slot, answer_at, good);
     if (!good) failed = {failed, $sformatf(" %0d", offset)};
   end
   if (failed != "") tb_info($sformatf("failed offsets:%s", failed));
@@ -360,6 +467,7 @@ localparam int unsigned PROG_REJOINED = 27;
 localparam int unsigned PROG_WAITING = 28;
 localparam int unsigned PROG_REFERENCE = 29;
 localparam int unsigned PROG_AFTER_WARM = 30;
+localparam int unsigned PROG_OCCUPY = 31;
 localparam int unsigned WAIT_EXIT_ID = 5;
 
 typedef enum int {
@@ -368,6 +476,14 @@ typedef enum int {
   ROUTE_TIMER,
   ROUTE_ISOLATE
 } dissolve_route_e;
+
+// How the cores left behind come back: with a partner as a pair in group 0, as a pair in group 1
+// while another pair holds group 0, or with a partner as a triple
+typedef enum int {
+  REJOIN_PAIR,
+  REJOIN_GROUP1,
+  REJOIN_TRIPLE
+} rejoin_e;
 
 // EXIT pending behind a slow read (answered BUSY when the read returns), or, with busy_first,
 // an EXIT read that takes the BUSY answer and a retry only after a long delay
@@ -411,6 +527,13 @@ function automatic void dissolve_programs(bit busy_first);
   program_set(PROG_REJOINED, 2, OP_FENCE);
   program_set(PROG_REJOINED, 3, OP_EXIT, 0, 0, WAIT_EXIT_ID);
   program_set(PROG_REJOINED, 4, OP_STATUS);
+
+  // Keeps group 0 while the rejoined cores form group 1
+  program_clear(PROG_OCCUPY);
+  program_set(PROG_OCCUPY, 0, OP_STATUS);
+  program_set(PROG_OCCUPY, 1, OP_TRAFFIC, 900, TF_MIXED);
+  program_set(PROG_OCCUPY, 2, OP_FENCE);
+  program_set(PROG_OCCUPY, 3, OP_EXIT, 0, 0, WAIT_EXIT_ID);
 
   program_clear(PROG_AFTER_WARM);
   program_set(PROG_AFTER_WARM, 0, OP_STATUS);
@@ -456,14 +579,17 @@ function automatic bit exit_read_taken(int unsigned core, int unsigned count);
 endfunction
 
 // The cores the group left behind come back through ISO_RELEASE and the self-test, then join
-// again with partner (a free core restarted as a joiner) and leave with an ordinary exit
+// again with partner (free cores restarted as joiners) and leave with an ordinary exit. With
+// occupy set, those cores first form a pair in group 0, so the new group is group 1.
 task automatic rejoin_after_dissolve(core_mask_t waiting, core_mask_t partner, bit from_safe,
-                                    int unsigned reference);
+                                    int unsigned reference, core_mask_t occupy = 0);
   core_mask_t pair;
   logic [31:0] value;
   logic [63:0] code;
+  int g;
   pair = waiting | partner;
-  reg_write(REG_ELIGIBLE, 32'(pair));
+  g = (occupy != 0) ? 1 : 0;
+  reg_write(REG_ELIGIBLE, 32'(waiting));
   reg_read_all_errors();
   reg_write(REG_ERR_PORT, 32'h0000_0F0F);
   reg_write(REG_ERR_STATUS, 32'h007F_FFFE);
@@ -510,6 +636,20 @@ task automatic rejoin_after_dissolve(core_mask_t waiting, core_mask_t partner, b
   end
   reg_expect(REG_ISOLATED, 32'h0, 32'hF0F);
 
+  // Group 0 taken by other cores
+  if (occupy != 0) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!occupy[c]) continue;
+      @(negedge clk);
+      plat_reset_vector[c] = program_vector(PROG_JOINER);
+      platform_reset(c, 3);
+      wait_reset_state(c, 1'b0);
+    end
+    cycles(4);
+    join_by_apb(occupy, 2, PROG_OCCUPY);
+    wait_group(0, GROUP_LOCKED);
+  end
+
   // Partner, restarted as a joiner
   for (int c = 0; c < NUM_CORES; c++) begin
     if (!partner[c]) continue;
@@ -522,11 +662,15 @@ task automatic rejoin_after_dissolve(core_mask_t waiting, core_mask_t partner, b
 
   // New group: it must stay LOCKED until its members read EXIT, past the exit timer's minimum
   reg_write(REG_TIMER_EXIT, 32'd0);
-  join_by_apb(pair, 2, PROG_REJOINED);
-  wait_group(0, GROUP_LOCKED);
+  join_by_apb(pair, $countones(pair), PROG_REJOINED);
+  wait_group(g, GROUP_LOCKED);
+  if (model.group_members[g] != pair) tb_error($sformatf("group %0d formed of %b, expected %b", g,
+                                                          model.group_members[g], pair));
   for (int i = 0; i < 4; i++) begin
     cycles(15);
-    reg_expect(REG_GROUP0, 32'(GROUP_LOCKED), 32'h7);
+    reg_expect(REG_GROUP0 + 12'(4 * g),
+               32'(GROUP_LOCKED) | (32'(pair) << 4) | (32'($countones(pair)) << 8), 32'h0000_03F7);
+    if (occupy != 0) reg_expect(REG_GROUP0, 32'(GROUP_LOCKED), 32'h7);
   end
 
   // A group warm reset from the owner is taken, and the group leaves by an ordinary exit after it
@@ -537,15 +681,16 @@ task automatic rejoin_after_dissolve(core_mask_t waiting, core_mask_t partner, b
     @(negedge clk);
     plat_reset_vector[owner] = program_vector(PROG_AFTER_WARM);
     platform_reset(owner, 3);
-    wait_group(0, GROUP_QUIESCE, 40);
-    wait_group(0, GROUP_LOCKED, 200);
+    wait_group(g, GROUP_QUIESCE, 40);
+    wait_group(g, GROUP_LOCKED, 200);
   end
-  wait_group(0, GROUP_NONE, 20000);
+  wait_group(g, GROUP_NONE, 20000);
+  if (occupy != 0) wait_group(0, GROUP_NONE, 20000);
   cycles(10);
   reg_expect(REG_ERR_STATUS, 32'h0);
   reg_expect(REG_ERR_FIRST, 32'h0, 32'h8000_0000);
   for (int c = 0; c < NUM_CORES; c++) begin
-    if (!pair[c]) continue;
+    if (!pair[c] && !occupy[c]) continue;
     if (!took_exit_answer(c, code)) tb_error($sformatf("core %0d took no EXIT answer in the new group", c));
     else if (code != WIN_CODE_SUCCESS)
       tb_error($sformatf("core %0d took EXIT answer %0d in the new group", c, code));
@@ -555,7 +700,8 @@ endtask
 
 // Pair of cores 0 and 2 (or triple of 0, 1 and 2 for an isolation) whose EXIT read waits when
 // the group dissolves under it
-task automatic test_dissolve_waiting(dissolve_route_e route, int unsigned isolated_core = 2);
+task automatic test_dissolve_waiting(dissolve_route_e route, int unsigned isolated_core = 2,
+                                     rejoin_e rejoin = REJOIN_PAIR);
   core_mask_t members;
   core_mask_t waiting;
   core_mask_t partner;
@@ -640,9 +786,16 @@ task automatic test_dissolve_waiting(dissolve_route_e route, int unsigned isolat
         tb_error($sformatf("core %0d did not leave the degraded triple with SUCCESS", c));
 
   port_config[0].slow_latency = 40;
-  rejoin_after_dissolve(waiting, partner, route != ROUTE_ISOLATE,
-                        (route == ROUTE_ISOLATE) ? ((isolated_core == 0) ? 1 : 0) : 1);
+  case (rejoin)
+    REJOIN_GROUP1: rejoin_after_dissolve(waiting, partner, route != ROUTE_ISOLATE, 1, ~members);
+    REJOIN_TRIPLE: rejoin_after_dissolve(waiting, partner | 4'b1000, route != ROUTE_ISOLATE, 1);
+    default:
+    rejoin_after_dissolve(waiting, partner, route != ROUTE_ISOLATE,
+                          (route == ROUTE_ISOLATE) ? ((isolated_core == 0) ? 1 : 0) : 1);
+  endcase
 endtask
+
+`include "top_exit_cases.svh"
 
 task automatic exit_race_tests(string name, output bit found);
   found = 1;
@@ -654,11 +807,17 @@ task automatic exit_race_tests(string name, output bit found);
     "top_race_outvote_slot2": test_exit_race(4'b0111, RACE_ONE, 2, 0);
     "top_race_no_majority_slots01": test_exit_race(4'b0111, RACE_TWO, 0, 1);
     "top_race_no_majority_slots12": test_exit_race(4'b1110, RACE_TWO, 1, 2);
+    "top_race_degraded01_slot0": test_exit_race(4'b0111, RACE_ONE, 0, 0, 2);
+    "top_race_degraded01_slot1": test_exit_race(4'b0111, RACE_ONE, 1, 0, 2);
+    "top_race_degraded12_slot1": test_exit_race(4'b0111, RACE_ONE, 1, 0, 0);
+    "top_race_degraded12_slot2": test_exit_race(4'b0111, RACE_ONE, 2, 0, 0);
     "top_dissolve_safe_pending": test_dissolve_waiting(ROUTE_SAFE_PENDING);
     "top_dissolve_safe_busy": test_dissolve_waiting(ROUTE_SAFE_BUSY);
     "top_dissolve_timer": test_dissolve_waiting(ROUTE_TIMER);
     "top_dissolve_isolate": test_dissolve_waiting(ROUTE_ISOLATE, 2);
     "top_dissolve_isolate_owner": test_dissolve_waiting(ROUTE_ISOLATE, 0);
-    default: found = 0;
+    "top_dissolve_rejoin_group1": test_dissolve_waiting(ROUTE_SAFE_PENDING, 2, REJOIN_GROUP1);
+    "top_dissolve_rejoin_triple": test_dissolve_waiting(ROUTE_SAFE_PENDING, 2, REJOIN_TRIPLE);
+    default: exit_case_tests(name, found);
   endcase
 endtask
