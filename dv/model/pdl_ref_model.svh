@@ -1525,14 +1525,25 @@ class pdl_ref_model;
     isolated[c] = 1;
     untested[c] = 1;
     exit_arrived[g][c] = 0;
-    if ((exit_arrived[g] & group_live[g]) == 0 && group_state[g] == GROUP_EXIT) begin
-      group_state[g] = GROUP_LOCKED;
-      timer_running[g] = 0;
-      exit_deciding[g] = 0;
-    end
+    exit_live_changed(g);
     reset_pin[c].change(1, seen, latest + 3);
     if (c != group_port[g]) lock_pin[c].change(0, seen, latest + 4);
     settle(latest + 4);
+  endfunction
+
+  // After an isolation the group returns to LOCKED if no live member has arrived, and the answer
+  // is due once every live member has
+  function void exit_live_changed(int g);
+    if (group_state[g] != GROUP_EXIT) return;
+    if ((exit_arrived[g] & group_live[g]) == 0) begin
+      group_state[g] = GROUP_LOCKED;
+      timer_running[g] = 0;
+      exit_deciding[g] = 0;
+    end else if ((exit_arrived[g] & group_live[g]) == group_live[g] && !exit_deciding[g]) begin
+      exit_deciding[g] = 1;
+      exit_idle_seen[g] = 0;
+      exit_busy_seen[g] = 0;
+    end
   endfunction
 
   // An outvoted member whose isolation lands before it takes the EXIT answer leaves the live set
@@ -1547,6 +1558,7 @@ class pdl_ref_model;
     isolated[c] = 1;
     untested[c] = 1;
     exit_arrived[g][c] = 0;
+    if (!exit_success[g]) exit_live_changed(g);
     if (c != group_port[g]) lock_pin[c].change(0, now, now + 4);
     tb_info($sformatf("model: core %0d isolated before taking its EXIT answer", c));
     if (exit_success[g]) exit_dissolve_check(g, now);

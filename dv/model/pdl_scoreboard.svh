@@ -1776,6 +1776,9 @@ class pdl_scoreboard;
 
       // A member that took its EXIT answer in this cycle is released only in the next
       if (locked_until[c] != '1 && now <= locked_until[c]) continue;
+
+      // An outvoted member left out of its group's exit runs on until its isolation lands
+      if (model.isolated[c]) continue;
       source_port = c;
       extra = 0;
       if (model.member[c] && model.core_group[c] >= 0 && !model.released[c]) begin
