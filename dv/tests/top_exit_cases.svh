@@ -301,6 +301,43 @@ task automatic test_exit_busy_retry_next(core_mask_t members);
   wait_until_idle();
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// A pair leader diverges two cycles before the answer, so the mismatch is judged in a+1, after
+// the answer was decided. The leader leaves before the judgment, and the checker, due in a+2,
+// takes its answer in the open window and is released. Both then join a new pair, which must
+// show nothing of the old one.
+
+task automatic test_dissolve_open_window();
+  longint signed answer_at;
+  core_mask_t isolated;
+  core_mask_t released;
+  bit good;
+  int unsigned seed;
+  inject_e kind;
+  if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+  kind = seed[0] ? INJECT_WFI : INJECT_HALTED;
+  answer_at = 0;
+  race_run(4'b0101, RACE_MEASURE, 0, 0, 0, kind, -1, answer_at, good);
+  if (!good) return;
+  race_run(4'b0101, RACE_ONE, 0, 0, -2, kind, -1, answer_at, good);
+  if (!good) return;
+
+  isolated = 0;
+  released = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    if (c != 0 && c != 2) continue;
+    if (model.isolated[c]) isolated[c] = 1;
+    else released[c] = 1;
+  end
+  if (!released[2]) begin
+    tb_error("the checker was held, so no core was released in the open window");
+    return;
+  end
+  tb_info($sformatf("released %b, isolated %b after the race", released, isolated));
+  dissolve_programs(0);
+  rejoin_after_dissolve(isolated, released, 0, 1);
+endtask
+
 task automatic exit_case_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -309,6 +346,7 @@ task automatic exit_case_tests(string name, output bit found);
     "top_exit_tail_last_outvoted_port1": test_exit_tail_last_outvoted(4'b1110);
     "top_exit_busy_retry_pair": test_exit_busy_retry_next(4'b0101);
     "top_exit_busy_retry_triple": test_exit_busy_retry_next(4'b0111);
+    "top_dissolve_open_window": test_dissolve_open_window();
     default: found = 0;
   endcase
 endtask
