@@ -59,6 +59,8 @@ class pdl_ref_model;
   longint unsigned reaction_judged_at[NUM_CORES];
   // Last cycle an outvoted member that took its answer in the open window may still be isolated
   longint unsigned late_isolation_until[NUM_CORES];
+  // Last cycle a member of a safe group that took its answer in the open window may still be held
+  longint unsigned late_hold_until[NUM_CORES];
   longint unsigned free_since[NUM_CORES];
   longint unsigned held_since[NUM_CORES];
   longint unsigned held_until[NUM_CORES];
@@ -81,6 +83,8 @@ class pdl_ref_model;
   bit exit_idle_seen[NUM_GROUPS];
   bit exit_busy_seen[NUM_GROUPS];
   bit exit_success[NUM_GROUPS];
+  // Cycle of a last release that waits for the open window of a safe group to close
+  longint unsigned exit_dissolve_due[NUM_GROUPS];
   // A BUSY answer and the exit timer's start of the attempt it ended
   longint unsigned exit_busy_at[NUM_GROUPS];
   longint unsigned exit_busy_timer[NUM_GROUPS];
@@ -237,6 +241,7 @@ class pdl_ref_model;
       reaction_pending[c] = 0;
       reaction_judged_at[c] = 0;
       late_isolation_until[c] = 0;
+      late_hold_until[c] = 0;
       free_since[c] = 0;
       held_since[c] = 0;
       held_until[c] = 0;
@@ -313,6 +318,7 @@ class pdl_ref_model;
     exit_deciding[g] = 0;
     exit_success[g] = 0;
     exit_busy_at[g] = 0;
+    exit_dissolve_due[g] = 0;
     exit_released[g] = 0;
     group_compare[g] = 0;
     group_degraded[g] = 0;
@@ -1344,6 +1350,10 @@ class pdl_ref_model;
     sb.exit_release(g, c, now + 1);
     if (reaction_pending[c]) begin
       if (group_state[g] != GROUP_SAFE) late_isolation_until[c] = reset_pin[c].latest;
+      else begin
+        late_hold_until[c] = reset_pin[c].latest;
+        lock_pin[group_port[g]].free();
+      end
       reset_pin[c].free();
       lock_pin[c].free();
       reaction_pending[c] = 0;
@@ -1369,6 +1379,14 @@ class pdl_ref_model;
     for (int c = 0; c < NUM_CORES; c++)
       if (waiting[c] && outvote_final(c, now)) waiting[c] = 0;
     if (exit_released[g] == 0 || waiting != 0) return;
+
+    // A member of a safe group that took its answer in the open window may still be held, and
+    // the group dissolves only if it is not
+    for (int c = 0; c < NUM_CORES; c++)
+      if (group_members[g][c] && late_hold_until[c] != 0) begin
+        if (exit_dissolve_due[g] == 0) exit_dissolve_due[g] = now;
+        return;
+      end
     for (int c = 0; c < NUM_CORES; c++) begin
       if (!group_live[g][c] || exit_released[g][c]) continue;
       group_live[g][c] = 0;
@@ -1563,6 +1581,46 @@ class pdl_ref_model;
     tb_info($sformatf("model: core %0d isolated before taking its EXIT answer", c));
     if (exit_success[g]) exit_dissolve_check(g, now);
     settle(now + 4);
+  endfunction
+
+  // A member of a safe group that took its answer in the open window, and whose warm reset then
+  // rose: it is held and stays a member
+  function void hold_late(int c, longint unsigned now);
+    int g;
+    g = core_group[c];
+    late_hold_until[c] = 0;
+    reset_pin[c].set(1);
+    if (g < 0) return;
+    released[c] = 0;
+    exit_released[g][c] = 0;
+    exit_dissolve_due[g] = 0;
+    lock_pin[c].set(lock_pin[c].value);
+    lock_pin[group_port[g]].set(lock_pin[group_port[g]].value);
+    tb_info($sformatf("model: core %0d held after taking its EXIT answer", c));
+    settle(now + 4);
+  endfunction
+
+  // The open window closed without a hold: the release stands
+  function void open_window_closed(int g, longint unsigned now);
+    longint unsigned due;
+    bit open;
+    open = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_members[g][c] || late_hold_until[c] == 0) continue;
+      if (now <= late_hold_until[c]) return;
+      open = 1;
+    end
+    if (!open) return;
+    due = exit_dissolve_due[g];
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_members[g][c] || late_hold_until[c] == 0) continue;
+      late_hold_until[c] = 0;
+      lock_pin[c].set(lock_pin[c].value);
+    end
+    lock_pin[group_port[g]].set(lock_pin[group_port[g]].value);
+    if (due == 0) return;
+    exit_dissolve_due[g] = 0;
+    exit_dissolve_check(g, due);
   endfunction
 
   // An outvoted member that took its answer between the judgment and the isolation, and whose
@@ -1776,6 +1834,8 @@ class pdl_ref_model;
 
     // Groups
     for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (group_state[g] == GROUP_NONE) continue;
+      open_window_closed(g, now);
       if (group_state[g] == GROUP_NONE) continue;
       if (exit_deciding[g]) begin
         if (sb.group_outstanding(g) == 0) exit_idle_seen[g] = 1;

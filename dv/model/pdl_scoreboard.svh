@@ -1301,11 +1301,13 @@ class pdl_scoreboard;
       if (r.data[127:64] != r.data[63:0])
         tb_error($sformatf("core %0d: EXIT answer halves differ", c));
 
-      // A group error wins over an answer due in its judgment cycle or later
+      // A group error wins over an answer decided in its judgment cycle or later. The answer is
+      // decided in the slot-0 cycle of the first live member's view.
       if (model.safe_judged_at[local_r[p][0].group] != 0 &&
-          exit_shown[c] >= model.safe_judged_at[local_r[p][0].group])
-        tb_error($sformatf("core %0d: EXIT answered in %0d, after the group error judged in %0d", c,
-                           exit_shown[c], model.safe_judged_at[local_r[p][0].group]));
+          exit_shown[c] - model.core_slot[c] >= model.safe_judged_at[local_r[p][0].group])
+        tb_error($sformatf("core %0d: EXIT answer decided in %0d, after the group error judged in %0d",
+                           c, exit_shown[c] - model.core_slot[c],
+                           model.safe_judged_at[local_r[p][0].group]));
       if (model.exit_answer_ok(local_r[p][0].group, r.data[63:0], now) &&
           r.data[63:0] == WIN_CODE_SUCCESS)
         model.exit_consumed(c, now);
@@ -1656,6 +1658,9 @@ class pdl_scoreboard;
       if (obs.core_reset[c] === 1'b1 && reset_hist[c][hist_index(now-1)] === 1'b0 &&
           model.late_isolation_until[c] >= now)
         model.isolate_late(c, now);
+      if (obs.core_reset[c] === 1'b1 && reset_hist[c][hist_index(now-1)] === 1'b0 &&
+          model.late_hold_until[c] >= now)
+        model.hold_late(c, now);
       if (model.reset_pin[c].check(obs.core_reset[c], now))
         model.reset_landed(c, obs.core_reset[c], now);
       if (obs.core_reset[c] !== 1'b0) running_since[c] = 0;

@@ -249,6 +249,12 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
           last_read = core_ar_taken[c][i].at - slot_of[c];
     end
     if (status != 0) tb_error($sformatf("%s: ERR_STATUS %h without a flip", label, status));
+
+    // With RREADY high and nothing outstanding the answer is decided three cycles after the
+    // last EXIT read in a pair and seven in a triple (slot-0 time)
+    if (longint'(wake) + answer_at != longint'(last_read) + ((size == 2) ? 3 : 7))
+      tb_error($sformatf("%s: answer decided in %0d, last EXIT read in %0d", label,
+                         longint'(wake) + answer_at, last_read));
     tb_info($sformatf("%s: answer %0d cycles after the wake-up in %0d, last EXIT read in slot-0 time %0d",
                       label, answer_at, wake, last_read));
     good = error_count == errors_before;
