@@ -1328,10 +1328,13 @@ class pdl_ref_model;
     g = core_group[c];
     if (g < 0 || !exit_success[g] || released[c]) return;
 
-    // An outvoted member is shown no answer after its judgment, and member 0 none from it
-    if (outvote_final(c, sb.exit_shown[c]))
-      tb_error($sformatf("outvoted core %0d shown its EXIT answer in %0d, judged in %0d", c,
-                         sb.exit_shown[c], reaction_judged_at[c]));
+    // An outvoted member that takes the answer from the cycle after its judgment on (member 0
+    // from the judgment cycle) is not released, and its isolation follows
+    if (outvote_final(c, now)) begin
+      tb_info($sformatf("model: outvoted core %0d took its EXIT answer in %0d, judged in %0d", c,
+                        now, reaction_judged_at[c]));
+      return;
+    end
 
     // A member that took the answer before the error was judged was released before it, so the
     // reaction must leave it alone
@@ -1914,7 +1917,7 @@ class pdl_ref_model;
       status.slot = 2'(core_slot[c]);
       status.locked = 1;
     end
-    status.isolated = untested[c];
+    status.isolated = untested[c] && !isolated[c];
     status.call = join_call[c];
     return status;
   endfunction

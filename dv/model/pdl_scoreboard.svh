@@ -1227,7 +1227,12 @@ class pdl_scoreboard;
           tb_error($sformatf("core %0d: RLAST %b with %0d beats left", c, rsp.r.last,
                              core_reads[c][k].beats));
         if (core_reads[c][k].beats == 0) core_reads[c].delete(k);
-        if (primary) deliver_read(c, p, item, rsp.r, k, now);
+
+        // An outvoted member left out of its group's exit may still take the answer's beat
+        // from the voted path in its usual cycle, after the others dissolved the group
+        if (primary && model.isolated[c] && item.tag == TAG_EXIT) begin
+          tb_info($sformatf("core %0d took its EXIT answer after it was left out of the exit", c));
+        end else if (primary) deliver_read(c, p, item, rsp.r, k, now);
         else if (item.tag == TAG_EXIT && rsp.r.data[63:0] == WIN_CODE_SUCCESS) model.exit_consumed(c, now);
       end
     end

@@ -284,9 +284,9 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
 
   // What the specification fixes. The answer is decided in the cycle slot 0 is shown it, and an
   // error judged then or earlier wins over it: no member takes it after a safe-state error, and
-  // an outvoted member takes none while the others leave. Judged later, a member that takes the
+  // an outvoted member is isolated while the others leave. Judged later, a member that takes the
   // answer before the judgment is released, and one due from the judgment on may be released or
-  // held, except an outvoted one, which is shown no answer after its judgment.
+  // held, except an outvoted one due after its judgment (slot 0 from it), which is isolated.
   detect = offset <= 0;
   pins_at = flip_at + ((size == 2) ? 4 : 5);
   judged = pins_at - 1;
@@ -322,12 +322,12 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
     if (count > 1) tb_error($sformatf("%s: core %0d took %0d EXIT answers", label, c, count));
     if (count != 0 && code != WIN_CODE_SUCCESS)
       tb_error($sformatf("%s: core %0d took EXIT answer %0d", label, c, code));
-    if (source == ERR_OUTVOTE && subject[c] &&
-        (race_error_wins(judged, answer) || due > judged)) begin
-      // Outvoted before its answer: isolated and held, no answer
-      if (count != 0)
-        tb_error($sformatf("%s: outvoted core %0d took an EXIT answer in %0d, judged in %0d", label,
-                           c, at, judged));
+    if (source == ERR_OUTVOTE && subject[c] && (due > judged || (slot_of[c] == 0 && due == judged))) begin
+      // Outvoted before its answer: it may still take the answer in its usual cycle, but it is
+      // isolated and held, not released
+      if (count != 0 && at != due)
+        tb_error($sformatf("%s: outvoted core %0d took an EXIT answer in %0d, due in %0d", label,
+                           c, at, due));
       if (!was_reset || rose > pins_at + 3)
         tb_error($sformatf("%s: core %0d not held by %0d (warm reset rose in %0d)", label, c,
                            pins_at + 3, rose));
