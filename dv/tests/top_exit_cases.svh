@@ -1,5 +1,6 @@
 // Exit cases the specification decides: warm reset of a degraded triple, outvote of the last
-// unreleased member, and an EXIT retry right after a BUSY answer
+// unreleased member, an EXIT retry right after a BUSY answer, and a comparator self-test against
+// a held compare entry
 
 localparam int unsigned CASE_EXIT_ID = 5;
 localparam int unsigned CASE_RETRY_ID = 9;
@@ -338,6 +339,68 @@ task automatic test_dissolve_open_window();
   rejoin_after_dissolve(isolated, released, 0, 1);
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// A triple degraded to slots 0 and 1 still compares its answer cycles in the cycle after it
+// dissolves, so a comparator self-test of its entry started in the dissolve cycle or the next
+// is refused, and one started a cycle later runs
+
+longint unsigned case_cst_access;
+
+always @(posedge clk)
+  if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_req.paddr == REG_CST_CTRL)
+    case_cst_access = cycle;
+
+task automatic test_exit_cst_held_entry();
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned dissolve_at;
+  logic [31:0] status;
+  bit good;
+  bit ok;
+  answer_at = 0;
+  race_run(4'b0111, RACE_MEASURE, 0, 0, 0, INJECT_NONE, 2, answer_at, good);
+  if (!good) return;
+  for (int k = -1; k <= 2; k++) begin
+    longint unsigned target;
+    pdl_apb_item item;
+    string label;
+    label = $sformatf("START %0d cycles after the dissolve", k);
+    race_wake(4'b0111, 2, label, wake, ok);
+    if (!ok) return;
+
+    // Slot 1 takes the answer one cycle after slot 0 and is released in the next
+    dissolve_at = longint'(wake) + answer_at + 2;
+    target = longint'(dissolve_at) + longint'(k);
+    case_cst_access = 0;
+    while (cycle + 2 < target) @(negedge clk);
+    if (cycle + 2 != target) tb_error($sformatf("%s: START scheduled too late", label));
+    #0.1ns;
+    item = new(REG_CST_CTRL, 1, 32'h0000_0100, 4'hF);
+    apb_queue.push_back(item);
+    while (!item.done) @(posedge clk);
+    wait_group(0, GROUP_NONE, 200);
+    race_armed = 0;
+    if (exit_release_cycle(1) != dissolve_at)
+      tb_error($sformatf("%s: core 1 released in %0d, expected %0d", label, exit_release_cycle(1),
+                         dissolve_at));
+    if (case_cst_access != target)
+      tb_error($sformatf("%s: access phase in %0d, expected %0d", label, case_cst_access, target));
+    reg_read(REG_CST_STATUS, status);
+    if (k <= 1 && status[3:0] != 4'b1000)
+      tb_error($sformatf("%s: CST_STATUS %h, expected refused", label, status));
+    if (k > 1 && status[3:0] != 4'b0001)
+      tb_error($sformatf("%s: CST_STATUS %h, expected busy", label, status));
+    if (k > 1) begin
+      cycles(720);
+      reg_expect(REG_CST_STATUS, 32'h2, 32'hF);
+    end
+    reg_expect(REG_ERR_STATUS, 32'h0);
+    tb_info($sformatf("%s: access phase in %0d, dissolve in %0d, CST_STATUS %h", label,
+                      case_cst_access, dissolve_at, status));
+  end
+  wait_until_idle();
+endtask
+
 task automatic exit_case_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -347,6 +410,7 @@ task automatic exit_case_tests(string name, output bit found);
     "top_exit_busy_retry_pair": test_exit_busy_retry_next(4'b0101);
     "top_exit_busy_retry_triple": test_exit_busy_retry_next(4'b0111);
     "top_dissolve_open_window": test_dissolve_open_window();
+    "top_exit_cst_held_entry": test_exit_cst_held_entry();
     default: found = 0;
   endcase
 endtask
