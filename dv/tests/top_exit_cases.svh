@@ -385,6 +385,8 @@ task automatic test_exit_cst_held_entry();
                          dissolve_at));
     if (case_cst_access != target)
       tb_error($sformatf("%s: access phase in %0d, expected %0d", label, case_cst_access, target));
+    // Read past the model's settling time after the dissolve, so that it checks the value too
+    cycles(8);
     reg_read(REG_CST_STATUS, status);
     if (k <= 1 && status[3:0] != 4'b1000)
       tb_error($sformatf("%s: CST_STATUS %h, expected refused", label, status));
