@@ -85,9 +85,8 @@ class pdl_ref_model;
   bit exit_success[NUM_GROUPS];
   // Cycle of a last release that waits for the open window of a safe group to close
   longint unsigned exit_dissolve_due[NUM_GROUPS];
-  // A BUSY answer and the exit timer's start of the attempt it ended
+  // Cycle the port handed a BUSY answer over
   longint unsigned exit_busy_at[NUM_GROUPS];
-  longint unsigned exit_busy_timer[NUM_GROUPS];
   core_mask_t exit_released[NUM_GROUPS];
   longint unsigned exit_release_at[NUM_GROUPS];
   longint unsigned group_reset_at[NUM_GROUPS];
@@ -1262,9 +1261,9 @@ class pdl_ref_model;
       timer_kind[g] = TIMER_EXIT;
       timer_running[g] = 1;
 
-      // A retry before the group is shown LOCKED again (b+2) keeps it in EXIT, and the timer
-      // runs on from the attempt that was answered BUSY
-      if (exit_busy_at[g] != 0 && now < exit_busy_at[g] + 2) timer_start[g] = exit_busy_timer[g];
+      // The group is shown LOCKED in b+2 after a BUSY answer handed over in b, so a retry that
+      // arrives earlier starts the timer afresh in b+3
+      if (exit_busy_at[g] != 0 && now < exit_busy_at[g] + 3) timer_start[g] = exit_busy_at[g] + 3;
       else timer_start[g] = now;
     end
     exit_arrived[g][c] = 1;
@@ -1309,7 +1308,6 @@ class pdl_ref_model;
     exit_deciding[g] = 0;
     if (code == WIN_CODE_BUSY) begin
       exit_busy_at[g] = now;
-      exit_busy_timer[g] = timer_start[g];
       exit_arrived[g] = 0;
       group_state[g] = GROUP_LOCKED;
       timer_running[g] = 0;
@@ -1361,6 +1359,13 @@ class pdl_ref_model;
       lock_pin[c].free();
       reaction_pending[c] = 0;
     end else lock_pin[c].change(0, now + 2, now + 2);
+
+    // A platform warm reset request still high at the release is acted on as for a free core
+    if (platform_request[c]) begin
+      platform_held[c] = 1;
+      held_since[c] = now + 1;
+      reset_pin[c].change(1, now + 1, now + 4);
+    end
     exit_dissolve_check(g, now + 1);
     settle(now + 4);
   endfunction
@@ -1374,13 +1379,11 @@ class pdl_ref_model;
     return when > reaction_judged_at[c] || (core_slot[c] == 0 && when >= reaction_judged_at[c]);
   endfunction
 
-  // The exit dissolves the group at the last release of the members that take the answer. An
-  // outvoted member that can no longer take it does not count, and it stays isolated.
+  // The exit dissolves the group at the later of the last release and the isolation of an
+  // outvoted member, which stays a member until its isolation takes effect
   function void exit_dissolve_check(int g, longint unsigned now);
     core_mask_t waiting;
     waiting = group_live[g] & ~exit_released[g];
-    for (int c = 0; c < NUM_CORES; c++)
-      if (waiting[c] && outvote_final(c, now)) waiting[c] = 0;
     if (exit_released[g] == 0 || waiting != 0) return;
 
     // A member of a safe group that took its answer in the open window may still be held, and
@@ -1390,16 +1393,6 @@ class pdl_ref_model;
         if (exit_dissolve_due[g] == 0) exit_dissolve_due[g] = now;
         return;
       end
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (!group_live[g][c] || exit_released[g][c]) continue;
-      group_live[g][c] = 0;
-      group_degraded[g] = 1;
-      isolated[c] = 1;
-      untested[c] = 1;
-      reaction_pending[c] = 0;
-      reaction_judged_at[c] = 0;
-      tb_info($sformatf("model: outvoted core %0d left out of the exit", c));
-    end
     dissolve(g, now);
   endfunction
 
@@ -1695,7 +1688,9 @@ class pdl_ref_model;
     g = core_group[c];
     if (level) begin
       if (member[c] && g >= 0 && !released[c]) begin
-        if (group_port[g] == c && group_state[g] inside {GROUP_LOCKED, GROUP_EXIT}) begin
+        // A request seen from the answer's decision cycle on waits for the owner's release
+        if (group_port[g] == c && group_state[g] inside {GROUP_LOCKED, GROUP_EXIT} &&
+            !exit_success[g] && !sb.exit_answer_presented(g)) begin
           group_state[g] = GROUP_QUIESCE;
           group_quiesce_wait[g] = 1;
           group_rewarm[g] = 1;

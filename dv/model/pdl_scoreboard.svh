@@ -378,6 +378,16 @@ class pdl_scoreboard;
     return 1;
   endfunction
 
+  // The group's EXIT answer is presented to the first live member in this cycle
+  function bit exit_answer_presented(int g);
+    int p;
+    int c;
+    p = model.group_port[g];
+    if (!model.exit_deciding[g] || local_r[p].size() == 0 || local_r[p][0].tag != TAG_EXIT) return 0;
+    c = port_core(p);
+    return obs.core_rsp[c].r_valid === 1'b1 && obs.core_rsp[c].r.id == local_r[p][0].id;
+  endfunction
+
   // Transfers of a group other than its own EXIT reads
   function int group_outstanding(int g);
     int count;
@@ -1490,6 +1500,12 @@ class pdl_scoreboard;
     return gate_payload(value);
   endfunction
 
+  function bit outvote_pending(int c);
+    int g;
+    g = model.core_group[c];
+    return g >= 0 && model.reaction_pending[c] && model.group_state[g] != GROUP_SAFE;
+  endfunction
+
   function void replication(longint unsigned now);
     for (int g = 0; g < NUM_GROUPS; g++) begin
       int reference;
@@ -1503,8 +1519,19 @@ class pdl_scoreboard;
       // only while it is still compared clean
       compare(g, live, now);
       live.delete();
+
+      // An outvoted member whose isolation is still to land takes no part in the check
+      if (outvote_pending(reference)) begin
+        reference = -1;
+        for (int c = 0; c < NUM_CORES; c++)
+          if (model.group_members[g][c] && model.group_live[g][c] && !model.released[c] &&
+              !outvote_pending(c) && (reference < 0 || model.core_slot[c] < model.core_slot[reference]))
+            reference = c;
+        if (reference < 0) continue;
+      end
       for (int c = 0; c < NUM_CORES; c++)
-        if (model.group_members[g][c] && model.group_live[g][c] && !diverged[g]) live.push_back(c);
+        if (model.group_members[g][c] && model.group_live[g][c] && !diverged[g] && !outvote_pending(c))
+          live.push_back(c);
       foreach (live[i]) begin
         int m;
         int d;
