@@ -59,6 +59,8 @@ class pdl_ref_model;
   longint unsigned reaction_judged_at[NUM_CORES];
   // Last cycle an outvoted member that took its answer in the open window may still be isolated
   longint unsigned late_isolation_until[NUM_CORES];
+  // Last cycle a member of a safe group that took its answer in the open window may still be held
+  longint unsigned late_hold_until[NUM_CORES];
   longint unsigned free_since[NUM_CORES];
   longint unsigned held_since[NUM_CORES];
   longint unsigned held_until[NUM_CORES];
@@ -81,6 +83,10 @@ class pdl_ref_model;
   bit exit_idle_seen[NUM_GROUPS];
   bit exit_busy_seen[NUM_GROUPS];
   bit exit_success[NUM_GROUPS];
+  // Cycle of a last release that waits for the open window of a safe group to close
+  longint unsigned exit_dissolve_due[NUM_GROUPS];
+  // Cycle the port handed a BUSY answer over
+  longint unsigned exit_busy_at[NUM_GROUPS];
   core_mask_t exit_released[NUM_GROUPS];
   longint unsigned exit_release_at[NUM_GROUPS];
   longint unsigned group_reset_at[NUM_GROUPS];
@@ -165,6 +171,8 @@ class pdl_ref_model;
   int cst_first;
   int cst_second;
   longint unsigned cst_start_at;
+  // Last cycle in which an entry still compares the outputs of a dissolved group
+  longint unsigned entry_held_until[NUM_ENTRIES];
 
   // Timing
   longint unsigned frame_start;
@@ -232,6 +240,7 @@ class pdl_ref_model;
       reaction_pending[c] = 0;
       reaction_judged_at[c] = 0;
       late_isolation_until[c] = 0;
+      late_hold_until[c] = 0;
       free_since[c] = 0;
       held_since[c] = 0;
       held_until[c] = 0;
@@ -291,6 +300,7 @@ class pdl_ref_model;
     cst_pass = 0;
     cst_fail = 0;
     cst_refused = 0;
+    for (int e = 0; e < NUM_ENTRIES; e++) entry_held_until[e] = 0;
     trigger_q = 0;
     trigger_sync = '{0, 0, 0};
     settle_until = now + 4;
@@ -306,6 +316,8 @@ class pdl_ref_model;
     exit_arrived[g] = 0;
     exit_deciding[g] = 0;
     exit_success[g] = 0;
+    exit_busy_at[g] = 0;
+    exit_dissolve_due[g] = 0;
     exit_released[g] = 0;
     group_compare[g] = 0;
     group_degraded[g] = 0;
@@ -1123,7 +1135,19 @@ class pdl_ref_model;
     settle(now + 24);
   endfunction
 
-  // The slot-0 member's warm reset fell: the others follow one cycle per slot
+  // Live member of the lowest slot
+  function int first_live(int g);
+    int best;
+    best = -1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_members[g][c] || !group_live[g][c] || isolated[c]) continue;
+      if (best < 0 || core_slot[c] < core_slot[best]) best = c;
+    end
+    return best;
+  endfunction
+
+  // The slot-0 member's warm reset fell (in a triple without slot 0, the cycle it would have):
+  // the others follow one cycle per slot
   function void release_started(int g, longint unsigned now);
     for (int c = 0; c < NUM_CORES; c++) begin
       if (!member[c] || core_group[c] != g || core_slot[c] == 0 || isolated[c]) continue;
@@ -1198,7 +1222,8 @@ class pdl_ref_model;
         sb.note_reset_step(g, now);
       end
     end
-    if (!level && core_slot[c] == 0 && group_state[g] == GROUP_RESET) release_started(g, now);
+    if (!level && c == first_live(g) && group_state[g] == GROUP_RESET)
+      release_started(g, now - core_slot[c]);
   endfunction
 
   // Reserved-window access decoded at port p (for a write, once its data has arrived)
@@ -1235,9 +1260,13 @@ class pdl_ref_model;
     if (exit_arrived[g] == 0) begin
       exit_first_at[g] = now;
       group_state[g] = GROUP_EXIT;
-      timer_start[g] = now;
       timer_kind[g] = TIMER_EXIT;
       timer_running[g] = 1;
+
+      // The group is shown LOCKED in b+2 after a BUSY answer handed over in b, so a retry that
+      // arrives earlier starts the timer afresh in b+3
+      if (exit_busy_at[g] != 0 && now < exit_busy_at[g] + 3) timer_start[g] = exit_busy_at[g] + 3;
+      else timer_start[g] = now;
     end
     exit_arrived[g][c] = 1;
     exit_last_at[g] = now;
@@ -1280,6 +1309,7 @@ class pdl_ref_model;
     end
     exit_deciding[g] = 0;
     if (code == WIN_CODE_BUSY) begin
+      exit_busy_at[g] = now;
       exit_arrived[g] = 0;
       group_state[g] = GROUP_LOCKED;
       timer_running[g] = 0;
@@ -1298,6 +1328,14 @@ class pdl_ref_model;
     g = core_group[c];
     if (g < 0 || !exit_success[g] || released[c]) return;
 
+    // An outvoted member that takes the answer from the cycle after its judgment on (member 0
+    // from the judgment cycle) is not released, and its isolation follows
+    if (outvote_final(c, now)) begin
+      tb_info($sformatf("model: outvoted core %0d took its EXIT answer in %0d, judged in %0d", c,
+                        now, reaction_judged_at[c]));
+      return;
+    end
+
     // A member that took the answer before the error was judged was released before it, so the
     // reaction must leave it alone
     if (reaction_pending[c] && reaction_judged_at[c] != 0 && now < reaction_judged_at[c]) begin
@@ -1315,16 +1353,67 @@ class pdl_ref_model;
     sb.exit_release(g, c, now + 1);
     if (reaction_pending[c]) begin
       if (group_state[g] != GROUP_SAFE) late_isolation_until[c] = reset_pin[c].latest;
+      else begin
+        late_hold_until[c] = reset_pin[c].latest;
+        lock_pin[group_port[g]].free();
+      end
       reset_pin[c].free();
       lock_pin[c].free();
       reaction_pending[c] = 0;
     end else lock_pin[c].change(0, now + 2, now + 2);
-    if ((exit_released[g] & group_live[g]) == group_live[g]) dissolve(g, now + 1);
+
+    // A platform warm reset request still high at the release is acted on as for a free core
+    if (platform_request[c]) begin
+      platform_held[c] = 1;
+      held_since[c] = now + 1;
+      reset_pin[c].change(1, now + 1, now + 4);
+    end
+    exit_dissolve_check(g, now + 1);
     settle(now + 4);
   endfunction
 
+  // An outvoted member that can no longer take the answer in cycle when
+  function bit outvote_final(int c, longint unsigned when);
+    int g;
+    g = core_group[c];
+    if (g < 0 || !reaction_pending[c] || group_state[g] == GROUP_SAFE || reaction_judged_at[c] == 0)
+      return 0;
+    return when > reaction_judged_at[c] || (core_slot[c] == 0 && when >= reaction_judged_at[c]);
+  endfunction
+
+  // The exit dissolves the group at the later of the last release and the isolation of an
+  // outvoted member, which stays a member until its isolation takes effect
+  function void exit_dissolve_check(int g, longint unsigned now);
+    core_mask_t waiting;
+    waiting = group_live[g] & ~exit_released[g];
+    if (exit_released[g] == 0 || waiting != 0) return;
+
+    // A member of a safe group that took its answer in the open window may still be held, and
+    // the group dissolves only if it is not
+    for (int c = 0; c < NUM_CORES; c++)
+      if (group_members[g][c] && late_hold_until[c] != 0) begin
+        if (exit_dissolve_due[g] == 0) exit_dissolve_due[g] = now;
+        return;
+      end
+    dissolve(g, now);
+  endfunction
+
   function void dissolve(int g, longint unsigned now);
+    int low;
+    int high;
     sb.exit_tail(g);
+
+    // A triple degraded to slots 0 and 1 compares its answer cycles in the cycle after
+    low = -1;
+    high = -1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_live[g][c]) continue;
+      if (core_slot[c] == 0) low = c;
+      if (core_slot[c] == 1) high = c;
+    end
+    if (group_size[g] == 3 && $countones(group_live[g]) == 2 && low >= 0 && high >= 0)
+      for (int e = 0; e < NUM_ENTRIES; e++)
+        if (entry_first(e) == low && entry_second(e) == high) entry_held_until[e] = now + 1;
     if (!group_live[g][group_port[g]]) lock_pin[group_port[g]].change(0, now + 1, now + 1);
     for (int c = 0; c < NUM_CORES; c++) begin
       if (group_members[g][c]) begin
@@ -1440,6 +1529,7 @@ class pdl_ref_model;
     if (exit_success[g] || exit_deciding[g]) begin
       if (!released[c]) begin
         reset_pin[c].change(1, seen, latest + 3);
+        if (c != group_port[g]) lock_pin[c].change(0, seen, latest + 4);
         reaction_pending[c] = 1;
         reaction_judged_at[c] = latest - 1;
       end
@@ -1451,14 +1541,25 @@ class pdl_ref_model;
     isolated[c] = 1;
     untested[c] = 1;
     exit_arrived[g][c] = 0;
-    if ((exit_arrived[g] & group_live[g]) == 0 && group_state[g] == GROUP_EXIT) begin
-      group_state[g] = GROUP_LOCKED;
-      timer_running[g] = 0;
-      exit_deciding[g] = 0;
-    end
+    exit_live_changed(g);
     reset_pin[c].change(1, seen, latest + 3);
     if (c != group_port[g]) lock_pin[c].change(0, seen, latest + 4);
     settle(latest + 4);
+  endfunction
+
+  // After an isolation the group returns to LOCKED if no live member has arrived, and the answer
+  // is due once every live member has
+  function void exit_live_changed(int g);
+    if (group_state[g] != GROUP_EXIT) return;
+    if ((exit_arrived[g] & group_live[g]) == 0) begin
+      group_state[g] = GROUP_LOCKED;
+      timer_running[g] = 0;
+      exit_deciding[g] = 0;
+    end else if ((exit_arrived[g] & group_live[g]) == group_live[g] && !exit_deciding[g]) begin
+      exit_deciding[g] = 1;
+      exit_idle_seen[g] = 0;
+      exit_busy_seen[g] = 0;
+    end
   endfunction
 
   // An outvoted member whose isolation lands before it takes the EXIT answer leaves the live set
@@ -1473,12 +1574,51 @@ class pdl_ref_model;
     isolated[c] = 1;
     untested[c] = 1;
     exit_arrived[g][c] = 0;
+    if (!exit_success[g]) exit_live_changed(g);
     if (c != group_port[g]) lock_pin[c].change(0, now, now + 4);
     tb_info($sformatf("model: core %0d isolated before taking its EXIT answer", c));
-    if (exit_success[g] && exit_released[g] != 0 &&
-        (exit_released[g] & group_live[g]) == group_live[g])
-      dissolve(g, now);
+    if (exit_success[g]) exit_dissolve_check(g, now);
     settle(now + 4);
+  endfunction
+
+  // A member of a safe group that took its answer in the open window, and whose warm reset then
+  // rose: it is held and stays a member
+  function void hold_late(int c, longint unsigned now);
+    int g;
+    g = core_group[c];
+    late_hold_until[c] = 0;
+    reset_pin[c].set(1);
+    if (g < 0) return;
+    released[c] = 0;
+    exit_released[g][c] = 0;
+    exit_dissolve_due[g] = 0;
+    lock_pin[c].set(lock_pin[c].value);
+    lock_pin[group_port[g]].set(lock_pin[group_port[g]].value);
+    tb_info($sformatf("model: core %0d held after taking its EXIT answer", c));
+    settle(now + 4);
+  endfunction
+
+  // The open window closed without a hold: the release stands
+  function void open_window_closed(int g, longint unsigned now);
+    longint unsigned due;
+    bit open;
+    open = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_members[g][c] || late_hold_until[c] == 0) continue;
+      if (now <= late_hold_until[c]) return;
+      open = 1;
+    end
+    if (!open) return;
+    due = exit_dissolve_due[g];
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!group_members[g][c] || late_hold_until[c] == 0) continue;
+      late_hold_until[c] = 0;
+      lock_pin[c].set(lock_pin[c].value);
+    end
+    lock_pin[group_port[g]].set(lock_pin[group_port[g]].value);
+    if (due == 0) return;
+    exit_dissolve_due[g] = 0;
+    exit_dissolve_check(g, due);
   endfunction
 
   // An outvoted member that took its answer between the judgment and the isolation, and whose
@@ -1520,6 +1660,7 @@ class pdl_ref_model;
     second = entry_second(cst_entry);
     // An outvoted member has left the member mask, so its entry can be tested
     refuse = cst_busy || in_member_mask(first) || in_member_mask(second) ||
+        (entry_held_until[cst_entry] != 0 && now <= entry_held_until[cst_entry]) ||
         ((join_state != JOIN_IDLE) && (join_snapshot[first] || join_snapshot[second] ||
                                        join_accepted[first] || join_accepted[second]));
     if (refuse) begin
@@ -1549,7 +1690,9 @@ class pdl_ref_model;
     g = core_group[c];
     if (level) begin
       if (member[c] && g >= 0 && !released[c]) begin
-        if (group_port[g] == c && group_state[g] inside {GROUP_LOCKED, GROUP_EXIT}) begin
+        // A request seen from the answer's decision cycle on waits for the owner's release
+        if (group_port[g] == c && group_state[g] inside {GROUP_LOCKED, GROUP_EXIT} &&
+            !exit_success[g] && !sb.exit_answer_presented(g)) begin
           group_state[g] = GROUP_QUIESCE;
           group_quiesce_wait[g] = 1;
           group_rewarm[g] = 1;
@@ -1692,6 +1835,8 @@ class pdl_ref_model;
     // Groups
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (group_state[g] == GROUP_NONE) continue;
+      open_window_closed(g, now);
+      if (group_state[g] == GROUP_NONE) continue;
       if (exit_deciding[g]) begin
         if (sb.group_outstanding(g) == 0) exit_idle_seen[g] = 1;
         else exit_busy_seen[g] = 1;
@@ -1703,9 +1848,15 @@ class pdl_ref_model;
         group_reset_at[g] = now;
         timer_start[g] = now;
         timer_kind[g] = TIMER_RESET;
-        for (int c = 0; c < NUM_CORES; c++)
-          if (group_members[g][c] && group_live[g][c] && core_slot[c] == 0)
-            reset_pin[c].change(0, now + RESET_CYCLES, now + RESET_CYCLES + 4);
+        // Slot k leaves reset RESET_CYCLES + k cycles into the step, and the first live slot
+        // is not slot 0 when the owner was isolated
+        begin
+          int first;
+          first = first_live(g);
+          if (first >= 0)
+            reset_pin[first].change(0, now + RESET_CYCLES + core_slot[first],
+                                    now + RESET_CYCLES + core_slot[first] + 4);
+        end
         settle(now + RESET_CYCLES + 8);
       end
       if (timer_running[g] && now >= timer_start[g] + timer_limit[timer_kind[g]]) begin
@@ -1763,7 +1914,7 @@ class pdl_ref_model;
       status.slot = 2'(core_slot[c]);
       status.locked = 1;
     end
-    status.isolated = untested[c];
+    status.isolated = untested[c] && !isolated[c];
     status.call = join_call[c];
     return status;
   endfunction

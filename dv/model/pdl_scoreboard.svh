@@ -378,6 +378,16 @@ class pdl_scoreboard;
     return 1;
   endfunction
 
+  // The group's EXIT answer is presented to the first live member in this cycle
+  function bit exit_answer_presented(int g);
+    int p;
+    int c;
+    p = model.group_port[g];
+    if (!model.exit_deciding[g] || local_r[p].size() == 0 || local_r[p][0].tag != TAG_EXIT) return 0;
+    c = port_core(p);
+    return obs.core_rsp[c].r_valid === 1'b1 && obs.core_rsp[c].r.id == local_r[p][0].id;
+  endfunction
+
   // Transfers of a group other than its own EXIT reads
   function int group_outstanding(int g);
     int count;
@@ -1227,7 +1237,12 @@ class pdl_scoreboard;
           tb_error($sformatf("core %0d: RLAST %b with %0d beats left", c, rsp.r.last,
                              core_reads[c][k].beats));
         if (core_reads[c][k].beats == 0) core_reads[c].delete(k);
-        if (primary) deliver_read(c, p, item, rsp.r, k, now);
+
+        // An outvoted member left out of its group's exit may still take the answer's beat
+        // from the voted path in its usual cycle, after the others dissolved the group
+        if (primary && model.isolated[c] && item.tag == TAG_EXIT) begin
+          tb_info($sformatf("core %0d took its EXIT answer after it was left out of the exit", c));
+        end else if (primary) deliver_read(c, p, item, rsp.r, k, now);
         else if (item.tag == TAG_EXIT && rsp.r.data[63:0] == WIN_CODE_SUCCESS) model.exit_consumed(c, now);
       end
     end
@@ -1301,11 +1316,13 @@ class pdl_scoreboard;
       if (r.data[127:64] != r.data[63:0])
         tb_error($sformatf("core %0d: EXIT answer halves differ", c));
 
-      // A group error wins over an answer due in its judgment cycle or later
+      // A group error wins over an answer decided in its judgment cycle or later. The answer is
+      // decided in the slot-0 cycle of the first live member's view.
       if (model.safe_judged_at[local_r[p][0].group] != 0 &&
-          exit_shown[c] >= model.safe_judged_at[local_r[p][0].group])
-        tb_error($sformatf("core %0d: EXIT answered in %0d, after the group error judged in %0d", c,
-                           exit_shown[c], model.safe_judged_at[local_r[p][0].group]));
+          exit_shown[c] - model.core_slot[c] >= model.safe_judged_at[local_r[p][0].group])
+        tb_error($sformatf("core %0d: EXIT answer decided in %0d, after the group error judged in %0d",
+                           c, exit_shown[c] - model.core_slot[c],
+                           model.safe_judged_at[local_r[p][0].group]));
       if (model.exit_answer_ok(local_r[p][0].group, r.data[63:0], now) &&
           r.data[63:0] == WIN_CODE_SUCCESS)
         model.exit_consumed(c, now);
@@ -1483,6 +1500,12 @@ class pdl_scoreboard;
     return gate_payload(value);
   endfunction
 
+  function bit outvote_pending(int c);
+    int g;
+    g = model.core_group[c];
+    return g >= 0 && model.reaction_pending[c] && model.group_state[g] != GROUP_SAFE;
+  endfunction
+
   function void replication(longint unsigned now);
     for (int g = 0; g < NUM_GROUPS; g++) begin
       int reference;
@@ -1496,8 +1519,19 @@ class pdl_scoreboard;
       // only while it is still compared clean
       compare(g, live, now);
       live.delete();
+
+      // An outvoted member whose isolation is still to land takes no part in the check
+      if (outvote_pending(reference)) begin
+        reference = -1;
+        for (int c = 0; c < NUM_CORES; c++)
+          if (model.group_members[g][c] && model.group_live[g][c] && !model.released[c] &&
+              !outvote_pending(c) && (reference < 0 || model.core_slot[c] < model.core_slot[reference]))
+            reference = c;
+        if (reference < 0) continue;
+      end
       for (int c = 0; c < NUM_CORES; c++)
-        if (model.group_members[g][c] && model.group_live[g][c] && !diverged[g]) live.push_back(c);
+        if (model.group_members[g][c] && model.group_live[g][c] && !diverged[g] && !outvote_pending(c))
+          live.push_back(c);
       foreach (live[i]) begin
         int m;
         int d;
@@ -1656,6 +1690,9 @@ class pdl_scoreboard;
       if (obs.core_reset[c] === 1'b1 && reset_hist[c][hist_index(now-1)] === 1'b0 &&
           model.late_isolation_until[c] >= now)
         model.isolate_late(c, now);
+      if (obs.core_reset[c] === 1'b1 && reset_hist[c][hist_index(now-1)] === 1'b0 &&
+          model.late_hold_until[c] >= now)
+        model.hold_late(c, now);
       if (model.reset_pin[c].check(obs.core_reset[c], now))
         model.reset_landed(c, obs.core_reset[c], now);
       if (obs.core_reset[c] !== 1'b0) running_since[c] = 0;
@@ -1776,6 +1813,9 @@ class pdl_scoreboard;
 
       // A member that took its EXIT answer in this cycle is released only in the next
       if (locked_until[c] != '1 && now <= locked_until[c]) continue;
+
+      // An outvoted member left out of its group's exit runs on until its isolation lands
+      if (model.isolated[c]) continue;
       source_port = c;
       extra = 0;
       if (model.member[c] && model.core_group[c] >= 0 && !model.released[c]) begin

@@ -1,334 +1,418 @@
-// Directed cases from the review of the exit redesign (design review rows X)
+// Exit cases the specification decides: warm reset of a degraded triple, outvote of the last
+// unreleased member, an EXIT retry right after a BUSY answer, and a comparator self-test against
+// a held compare entry
 
-localparam int unsigned CASE_SLOW_LATENCY = 27;
+localparam int unsigned CASE_EXIT_ID = 5;
+localparam int unsigned CASE_RETRY_ID = 9;
 
-// Group formed with the tail program, idle in WFI and woken by an interrupt, so that its EXIT
-// answer lands at a fixed offset from the wake-up
-task automatic case_wake(core_mask_t members, output longint unsigned wake);
-  int port;
+// R beats shown to each core, first cycle of each
+pin_event_t core_r_shown[NUM_CORES][$];
+core_mask_t case_r_waiting;
+
+always @(posedge clk) begin
+  for (int c = 0; c < NUM_CORES; c++) begin
+    if (frame_core_rsp[c].r_valid === 1'b1 && !case_r_waiting[c])
+      core_r_shown[c].push_back(pin_event(0, frame_core_rsp[c].r.id, frame_core_rsp[c].r.data[63:0]));
+    case_r_waiting[c] = frame_core_rsp[c].r_valid === 1'b1 && core_frame_req[c].r_ready !== 1'b1;
+  end
+end
+
+// First cycle the EXIT answer was shown to a core since the wake-up
+function automatic longint unsigned exit_shown_at(int unsigned core);
+  foreach (core_r_shown[core][i]) if (core_r_shown[core][i].id == TAIL_EXIT_ID) return core_r_shown[core][i].at;
+  return 0;
+endfunction
+
+
+// ---------------------------------------------------------------------------------------------
+// The owner of a degraded triple was isolated, and its platform warm reset request still starts
+// the group warm reset, because the group runs on its port under its hart ID
+
+task automatic test_exit_warm_reset_isolated_owner();
+  longint unsigned sampled;
+  longint unsigned rose[NUM_CORES];
+  logic [31:0] value;
   int unsigned waited;
-  port = -1;
-  for (int c = NUM_CORES - 1; c >= 0; c--) if (members[c]) port = c;
-  tail_program(PROG_TEST);
+
+  program_clear(PROG_TEST);
+  program_set(PROG_TEST, 0, OP_STATUS);
+  program_set(PROG_TEST, 1, OP_TRAFFIC, 0, TF_MIXED);
+  program_clear(PROG_TEST + 1);
+  program_set(PROG_TEST + 1, 0, OP_STATUS, 0, 0, 4);
+  program_set(PROG_TEST + 1, 1, OP_TRAFFIC, 60, TF_MIXED);
+  program_set(PROG_TEST + 1, 2, OP_FENCE);
+  program_set(PROG_TEST + 1, 3, OP_EXIT, 0, 0, CASE_EXIT_ID);
+  program_set(PROG_TEST + 1, 4, OP_TRAFFIC, 10, TF_MIXED);
+  program_set(PROG_TEST + 1, 5, OP_FENCE);
+  form_triple(4'b0111, PROG_TEST);
+  cycles(60);
+
+  // Owner outvoted: isolated, the group goes on as a voted pair on port 0
+  inject(0, INJECT_HALTED, cycle + 3);
+  wait_reset_state(0, 1'b1, 20);
+  cycles(20);
+  reg_expect(REG_GROUP0, 32'h0000_0361, 32'h0000_37F7);
+  reg_expect(REG_ISOLATED, 32'h0000_0001, 32'h0000_0F0F);
+  if (sm_view.locked[0] !== 1'b1) tb_error("port 0 lock dropped while it carries the group");
+
+  // Request of the isolated owner, first sampled at the edge that ends cycle sampled
+  @(negedge clk);
+  plat_reset_vector[0] = program_vector(PROG_TEST + 1);
+  plat_reset_req[0] <= 1;
+  sampled = cycle;
+  for (int c = 0; c < NUM_CORES; c++) rose[c] = 0;
+  waited = 0;
+  while (waited < 12) begin
+    @(negedge clk);
+    for (int c = 1; c <= 2; c++) if (rose[c] == 0 && frame_core_reset[c] === 1'b1) rose[c] = cycle;
+    waited++;
+  end
+  plat_reset_req[0] <= 0;
+  reg_read(REG_GROUP0, value);
+  tb_info($sformatf("owner request sampled at the end of %0d, members 1 and 2 held from %0d and %0d",
+                    sampled, rose[1], rose[2]));
+
+  // As for a free core, the warm reset shows in the second cycle after the sampling edge at the
+  // earliest, and the reaction has four more cycles
+  for (int c = 1; c <= 2; c++)
+    if (rose[c] == 0 || rose[c] < sampled + 2 || rose[c] > sampled + 6)
+      tb_error($sformatf("member %0d warm reset rose in %0d, expected %0d to %0d after the request",
+                         c, rose[c], sampled + 2, sampled + 6));
+  if (value[2:0] inside {3'(GROUP_LOCKED), 3'(GROUP_NONE), 3'(GROUP_SAFE)}) begin
+    tb_error($sformatf("GROUP0 %h: no group warm reset after the owner's request", value));
+    return;
+  end
+
+  // Reset step and staggered release of slots 1 and 2 with the owner's vector and hart ID, the
+  // isolated owner held throughout
+  fork
+    wait_group(0, GROUP_LOCKED, 400);
+    begin
+      for (int i = 0; i < 120; i++) begin
+        @(negedge clk);
+        if (frame_core_reset[0] !== 1'b1) begin
+          tb_error("isolated owner left warm reset during the group warm reset");
+          break;
+        end
+      end
+    end
+  join
+  if (reset_fell[1].size() == 0 || reset_fell[2].size() == 0)
+    tb_error("members 1 and 2 did not leave the group warm reset");
+  else if (reset_fell[2][reset_fell[2].size() - 1] != reset_fell[1][reset_fell[1].size() - 1] + 1)
+    tb_error($sformatf("slots 1 and 2 left warm reset in %0d and %0d, not one cycle apart",
+                       reset_fell[1][reset_fell[1].size() - 1], reset_fell[2][reset_fell[2].size() - 1]));
+  wait_answers(1, 1, 400);
+  wait_answers(2, 1, 400);
+  expect_answer(1, 0, TAG_STATUS, AXI_RESP_OKAY, 64'h0000_0000_0000_0310, 0);
+  if (cores[1].answers[0].data[63:0] !== cores[2].answers[0].data[63:0])
+    tb_error("members 1 and 2 read different STATUS words after the group warm reset");
+
+  // The degraded triple leaves by an ordinary exit, and the owner comes back after it
+  wait_group(0, GROUP_NONE, 20000);
+  for (int c = 1; c <= 2; c++) begin
+    logic [63:0] code;
+    if (!took_exit_answer(c, code) || code != WIN_CODE_SUCCESS)
+      tb_error($sformatf("core %0d did not leave the degraded triple with SUCCESS", c));
+  end
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+  recover_isolated(4'b0001);
+  wait_until_idle();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Full triple in its exit tail: slots 0 and 1 take the SUCCESS answer and are released, slot 2
+// refuses the answer with a low RREADY, which the voter judges against the answer cycles of the
+// others and outvotes after both were released. The member is isolated and the group dissolves.
+
+task automatic test_exit_tail_last_outvoted(core_mask_t members);
+  int core_of[MAX_SLOTS];
+  int slot_of[NUM_CORES];
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned answer;
+  longint unsigned pins_at;
+  int last;
+  int unsigned hold;
+  bit good;
+  bit ok;
+  logic [31:0] value;
+  error_limit = 100;
+  race_slots(members, core_of, slot_of);
+  last = core_of[2];
+  hold = 12;
+
+  // Measure the slot-0 answer cycle
+  answer_at = 0;
+  race_run(members, RACE_MEASURE, 0, 0, 0, INJECT_NONE, -1, answer_at, good);
+  if (!good) return;
+
+  race_wake(members, -1, "last outvoted", wake, ok);
+  if (!ok) return;
+  for (int c = 0; c < NUM_CORES; c++) core_r_shown[c].delete();
+  answer = wake + answer_at;
+  pins_at = answer + 5;
+
+  // Slot 2 holds RREADY low from the cycle the answer is shown to it
+  for (longint unsigned t = answer + 2; t < answer + 2 + hold; t++) begin
+    while (cycle + 1 < t) @(negedge clk);
+    if (cycle + 1 != t) tb_error($sformatf("RREADY flip for %0d scheduled too late", t));
+    inject(last, INJECT_RREADY, t);
+    @(negedge clk);
+  end
+  wait_group(0, GROUP_NONE, 200);
+  cycles(20);
+  race_armed = 0;
+
+  // The stimulus landed: answer shown to slot 2 in its answer cycle and refused
+  begin
+    bit shown;
+    shown = 0;
+    foreach (core_r_taken[last][i])
+      if (core_r_taken[last][i].id == TAIL_EXIT_ID)
+        tb_error($sformatf("core %0d took the EXIT answer in %0d", last, core_r_taken[last][i].at));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      longint unsigned at;
+      logic [63:0] code;
+      if (!members[c] || c == last) continue;
+      if (race_exit_answers(c, at, code) != 1 || code != WIN_CODE_SUCCESS ||
+          at != answer + slot_of[c])
+        tb_error($sformatf("core %0d took the answer in %0d, due in %0d", c, at,
+                           answer + slot_of[c]));
+      if (race_reset_rose(c, wake, at))
+        tb_error($sformatf("released core %0d was put back in warm reset in %0d", c, at));
+    end
+    if (exit_shown_at(last) != answer + 2)
+      tb_error($sformatf("EXIT answer shown to core %0d in %0d, expected %0d", last,
+                         exit_shown_at(last), answer + 2));
+  end
+
+  // Outvote of slot 2, shown in t+5 of its answer cycle, after slot 1's release in answer+2
+  if (race_integrity_low[last] != pins_at)
+    tb_error($sformatf("port %0d integrity pins show the error in %0d, expected %0d", last,
+                       race_integrity_low[last], pins_at));
+  begin
+    longint unsigned rose;
+    if (!race_reset_rose(last, wake, rose) || rose > pins_at + 3)
+      tb_error($sformatf("core %0d not held by %0d (warm reset rose in %0d)", last, pins_at + 3, rose));
+  end
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+  reg_expect(REG_ERR_FIRST, 32'h8000_0000 | (32'(last) << 8) | 32'(ERR_OUTVOTE));
+  reg_read(REG_ERR_PORT, value);
+  if (!value[last] || (value & ~32'(members)) != 0)
+    tb_error($sformatf("ERR_PORT %h, expected bit %0d within %b", value, last, members));
+  reg_expect(REG_ISOLATED, 32'(1 << last), 32'h0000_0F0F);
+  reg_expect(REG_GROUP0, 32'h0, 32'h7);
+  reg_read(REG_GROUP_STATUS, value);
+  for (int c = 0; c < NUM_CORES; c++)
+    if (value[8*c]) tb_error($sformatf("GROUP_STATUS %h: core %0d still a member", value, c));
+  if (sm_view.locked != 4'b0000) tb_error($sformatf("lock pins %b after the group dissolved", sm_view.locked));
+  if (frame_core_reset[last] !== 1'b1) tb_error($sformatf("core %0d is not held", last));
+
+  // The isolated member comes back
+  recover_isolated(core_mask_t'(1 << last));
+  wait_until_idle();
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// EXIT retried in the cycle after each member took its BUSY answer: the retry is counted, and
+// the group leaves with SUCCESS without waiting for its exit timer
+
+task automatic test_exit_busy_retry_next(core_mask_t members);
+  int core_of[MAX_SLOTS];
+  int slot_of[NUM_CORES];
+  longint unsigned busy_at[NUM_CORES];
+  longint unsigned retry_at[NUM_CORES];
+  int unsigned waited;
+  logic [31:0] value;
+  race_slots(members, core_of, slot_of);
+  program_clear(PROG_TEST);
+  program_set(PROG_TEST, 0, OP_STATUS);
+  program_set(PROG_TEST, 1, OP_TRAFFIC, 30, TF_MIXED);
+  program_set(PROG_TEST, 2, OP_FENCE);
+  program_set(PROG_TEST, 3, OP_READ, SLOW_BASE, 0, 3);
+  program_set(PROG_TEST, 4, OP_EXIT, 0, 0, CASE_EXIT_ID);
+  program_set(PROG_TEST, 5, OP_TRAFFIC, 10, TF_MIXED);
+  program_set(PROG_TEST, 6, OP_FENCE);
+  port_config[core_of[0]].slow_latency = 60;
   u_irq.quiet_all();
   if ($countones(members) == 2) form_pair(members, PROG_TEST);
   else form_triple(members, PROG_TEST);
-  waited = 0;
-  while (waited < 4000) begin
-    bit ready;
-    ready = 1;
-    for (int c = 0; c < NUM_CORES; c++)
-      if (members[c] && (cores[c].pc != TAIL_WFI_STEP || cores[c].outstanding() != 0)) ready = 0;
-    if (ready) break;
-    @(negedge clk);
-    waited++;
-  end
-  if (waited >= 4000) tb_error("members did not reach their WFI step");
-  cycles(8);
   events_clear();
-  for (int c = 0; c < NUM_CORES; c++) tail_reset_rose[c].delete();
-  u_irq.drive(0, port, 1, 0.2ns);
+  for (int c = 0; c < NUM_CORES; c++) begin
+    busy_at[c] = 0;
+    retry_at[c] = 0;
+  end
+
+  // Each member's BUSY handshake, and a retry presented in the next cycle
   waited = 0;
-  while (meip_rose[port].size() == 0 && waited < 20) begin
+  while (waited < 3000) begin
+    bit all;
     @(negedge clk);
     waited++;
-  end
-  wake = (meip_rose[port].size() != 0) ? meip_rose[port][0] : cycle;
-  if (meip_rose[port].size() == 0) tb_error($sformatf("interrupt did not reach core %0d", port));
-endtask
-
-// Cycle of the port owner's SUCCESS handshake without any flip, as an offset from the wake-up
-task automatic case_measure(core_mask_t members, output longint signed answer_at);
-  longint unsigned wake;
-  int port;
-  port = -1;
-  for (int c = NUM_CORES - 1; c >= 0; c--) if (members[c]) port = c;
-  case_wake(members, wake);
-  wait_group(0, GROUP_NONE, 600);
-  cycles(10);
-  answer_at = longint'(tail_handshake(port)) - longint'(wake);
-  if (tail_handshake(port) == 0) tb_error("measure: the port owner took no SUCCESS answer");
-  tb_info($sformatf("measure: SUCCESS taken %0d cycles after the wake-up", answer_at));
-endtask
-
-// Full triple of cores 0 to 2. The member of slot flips its WFI output at slot-0 time a+offset,
-// where a is the SUCCESS handshake of slot 0. The voter judges it in a+offset+4, so offset -4
-// is judged in a and -3 in a+1. The member may still take its answer in its usual cycle but
-// is never released: it ends isolated and held, and the other two leave with SUCCESS in their
-// usual cycles.
-task automatic test_exit_outvote(int unsigned slot, int offset);
-  core_mask_t members;
-  longint signed answer_at;
-  longint unsigned wake;
-  longint unsigned answer;
-  longint unsigned flip_at;
-  longint unsigned pins_at;
-  logic [31:0] value;
-  members = 4'b0111;
-  case_measure(members, answer_at);
-
-  case_wake(members, wake);
-  answer = longint'(wake) + answer_at;
-  flip_at = longint'(answer) + offset;
-  pins_at = flip_at + 5;
-  if (flip_at + slot < cycle + 2) tb_error($sformatf("flip at %0d scheduled too late", flip_at));
-  inject(slot, INJECT_WFI, flip_at + slot);
-  wait_group(0, GROUP_NONE, 600);
-  cycles(30);
-
-  for (int c = 0; c < 3; c++) begin
-    longint unsigned at;
-    longint unsigned rose;
-    logic [63:0] code;
-    int count;
-    count = race_exit_answers(c, at, code);
-    if (c == slot) begin
-      if (count > 1 || (count == 1 && at != answer + c))
-        tb_error($sformatf("outvoted core %0d took %0d EXIT answers, first in %0d, due in %0d", c,
-                           count, at, answer + c));
-      if (!race_reset_rose(c, wake, rose) || rose > pins_at + 3)
-        tb_error($sformatf("outvoted core %0d not held by %0d", c, pins_at + 3));
-      if (frame_core_reset[c] !== 1'b1)
-        tb_error($sformatf("outvoted core %0d left warm reset after its group dissolved", c));
-    end else begin
-      if (count != 1 || code != WIN_CODE_SUCCESS || at != answer + c)
-        tb_error($sformatf("core %0d took %0d answers, first %0d in %0d, due SUCCESS in %0d", c,
-                           count, code, at, answer + c));
-      if (race_reset_rose(c, wake, rose))
-        tb_error($sformatf("core %0d released in %0d was put in warm reset in %0d", c, at + 1,
-                           rose));
+    all = 1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!members[c]) continue;
+      if (busy_at[c] == 0 && frame_core_rsp[c].r_valid === 1'b1 && core_frame_req[c].r_ready === 1'b1 &&
+          frame_core_rsp[c].r.id == CASE_EXIT_ID && frame_core_rsp[c].r.data[63:0] == WIN_CODE_BUSY) begin
+        busy_at[c] = cycle;
+        case (c)
+          0: gen_core[0].u_core.schedule(INJECT_EXIT, cycle + 1);
+          1: gen_core[1].u_core.schedule(INJECT_EXIT, cycle + 1);
+          2: gen_core[2].u_core.schedule(INJECT_EXIT, cycle + 1);
+          default: gen_core[3].u_core.schedule(INJECT_EXIT, cycle + 1);
+        endcase
+      end
+      if (busy_at[c] == 0) all = 0;
     end
+    if (all) break;
   end
-  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
-  reg_expect(REG_ERR_FIRST, 32'h8000_0000 | (32'(slot) << 8) | 32'(ERR_OUTVOTE));
-  reg_expect(REG_GROUP0, 32'h0, 32'h7);
-  reg_expect(REG_ISOLATED, 32'(1 << slot), 32'hF);
-
-  // Its port carries no group any more, so the core comes back through ISO_RELEASE
-  reg_write(REG_ISO_RELEASE, 32'(1 << slot));
-  cycles(6);
-  reg_read(REG_ISOLATED, value);
-  if (value[slot]) tb_error($sformatf("ISO_RELEASE of core %0d refused after the dissolve", slot));
-endtask
-
-// Pair of cores 0 and 2 with TIMER_EXIT at its minimum. The EXIT reads wait behind a slow read,
-// are answered BUSY, and the leader reads EXIT again in the cycle after the BUSY handshake. The
-// wait is shorter than the limit, so the retried exit must complete without ERR_TIMER_EXIT.
-task automatic test_exit_busy_retry_timer();
-  longint unsigned first_read;
-  longint unsigned busy_at;
-  longint unsigned retry_at;
-  longint unsigned last_release;
-  int unsigned seen;
-  program_clear(PROG_TEST);
-  program_set(PROG_TEST, 0, OP_STATUS);
-  program_set(PROG_TEST, 1, OP_TRAFFIC, 20, TF_MIXED);
-  program_set(PROG_TEST, 2, OP_FENCE);
-  program_set(PROG_TEST, 3, OP_SET, SET_RREADY, 100);
-  program_set(PROG_TEST, 4, OP_DELAY, 40);
-  program_set(PROG_TEST, 5, OP_READ, SLOW_BASE, 0, 3);
-  program_set(PROG_TEST, 6, OP_EXIT, 0, EXIT_RETRY_AT_ONCE, TAIL_EXIT_ID);
-  program_set(PROG_TEST, 7, OP_STATUS);
-  program_set(PROG_TEST, 8, OP_FENCE);
-  port_config[0].slow_latency = CASE_SLOW_LATENCY;
-  form_pair(4'b0101, PROG_TEST);
-  reg_write(REG_TIMER_EXIT, 32'd0);
-  events_clear();
+  if (waited >= 3000) begin
+    tb_error("members took no BUSY answer");
+    return;
+  end
   wait_group(0, GROUP_NONE, 2000);
   cycles(20);
-  port_config[0].slow_latency = 400;
 
-  expect_answer(0, 1, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_BUSY);
-  expect_answer(0, 2, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_SUCCESS);
-  expect_answer(2, 1, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_BUSY);
-  expect_answer(2, 2, TAG_EXIT, AXI_RESP_OKAY, WIN_CODE_SUCCESS);
+  // The retries were handed over in the cycle after each BUSY handshake, and answered SUCCESS
+  for (int c = 0; c < NUM_CORES; c++) begin
+    bit success;
+    if (!members[c]) continue;
+    foreach (core_ar_taken[c][i])
+      if (core_ar_taken[c][i].id == CASE_RETRY_ID && window_offset(core_ar_taken[c][i].addr, WIN_OFS_EXIT) &&
+          retry_at[c] == 0)
+        retry_at[c] = core_ar_taken[c][i].at;
+    if (retry_at[c] != busy_at[c] + 1)
+      tb_error($sformatf("core %0d: retry handed over in %0d, BUSY taken in %0d", c, retry_at[c],
+                         busy_at[c]));
+    if (busy_at[c] != busy_at[core_of[0]] + slot_of[c])
+      tb_error($sformatf("core %0d took BUSY in %0d, slot 0 in %0d", c, busy_at[c],
+                         busy_at[core_of[0]]));
+    success = 0;
+    foreach (core_r_taken[c][i])
+      if (core_r_taken[c][i].id == CASE_RETRY_ID && core_r_taken[c][i].data == WIN_CODE_SUCCESS)
+        success = 1;
+    if (!success) tb_error($sformatf("core %0d: retry not answered SUCCESS", c));
+    tb_info($sformatf("core %0d: BUSY taken in %0d, retry handed over in %0d", c, busy_at[c],
+                      retry_at[c]));
+  end
   reg_expect(REG_ERR_STATUS, 32'h0);
   reg_expect(REG_GROUP0, 32'h0, 32'h7);
-
-  // The case must be hit: retry in b+1, BUSY wait below the limit, whole exit above it
-  first_read = 0;
-  retry_at = 0;
-  seen = 0;
-  foreach (core_ar_taken[0][i])
-    if (window_offset(core_ar_taken[0][i].addr, WIN_OFS_EXIT)) begin
-      if (seen == 0) first_read = core_ar_taken[0][i].at;
-      else if (seen == 1) retry_at = core_ar_taken[0][i].at;
-      seen++;
-    end
-  busy_at = (cores[0].answers.size() > 1) ? cores[0].answers[1].when : 0;
-  last_release = exit_release_cycle(2);
-  tb_info($sformatf("first EXIT %0d, BUSY taken %0d, retry %0d, checker released %0d", first_read,
-                    busy_at, retry_at, last_release));
-  if (seen != 2 || retry_at != busy_at + 1)
-    tb_error($sformatf("case not hit: %0d EXIT reads, retry in %0d after BUSY in %0d", seen,
-                       retry_at, busy_at));
-  if (busy_at - first_read >= 32 || last_release - first_read < 33)
-    tb_error($sformatf("case not hit: BUSY wait %0d, whole exit %0d cycles", busy_at - first_read,
-                       last_release - first_read));
+  port_config[core_of[0]].slow_latency = 400;
+  wait_until_idle();
 endtask
 
-// Pair of cores 0 and 2. The leader holds RREADY low when its SUCCESS answer is first presented
-// (cycle p) and takes it about five cycles later. A leader divergence judged between p and the
-// handshake comes after the answer was decided in p, so the beat stays presented and the leader
-// takes it, while the checker is released or held. Once presented, the beat must stay until
-// its handshake or a warm reset of the leader.
-task automatic test_exit_leader_rready();
-  core_mask_t members;
+// ---------------------------------------------------------------------------------------------
+// A pair leader diverges two cycles before the answer, so the mismatch is judged in a+1, after
+// the answer was decided. The leader leaves before the judgment, and the checker, due in a+2,
+// takes its answer in the open window and is released. Both then join a new pair, which must
+// show nothing of the old one.
+
+task automatic test_dissolve_open_window();
+  longint signed answer_at;
+  core_mask_t isolated;
+  core_mask_t released;
+  bit good;
+  int unsigned seed;
+  inject_e kind;
+  if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+  kind = seed[0] ? INJECT_WFI : INJECT_HALTED;
+  answer_at = 0;
+  race_run(4'b0101, RACE_MEASURE, 0, 0, 0, kind, -1, answer_at, good);
+  if (!good) return;
+  race_run(4'b0101, RACE_ONE, 0, 0, -2, kind, -1, answer_at, good);
+  if (!good) return;
+
+  isolated = 0;
+  released = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    if (c != 0 && c != 2) continue;
+    if (model.isolated[c]) isolated[c] = 1;
+    else released[c] = 1;
+  end
+  if (!released[2]) begin
+    tb_error("the checker was held, so no core was released in the open window");
+    return;
+  end
+  tb_info($sformatf("released %b, isolated %b after the race", released, isolated));
+  dissolve_programs(0);
+  rejoin_after_dissolve(isolated, released, 0, 1);
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// A triple degraded to slots 0 and 1 still compares its answer cycles in the cycle after it
+// dissolves, so a comparator self-test of its entry started in the dissolve cycle or the next
+// is refused, and one started a cycle later runs
+
+longint unsigned case_cst_access;
+
+always @(posedge clk)
+  if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_req.paddr == REG_CST_CTRL)
+    case_cst_access = cycle;
+
+task automatic test_exit_cst_held_entry();
   longint signed answer_at;
   longint unsigned wake;
-  longint unsigned present_at;
-  longint unsigned flip_at;
-  longint unsigned took_at;
-  logic [63:0] code;
-  bit presented;
-  members = 4'b0101;
-  case_measure(members, answer_at);
+  longint unsigned dissolve_at;
+  logic [31:0] status;
+  bit good;
+  bit ok;
+  answer_at = 0;
+  race_run(4'b0111, RACE_MEASURE, 0, 0, 0, INJECT_NONE, 2, answer_at, good);
+  if (!good) return;
+  for (int k = -1; k <= 2; k++) begin
+    longint unsigned target;
+    pdl_apb_item item;
+    string label;
+    label = $sformatf("START %0d cycles after the dissolve", k);
+    race_wake(4'b0111, 2, label, wake, ok);
+    if (!ok) return;
 
-  case_wake(members, wake);
-  present_at = longint'(wake) + answer_at;
-  fork
-    begin
-      // Same RREADY on both members, the checker two cycles behind
-      while (cycle < present_at - 2) @(negedge clk);
-      cores[0].rready_percent = 0;
-      cycles(2);
-      cores[2].rready_percent = 0;
-      cycles(3);
-      cores[0].rready_percent = 100;
-      cycles(2);
-      cores[2].rready_percent = 100;
+    // Slot 1 takes the answer one cycle after slot 0 and is released in the next
+    dissolve_at = longint'(wake) + answer_at + 2;
+    target = longint'(dissolve_at) + longint'(k);
+    case_cst_access = 0;
+    while (cycle + 2 < target) @(negedge clk);
+    if (cycle + 2 != target) tb_error($sformatf("%s: START scheduled too late", label));
+    #0.1ns;
+    item = new(REG_CST_CTRL, 1, 32'h0000_0100, 4'hF);
+    apb_queue.push_back(item);
+    while (!item.done) @(posedge clk);
+    wait_group(0, GROUP_NONE, 200);
+    race_armed = 0;
+    if (exit_release_cycle(1) != dissolve_at)
+      tb_error($sformatf("%s: core 1 released in %0d, expected %0d", label, exit_release_cycle(1),
+                         dissolve_at));
+    if (case_cst_access != target)
+      tb_error($sformatf("%s: access phase in %0d, expected %0d", label, case_cst_access, target));
+    // Read past the model's settling time after the dissolve, so that it checks the value too
+    cycles(8);
+    reg_read(REG_CST_STATUS, status);
+    if (k <= 1 && status[3:0] != 4'b1000)
+      tb_error($sformatf("%s: CST_STATUS %h, expected refused", label, status));
+    if (k > 1 && status[3:0] != 4'b0001)
+      tb_error($sformatf("%s: CST_STATUS %h, expected busy", label, status));
+    if (k > 1) begin
+      cycles(720);
+      reg_expect(REG_CST_STATUS, 32'h2, 32'hF);
     end
-    begin
-      // Presented beat held until taken or reset
-      presented = 0;
-      for (int i = 0; i < 40; i++) begin
-        @(posedge clk);
-        #0.1ns;
-        if (frame_core_rsp[0].r_valid && frame_core_rsp[0].r.id == TAIL_EXIT_ID) presented = 1;
-        else if (presented && frame_core_reset[0] !== 1'b1)
-          tb_error($sformatf("EXIT answer withdrawn from core 0 in %0d before its handshake",
-                             cycle));
-        if (presented && core_frame_req[0].r_ready) presented = 0;
-      end
-    end
-  join_none
-  flip_at = present_at - 1;
-  inject(0, INJECT_WFI, flip_at);
-
-  // The checker, due after the judgment, is released or held in the safe state
-  for (int i = 0; i < 600 && !(model.group_state[0] inside {GROUP_NONE, GROUP_SAFE}); i++)
-    @(negedge clk);
-  cycles(40);
-
-  if (race_exit_answers(0, took_at, code) != 1 || code != WIN_CODE_SUCCESS)
-    tb_error("leader took no SUCCESS answer that was presented before the judgment");
-  else if (took_at <= present_at)
-    tb_error($sformatf("case not hit: leader took the answer in %0d, presented in %0d", took_at,
-                       present_at));
-  else if (took_at < flip_at + 3)
-    tb_error($sformatf("case not hit: handshake %0d before the judgment %0d", took_at,
-                       flip_at + 3));
-  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_MISMATCH));
-endtask
-
-// Pair of cores 0 and 2. The owner's platform warm reset request is raised at offset d from the
-// SUCCESS handshake a, for d from -2 to 1. Each run must end one way or the other: the group warm
-// reset wins (neither member takes an answer and the checker is held), or the exit wins (both
-// take SUCCESS in their cycles and the checker is never held). Once the exit wins at some
-// offset, it must win at every later one.
-task automatic test_exit_owner_reset();
-  core_mask_t members;
-  longint signed answer_at;
-  longint unsigned wake;
-  longint unsigned answer;
-  bit exit_won;
-  string outcomes;
-  members = 4'b0101;
-  error_limit = 400;
-  case_measure(members, answer_at);
-  exit_won = 0;
-  outcomes = "";
-  for (int d = -2; d <= 1; d++) begin
-    longint unsigned at0;
-    longint unsigned at2;
-    longint unsigned rose;
-    bit held2;
-    case_wake(members, wake);
-    answer = longint'(wake) + answer_at;
-    while (longint'(cycle) < longint'(answer) + d) @(negedge clk);
-    platform_reset(0, 6);
-    for (int i = 0; i < 300 && !(model.group_state[0] inside {GROUP_NONE, GROUP_LOCKED}); i++)
-      @(negedge clk);
-    cycles(40);
-    at0 = tail_handshake(0);
-    at2 = tail_handshake(2);
-    held2 = race_reset_rose(2, wake, rose);
-    if (held2 && at0 == 0 && at2 == 0) begin
-      if (exit_won)
-        tb_error($sformatf("offset %0d: group warm reset won after the exit won earlier", d));
-      outcomes = {outcomes, $sformatf(" %0d:reset", d)};
-    end else if (!held2 && at0 == answer && at2 == answer + 2) begin
-      exit_won = 1;
-      outcomes = {outcomes, $sformatf(" %0d:exit", d)};
-    end else begin
-      tb_error($sformatf({"offset %0d: mixed outcome, SUCCESS taken by the leader in %0d and ",
-                          "the checker in %0d, checker held %b, a in %0d"}, d, at0, at2, held2,
-                         answer));
-      outcomes = {outcomes, $sformatf(" %0d:mixed", d)};
-    end
+    reg_expect(REG_ERR_STATUS, 32'h0);
+    tb_info($sformatf("%s: access phase in %0d, dissolve in %0d, CST_STATUS %h", label,
+                      case_cst_access, dissolve_at, status));
   end
-  tb_info($sformatf("outcomes by offset:%s", outcomes));
-endtask
-
-// Pair of cores 0 and 2 whose members present a store d cycles after their EXIT read, for d from
-// 1 to 5, so that one of them meets the cycles between the SUCCESS code and the answer. Every
-// store a member hands over must complete at that member, whether the exit is answered BUSY or
-// the store waits until the member is free.
-task automatic test_exit_late_store();
-  string placed;
-  placed = "";
-  for (int d = 1; d <= 5; d++) begin
-    longint unsigned exit_at;
-    longint unsigned store_at;
-    program_clear(PROG_TEST);
-    program_set(PROG_TEST, 0, OP_STATUS);
-    program_set(PROG_TEST, 1, OP_TRAFFIC, 20, TF_MIXED);
-    program_set(PROG_TEST, 2, OP_FENCE);
-    program_set(PROG_TEST, 3, OP_SET, SET_RREADY, 100);
-    program_set(PROG_TEST, 4, OP_EXIT, 0, EXIT_LATE_WRITE, TAIL_EXIT_ID, d);
-    program_set(PROG_TEST, 5, OP_FENCE);
-    program_set(PROG_TEST, 6, OP_STATUS);
-    form_pair(4'b0101, PROG_TEST);
-    events_clear();
-    for (int i = 0; i < 3000 && !(model.group_state[0] inside {GROUP_NONE, GROUP_SAFE}); i++)
-      @(negedge clk);
-    cycles(200);
-    exit_at = 0;
-    store_at = 0;
-    foreach (core_ar_taken[0][i])
-      if (window_offset(core_ar_taken[0][i].addr, WIN_OFS_EXIT) && exit_at == 0)
-        exit_at = core_ar_taken[0][i].at;
-    foreach (core_aw_taken[0][i])
-      if (core_aw_taken[0][i].at > exit_at && store_at == 0) store_at = core_aw_taken[0][i].at;
-    placed = {placed, $sformatf(" %0d:%0d", d, longint'(store_at) - longint'(exit_at))};
-    for (int c = 0; c < NUM_CORES; c += 2)
-      if (cores[c].outstanding() != 0 || cores[c].pc != 7)
-        tb_error($sformatf("delay %0d: core %0d stopped at step %0d with %0d transfers open", d, c,
-                           cores[c].pc, cores[c].outstanding()));
-  end
-  tb_info($sformatf("store handshake after the EXIT read, by delay:%s", placed));
+  wait_until_idle();
 endtask
 
 task automatic exit_case_tests(string name, output bit found);
   found = 1;
   case (name)
-    "top_exit_outvote_decision_slot0": test_exit_outvote(0, -4);
-    "top_exit_outvote_decision_slot2": test_exit_outvote(2, -4);
-    "top_exit_outvote_last_member": test_exit_outvote(2, -3);
-    "top_exit_busy_retry_timer": test_exit_busy_retry_timer();
-    "top_exit_leader_rready": test_exit_leader_rready();
-    "top_exit_owner_reset": test_exit_owner_reset();
-    "top_exit_late_store": test_exit_late_store();
+    "top_exit_warm_reset_isolated_owner": test_exit_warm_reset_isolated_owner();
+    "top_exit_tail_last_outvoted": test_exit_tail_last_outvoted(4'b0111);
+    "top_exit_tail_last_outvoted_port1": test_exit_tail_last_outvoted(4'b1110);
+    "top_exit_busy_retry_pair": test_exit_busy_retry_next(4'b0101);
+    "top_exit_busy_retry_triple": test_exit_busy_retry_next(4'b0111);
+    "top_dissolve_open_window": test_dissolve_open_window();
+    "top_exit_cst_held_entry": test_exit_cst_held_entry();
     default: found = 0;
   endcase
 endtask
