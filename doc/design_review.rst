@@ -106,8 +106,9 @@ simulation of the safety units (``make faultsim``).
        sequencer's masks and reset counter. Buffer entries carry parity and their index,
        each port checks outgoing parity, and the forward is gated by both decision rails.
        Controls that can let a request out are formed from both table copies.
-     - make faultsim: target met in the compare matrix, firewall and sequencer samples, missed
-       in the voter (96.4 percent), see the README known issues and rows FS-1 to FS-8
+     - make faultsim: target met in every unit (voter 99.9 percent of all its activated
+       faults, sequencer 99.4 and the others 100 percent in samples of 500), see rows FS-1 to
+       FS-11
    * - DR-11
      - In a triple, member 2 diverges and member 0 diverges one cycle later. The voter
        still counts member 2, pushes member 1's request as agreed by the faulty member 2
@@ -399,7 +400,7 @@ simulation of the safety units (``make faultsim``).
        parity formed from copy B (FS-11). The unused data bits of the window answers are
        still unchecked. They could be left out of the sequencer's outputs and formed by the
        port, where the frame's own synthesis folds them into the read data.
-     - unit_port (control parity), for the STATUS part only
+     - unit_port (control parity) and make faultsim, for the STATUS part only
    * - FS-9
      - ``make faultsim`` found seven voter faults that changed the ports with no error in
        time. The outvote flags, the naming of the outvoted member and the no-majority flag

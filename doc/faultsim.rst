@@ -35,7 +35,7 @@ firewall stage, keep their path in the cell names, so a fault can be told apart 
    * - voter
      - ``pdl_voter``
      - 1
-     - both selection copies and their rail check
+     - both selection copies, their rail check and the complement flags
    * - sequencer
      - ``pdl_sequencer``
      - 1
@@ -212,6 +212,14 @@ this slowly, while a second test finds escapes that a one-test replay misses at 
 size. The 4,095 simulated faults are kept. Every unit has several hundred activated faults
 among them, and a draw from a random sample is still a random sample of the unit's faults.
 
+The run under `Results`_ is larger than the defaults. It replays every activated fault of the
+voter and 500 of each other unit, in the first test that activates each fault, with the
+options ``--tests-per-fault 1`` and
+``--replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500``. We
+sized it from the null replays of a stopped trial run, which cost
+about 10 s of one job each under the load of the shared machine. The same sample in two
+tests per fault would have needed about twice the replays and did not fit the time we had.
+
 .. list-table:: Steps of a run
    :header-rows: 1
    :widths: 34 40 26
@@ -264,13 +272,15 @@ It writes every replayed fault's class to ``report.json`` in its build folder.
 Results
 =======
 
-The figures below are from one run of ``make faultsim FAULTSIM_JOBS=6
-FAULTSIM_ARGS="--tests-per-fault 1"`` on the RTL that contains every detection listed
-under `Escapes`_, the sequencer's output compare and window request parity among them.
-Each replayed fault ran only in the first test that activates it; the default of two tests
-per fault has not been run on this RTL. The run took 21 minutes on 6 jobs of a shared
-machine, of which Kyupy took the first 7, and 905 distinct replays averaged 5.0 s. It
-misses the target in the voter only.
+The figures below are from one run of this command on commit ``ed6d405``, whose RTL
+carries every detection listed under `Escapes`_, the voter's two-rail flags, push and
+controls and the ports' control parity among them (design review FS-9 to FS-11)::
+
+    make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"
+
+Each replayed fault ran only in the first test that activates it. The run took 78 minutes on
+4 jobs of a shared machine under a load average of 50 to 80, of which Kyupy took the first
+35, and 1,795 distinct replays averaged 5.7 s. Every unit meets the target.
 
 All 56 null replays reproduced the good run's ports and unit inputs in every cycle.
 
@@ -293,19 +303,19 @@ All 56 null replays reproduced the good run's ports and unit inputs in every cyc
      - 4,095
      - 2,899
    * - voter
-     - 504
-     - 3,984
-     - 3,214
-     - 74 sites
-     - 3,214
-     - 1,177
+     - 549
+     - 4,488
+     - 3,650
+     - 71 sites
+     - 3,650
+     - 1,339
    * - sequencer
-     - 6,715
-     - 59,894
-     - 50,828
-     - 1,802 sites
+     - 6,743
+     - 60,348
+     - 51,270
+     - 1,817 sites
      - 4,095
-     - 1,906
+     - 1,872
    * - firewall sets
      - 3,525
      - 35,452
@@ -321,11 +331,12 @@ All 56 null replays reproduced the good run's ports and unit inputs in every cyc
      - 4,095
      - 810
 
-.. list-table:: Classes of 250 replayed activated faults per unit (``make faultsim``)
+.. list-table:: Classes of the replayed activated faults (``make faultsim``, one test per fault)
    :header-rows: 1
-   :widths: 20 11 11 11 11 11 11 14
+   :widths: 18 9 10 10 10 10 10 9 14
 
    * - Unit
+     - Replayed
      - Detected, no effect
      - Detected before effect
      - Detected during or after
@@ -334,61 +345,80 @@ All 56 null replays reproduced the good run's ports and unit inputs in every cyc
      - Figure
      - 95 percent interval
    * - compare matrix
-     - 204
-     - 43
+     - 500
+     - 400
+     - 95
      - 0
-     - 3
-     - 0
-     - 100 %
-     - 98.5 to 100
-   * - voter
-     - 41
-     - 184
      - 5
+     - 0
+     - 100 %
+     - 99.2 to 100
+   * - voter
+     - 1,339 (all)
+     - 182
+     - 1,122
+     - 23
      - 11
-     - 9
-     - 96.4 %
-     - 93.3 to 98.1
-   * - sequencer
-     - 152
-     - 38
-     - 45
-     - 13
-     - 2
-     - 99.2 %
-     - 97.1 to 99.8
-   * - firewall sets
-     - 27
-     - 222
-     - 0
      - 1
+     - 99.9 %
+     - 99.6 to 100
+   * - sequencer
+     - 500
+     - 318
+     - 82
+     - 88
+     - 9
+     - 3
+     - 99.4 %
+     - 98.3 to 99.8
+   * - firewall sets
+     - 500
+     - 47
+     - 453
+     - 0
+     - 0
      - 0
      - 100 %
-     - 98.5 to 100
+     - 99.2 to 100
    * - firewall stages
-     - 116
-     - 27
-     - 107
+     - 500
+     - 247
+     - 47
+     - 206
      - 0
      - 0
      - 100 %
-     - 98.5 to 100
+     - 99.2 to 100
 
-Pooled over the five equal samples, 1,239 of 1,250 replayed faults (99.1 percent, interval
-98.4 to 99.5) are detected in time or have no effect. The pooled figure is not weighted by
-the size of each unit. The unit's inputs changed after the first deviation in 504 of the
-1,250 replays (voter 198, sequencer 205, firewall stages 57, compare matrix 43, firewall
-sets 1), in the sequencer and the firewall stages as early as the first deviation itself,
-so for those the replay is exact only up to that cycle.
+The voter's figure covers every activated fault of its simulated faults, which are all of its
+collapsed faults, so it is not a sample estimate of the workload's faults. Its interval is
+given for comparison with the other units, and because the workload itself is a sample of
+what the voter meets. Pooled over the five units, 3,335 of 3,339 replayed faults (99.9
+percent, interval 99.7 to 100) are detected in time or have no effect. The pooled figure is
+not weighted by the size of each unit. The unit's inputs changed after the first deviation in
+1,801 of the 3,339 replays (voter 1,146, sequencer 427, firewall stages 128, compare matrix
+95, firewall sets 5), in the sequencer and the firewall stages as early as the first deviation
+itself, so for those the replay is exact only up to that cycle.
+
+Compared with the run before the voter's two-rail flags, the voter rose from 96.4 percent
+(93.3 to 98.1, 250 faults) to 99.9 percent, and the sequencer's interval narrowed from 97.1
+to 99.8 to 98.3 to 99.8. Every activated voter fault was replayed, so none of the voter's ten
+escapes of that run (its flags, its push gate and its control inputs) is left in this
+workload. The netlists differ between the runs, so the sequencer's sample is a new draw. It
+holds nine faults on the output nets or output pins of the port controls and STATUS words,
+and all nine are detected in time or have no effect. Among them are port 3's hold bit stuck
+at 0 on its output pin (``seq_port_ctrl_o[17]``), the site of one of the two escapes of the
+earlier run, and five buffers of reserved STATUS bits, which the ports' control parity now
+sees.
 
 Escapes
 =======
 
 ``make faultsim`` prints every replayed fault that is not detected but has an effect, with
 its unit, cell and pin, polarity, first deviation, first effect and the port it reached.
-The 11 of this run fall into the groups below. The causes are read from the fault sites,
-the netlists and the port records of the replays. They have not been confirmed by a directed
-test, and the fixes belong in the RTL.
+The four of this run are listed below. The causes are read from the fault sites, the
+netlists and the port records of the replays. They have not been confirmed by a directed
+test.
 
 .. list-table:: Escapes by cause (``make faultsim``)
    :header-rows: 1
@@ -399,67 +429,55 @@ test, and the fixes belong in the RTL.
      - What happens
      - Probable cause
    * - voter
-     - 5
-     - The outvote flag of core 1 (``voter_err_o[9]``) stuck at 0, at its gate's output or
-       at three of its inputs, in ``top_triple_outvote_slot1``. The flag is not raised at
-       cycle 292, and the integrity error of ports 0 to 2 that the good run shows from
-       cycle 293 is missing.
-     - The error flags and the naming are formed once, after the two-rail check of the
-       selection, so nothing compares them.
-   * - voter
      - 1
-     - An input of the gate that forms the outvote flag of core 0 (``_068_/B3``) stuck
-       at 1 in ``top_triple_outvote_slot1``. A wrong AXI request leaves port 0 at cycle 295, and the
-       integrity pins show an error only at cycle 1,493.
-     - As above, single logic after the rail check.
-   * - voter
-     - 1
-     - The push output's AND gate input (``_095_/A``) stuck at 0 in ``top_triple_join``.
-       A voted request is not pushed and port 0's AW differs at cycle 185, with no error.
-     - The push is formed from both copies by one gate after the rail check, and the gate
-       is not checked.
-   * - voter
-     - 3
-     - Bits 9, 12 and 14 of the sequencer's vote control input stuck at 0 in
-       ``top_triple_join``. Port 0 or core 0 sees a wrong beat at cycle 185 or 186. Two of
-       them show on the integrity pins at cycle 184, 18 and 19 cycles after the first
-       deviation, which is outside the bound of 5.
-     - Both selection copies read the same control input, so a stuck input bit is common
-       to both and the rail check cannot see it. The control has no parity or second copy
-       on its way into the voter.
+     - The voter's reset input stuck at 0 (``rst_ni``) in ``top_triple_join``. The voter
+       stays in reset, so it never pushes once the triple votes (first deviation at cycle
+       165), and port 0 misses the triple's first voted request at cycle 185, with no error.
+     - Both selection copies and the voter's own registers share the reset input. Held in
+       reset, both copies stay in their reset state and agree, so the rail check sees
+       nothing, and no unit compares the voter's judged group with the sequencer's.
    * - sequencer
-     - 2
-     - Port control bits 12 (port 2) and 17 (port 3) stuck at the output pin, that is on
-       the branch from the output's last gate to the port. Core 2 or core 3 gets a wrong
-       response, for bit 12 in the cycle of the first deviation (161), with no error.
-     - The output compare reads the output net at its driving gate, and the branch to the
-       port lies after that tap in the netlist. The same holds for the status bit that
-       synthesis drives through a buffer from the lock rail net (see below).
-
-The sequencer faults that an earlier partial run had reported as escapes were replayed again,
-in every test that activates them, with ``--units sequencer --tests-per-fault 7 --sites``
-(not a ``make faultsim`` figure). The faults on ``seq_stat_o[16]`` and on
-``port_seq_win_i[64]`` and its readers are now all detected in time or have no effect. The
-faults on the lock rail ``seq_port_lock_o[1]`` are detected, by the lock pins or the
-integrity pins, except the input pin of the buffer that synthesis placed from that net to
-``seq_port_status_o[8]`` (port 0's locked status bit). Stuck at 0 or 1, it changes the
-status that core 0 reads, with no error, because the output compare taps the lock net before
-the buffer.
+     - 1
+     - The platform's warm reset request of core 1 stuck at 1 at the sequencer's input, in
+       ``top_pair_traffic``. Core 1 is held in warm reset from cycle 6, and port 1 and core 1
+       differ from cycle 15, with no error.
+     - Both table copies read the same registered request, so a stuck bit looks like a
+       request the platform made. The request carries no parity or second rail into the
+       sequencer.
+   * - sequencer
+     - 1
+     - The ``voted`` bit of core 2's datapath controls (``seq_core_ctrl_o[19]``) stuck at 1 on
+       the branch from the output's last gate to the port. Core 2 gets its responses from the
+       voted path's view instead of its port from cycle 15, with no error.
+     - As for the port controls before FS-11, the output compare reads the net ahead of that
+       branch. The core controls are not checked where the replication unit and the deskew
+       read them.
+   * - sequencer
+     - 1
+     - Bit 35 of port 0's window answer data stuck at 1 at the buffer that drives the constant
+       bit out of the unit. A window read of core 0 at cycle 4,261 returns the bit set, with
+       no error.
+     - One of the constant answer bits of design review FS-8. Synthesis ties it low and
+       drives it through a buffer, and no compare can see a constant.
 
 What this run does not show
 ===========================
 
-- The figures come from samples: 4,095 collapsed faults per unit (all of the voter's) and
-  250 replayed activated faults per unit. They are estimates, and a rare escape can be
-  missed.
-- The replay is open-loop once the unit's inputs change, and in this run a fault was
-  replayed only in the first test that activates it. A fault that is harmless there can
-  still have an undetected effect in another.
+- The figures of the compare matrix, the sequencer and both firewall units come from
+  samples: 4,095 collapsed faults per unit and 500 replayed activated faults. They are
+  estimates, and a rare escape can be missed. The voter's figure counts all of its faults
+  that the seven workload tests activate.
+- The replay is open-loop once the unit's inputs change. In the main run a fault was
+  replayed only in the first test that activates it, and only the voter and the sequencer
+  were run again in two tests. A fault that is harmless in its first test can still have an
+  undetected effect in another.
 - The simulation starts from the reset state. A reset or set pin stuck inactive shows only
   if the test resets the frame again, and a fault that only affects the first reset is not
   seen.
 - Clock faults are not simulated, and neither are faults in the units around these (ports,
-  deskew, error unit, voted path).
+  deskew, error unit, voted path). The checks this run relies on at the readers of the
+  voter's and the sequencer's outputs sit in those units, so their own faults are not
+  counted.
 - Detection is read on the pins of any port, not only those of the ports the effect reached,
   and an error of the good run that the faulty run also shows does not count.
 - The bound is counted from the first deviation at the unit's outputs, also where that

@@ -31,11 +31,13 @@ runs, on request from a core, from APB or from an external trigger.
   hierarchy, with an on-demand self-test by walking one. A comparator not in use compares
   one core with itself and is checked in every cycle.
 - Majority voting with credit-based flow control, per-member response views, outvote and
-  degrade to a voted pair.
+  degrade to a voted pair. The voter's push, selection and error flags leave in two rails
+  from its two selection copies and are checked where they are used.
 - Join with the first N responders in rotating priority, drain, staggered warm reset to a
   restore vector, and exit after every member's exit read. All sequencer state is held
   twice, the second copy in complement form, and every output is compared against the
-  second copy.
+  second copy. The voter and the ports check the controls they read against the second
+  copy as well.
 - Firewall of 16 regions with 4 KiB granules, keyed by the dual-rail lock indicator, with
   shadow settings committed only when software marks them complete. Region parity travels
   from the register write, and each port's firewall stage holds its control twice.
@@ -83,26 +85,20 @@ README.
 | unit layouts at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | 5 of 10 units met; every net routed, no router violation, hold met in every unit at both corners, setup missed at WC by 209.7 to 452.2 ps in 5 units (see known issues) | `make pnr` |
 | routed netlists equal to their RTL | proved for every unit | proved for 10 of 10 | `make pnr` |
 | synthesized frame netlist from unknown values, pair tests | pass, every control output known from the first edge after reset | 4 of 4 runs pass | `make gatesim` |
-| activated stuck-at faults detected in time or without effect | 99 percent per unit | compare matrix 100, voter 96.4, sequencer 99.2, firewall region sets 100, firewall stages 100, all five pooled 99.1 percent (samples of 250 activated faults per unit, one workload test per fault) | `make faultsim FAULTSIM_ARGS="--tests-per-fault 1"` |
+| activated stuck-at faults detected in time or without effect | 99 percent per unit | compare matrix 100 (95 percent interval 99.2 to 100), voter 99.9 (all 1,339 activated faults), sequencer 99.4 (98.3 to 99.8), firewall region sets 100 (99.2 to 100), firewall stages 100 (99.2 to 100), all five pooled 99.9 percent (samples of 500 activated faults per other unit, one workload test per fault) | `make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"` |
 
 ## Known issues
 
 Each line is a test, target or feature that is not met or not built, with its reason.
 
-- Stuck-at fault coverage misses its 99 percent target in the voter, after two attempts:
-  96.4 percent (95 percent interval 93.3 to 98.1) of 250 replayed activated faults. The
-  other units reach it in their samples of 250 (compare matrix, firewall region sets and
-  firewall stages 100, sequencer 99.2 with an interval of 97.1 to 99.8), and the pooled
-  figure is 99.1 percent (`make faultsim FAULTSIM_ARGS="--tests-per-fault 1"`; the default
-  replays each fault in two tests). The second attempt
-  added the background check of unused compare entries, the shadow-set parity from the
-  register block, the firewall stage's duplicated control, set parity and payload check,
-  the sequencer's output compare and the window-request parity. The 11 escapes left are
-  the voter's outvote error flags and push gate, formed once after its two-rail check (7),
-  the vote controls from the sequencer, which both selection copies read (3, two caught
-  at 18 to 19 cycles), and two sequencer output pins whose port-side branch lies beyond the
-  output compare's tap. The figures are sample estimates, the replay into the frame is
-  open-loop, and each fault is replayed in one test (`doc/faultsim.rst`).
+- Stuck-at fault coverage meets its 99 percent target in every unit, but four escapes are
+  left: the voter's reset input stuck active (both selection copies stay in reset and
+  agree), the platform's warm reset request stuck at the sequencer's input (both table
+  copies read it), a core's `voted` control bit stuck on its branch past the sequencer's
+  output compare, and a constant window answer bit (design review FS-8). The compare
+  matrix and both firewall units were replayed in one workload test per fault, the figures
+  of all units but the voter are sample estimates, and the replay into the frame is
+  open-loop (`doc/faultsim.rst`).
 - `make synth` meets setup on this commit with 34.6 ps to spare, but the margin is thin and
   moves with unrelated RTL changes: commits of this release ranged from -72.6 ps to
   +34.6 ps on the same path, from a port's R valid through the cores' R handshakes into the
@@ -150,11 +146,14 @@ Each line is a test, target or feature that is not met or not built, with its re
   released in the open window then rejoining.
 - The triple's exit is measured at exactly its 8-cycle limit, with no margin.
 - The sequencer's second copy is the same next-state module with complement storage, so a
-  design error common to both copies is not caught by the copy check. The voter's record of
-  the group a no-majority names is held once, outside the two-rail check.
-- About 480 sequencer output bits are constants in the unit's netlist (the reserved STATUS
-  bits, each STATUS word's core index, the unused answer data bits). A stuck buffer on one
-  of them changes a read, and no compare inside the sequencer sees it (design review FS-8).
+  design error common to both copies is not caught by the copy check.
+- About 250 sequencer output bits are constants in the unit's netlist (the unused data bits
+  of the window answers). A stuck buffer on one of them changes a read, and no compare
+  inside the sequencer sees it (design review FS-8). The constant STATUS bits are now
+  checked by the ports' control parity. The window answers, the core controls, the compare
+  enables and the status the other units read are checked only by the output compare inside
+  the sequencer, ahead of the branch to their readers, so a fault on that branch shows only
+  through its effect.
   The window-request parity is formed from the port's output net, so a stuck request bit
   inside the port before that net is not caught. The lock rails and the error flags are not
   in the sequencer's output compare (the rails are checked as a complementary pair).
@@ -225,9 +224,9 @@ Each line is a test, target or feature that is not met or not built, with its re
 ## Release 1.0
 
 Release 1.0 is not claimed. `.ci/run` passes on this commit, but these release conditions
-are not met: `make faultsim` misses its 99 percent target, `make pnr` misses setup in five
-units, an EXIT answer can still be given after a mismatch is judged (the four race tests
-listed as known failures), and the random runs fail under Verilator. The version register
+are not met: `make pnr` misses setup in five units, an EXIT answer can still be given
+after a mismatch is judged (the four race tests listed as known failures), and the random
+runs fail under Verilator. The version register
 reads 0x0001_0000 and agrees with the register header and the specification.
 
 ## Repository
