@@ -70,11 +70,12 @@ sources() {
   done < <(tr -s ' \t' '\n\n' < "$list")
 }
 
+# Files without a time unit (the RTL) take the testbench's 1 ns with 1 ps precision.
 # Random initial state is built in always and chosen at run time, so one
 # binary serves both kinds of run. Without the run-time option every
 # variable starts at zero.
 build_flags=(--binary --assert --timing --coverage-line --coverage-user
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique --timescale 1ns/1ps
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ZERODLY)
 
 # A pinned key keeps every run of a regression on one build while the
