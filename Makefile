@@ -22,7 +22,7 @@ lint-slang:
 	slang --top pdl_frame -f $(RTL_F)
 
 lint-tb:
-	verilator --lint-only -Wall --timing -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
+	verilator --lint-only -Wall --timing --timescale 1ns/1ps -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
 	  -f $(RTL_F) -f dv/tb.f
 
 test: test-unit test-top

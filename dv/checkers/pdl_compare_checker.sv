@@ -17,6 +17,8 @@ module pdl_compare_checker
     input logic                               cmp_expect_q_o,
     input logic                               phase_q
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   // Every property looks at one cycle and keeps the previous one in helper registers,
   // because |=> on signals declared inside a generate block goes wrong in Verilator and

@@ -22,6 +22,8 @@ module pdl_error_checker
     input logic       [    STAMP_W-1:0]      first_stamp,
     input logic                              first_rearm
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   // Checks start one cycle after reset, so that no property reads rst_ni as data
   logic checking_q;

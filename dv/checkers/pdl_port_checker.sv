@@ -50,6 +50,8 @@ module pdl_port_checker
     input win_rsp_t                       seq_port_win_i,
     input win_rsp_t                       err_port_win_i
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   // Shadow state kept apart from the design
   logic [7:0] noc_reads_q;

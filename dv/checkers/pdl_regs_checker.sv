@@ -10,6 +10,8 @@ module pdl_regs_checker
     input apb_rsp_t response,
     input cmd_t     command
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   // Checks start one cycle after reset, so that no property reads rst_ni as data
   logic checking_q;

@@ -19,6 +19,8 @@ module pdl_replicate_checker
     input core_mask_t                       repl_err_parity_o,
     input core_mask_t                       repl_err_rail_o
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   // The properties start in the second cycle after reset, marked by armed_q. Using armed_q
   // rather than rst_ni keeps the reset a purely asynchronous net for lint.

@@ -26,6 +26,8 @@ module pdl_sequencer_checker
     input logic                             copy_error
     /* verilator lint_on UNUSEDSIGNAL */
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   group_table_t table_q;
 

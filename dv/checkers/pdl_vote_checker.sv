@@ -44,6 +44,8 @@ module pdl_vote_checker
     input logic [MAX_SLOTS-1:0] member_b_ready_i
 );
   /* verilator lint_on UNUSEDSIGNAL */
+  timeunit 1ns;
+  timeprecision 1ps;
 
   localparam int unsigned CHANNEL_AR = 0;
   localparam int unsigned CHANNEL_W = 1;

@@ -17,6 +17,8 @@ module pdl_voter_checker
     input err_flags_t                         err_i
 );
   /* verilator lint_on UNUSEDSIGNAL */
+  timeunit 1ns;
+  timeprecision 1ps;
 
   default clocking cb @(posedge clk_i);
   endclocking

@@ -17,6 +17,8 @@ module pdl_frame_known_checker
     input logic       [          1:0]      frame_sm_phase_o,
     input apb_rsp_t                        frame_apb_rsp_o
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   core_mask_t  rsp_control[5];
   core_mask_t  req_control[5];

@@ -1,5 +1,8 @@
 // Reference model, scoreboard and target measurement of the frame
 package pdl_ref_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
   import pdl_tb_pkg::*;
 

@@ -8,6 +8,8 @@ module pdl_apb_bfm
     output apb_req_t req_o,
     input  apb_rsp_t rsp_i
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   bit [63:0] rng;
   bit busy;
@@ -15,7 +17,7 @@ module pdl_apb_bfm
 
   initial begin
     req_o = '0;
-    rng = 64'h0a0b_0c0d;
+    rng = test_seed(64'h0a0b_0c0d);
   end
 
   // One transfer: setup phase, then access phases until PREADY
@@ -58,7 +60,7 @@ module pdl_apb_bfm
   initial begin
     forever begin
       pdl_apb_item item;
-      while (apb_queue.size() == 0) @(negedge clk_i);
+      while (apb_queue.size() == 0 || apb_hold) @(negedge clk_i);
       item = apb_queue.pop_front();
       transfer(item.addr, item.write, item.data, item.strb, item.rdata, item.slverr);
       item.done = 1;

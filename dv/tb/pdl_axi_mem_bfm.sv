@@ -12,6 +12,8 @@ module pdl_axi_mem_bfm
     input  logic     [1:0] lock_i,
     input  logic     [1:0] phase_i
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   typedef struct packed {
     axi_ax_t ax;
@@ -48,7 +50,7 @@ module pdl_axi_mem_bfm
   initial begin
     config_h = new();
     port_config[PORT] = config_h;
-    rng = rng_mix(64'h5eed_0000 + PORT, 64'h77);
+    rng = test_seed(64'h5eed_0000 + PORT);
     rsp_o = '0;
     current_read = -1;
   end

@@ -18,6 +18,8 @@ module pdl_core_bfm
     output logic             halted_o,
     output logic             wfi_o
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   pdl_core_model model;
   inject_e inject_kind;

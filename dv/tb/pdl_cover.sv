@@ -23,6 +23,8 @@ module pdl_cover
     input apb_rsp_t                         apb_rsp_i,
     input var pdl_ref_model                 model
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   // Event codes
   typedef enum int {

@@ -1,10 +1,15 @@
 // Top-level testbench of the lockstep frame
 module pdl_frame_tb;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
   import pdl_tb_pkg::*;
   import pdl_ref_pkg::*;
 
-  localparam realtime PERIOD = 1.666ns;
+  // 600 MHz, with the one picosecond left over in the low phase
+  localparam realtime PERIOD = 1.667ns;
+  localparam realtime HIGH = 0.833ns;
 
   logic clk;
   logic rst_ni;
@@ -45,7 +50,12 @@ module pdl_frame_tb;
   apb_rsp_t apb_rsp;
 
   initial clk = 0;
-  always #(PERIOD / 2) clk = ~clk;
+  always begin
+    #(PERIOD - HIGH);
+    clk = 1;
+    #(HIGH);
+    clk = 0;
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -657,7 +667,6 @@ module pdl_frame_tb;
   endtask
 
   initial begin
-    longint unsigned seed_value;
     rst_ni = 1;
     checking = 0;
     plat_halt_req = '0;
@@ -667,10 +676,9 @@ module pdl_frame_tb;
       plat_hart_id[c] = 64'h100 + c;
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_smoke";
-    if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 200000;
     quiet = $test$plusargs("QUIET");
-    global_seed = rng_mix(64'h9d1, seed_value);
+    global_seed = test_seed(64'h9d1);
     u_irq.seed(global_seed);
     standard_programs();
 

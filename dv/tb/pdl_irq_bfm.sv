@@ -3,13 +3,15 @@ module pdl_irq_bfm
   import pdl_pkg::*;
   import pdl_tb_pkg::*;
 #(
-    parameter realtime PERIOD = 1.666ns
+    parameter realtime PERIOD = 1.667ns
 ) (
     output core_mask_t meip_o,
     output core_mask_t mtip_o,
     output core_mask_t msip_o,
     output logic       trigger_o
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   // Lines left to random toggling, one bit per core and kind
   core_mask_t random_meip;
@@ -17,7 +19,8 @@ module pdl_irq_bfm
   core_mask_t random_msip;
   int unsigned min_hold = 20;
   int unsigned max_hold = 300;
-  bit [63:0] rng;
+  // Set before any initial block runs, so the test's seed() is never overwritten
+  bit [63:0] rng = 64'h1234_5678_9abc_def1;
 
   initial begin
     meip_o = '0;
@@ -27,7 +30,6 @@ module pdl_irq_bfm
     random_meip = '0;
     random_mtip = '0;
     random_msip = '0;
-    rng = 64'h1234_5678_9abc_def1;
   end
 
   function automatic void seed(bit [63:0] value);

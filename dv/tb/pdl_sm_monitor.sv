@@ -10,6 +10,8 @@ module pdl_sm_monitor
     input logic [NUM_CORES-1:0][1:0] lock_i,
     input logic [           1:0]      phase_i
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   logic phase_q;
   logic running_q;

@@ -1,5 +1,8 @@
 // Testbench types, logging, core programs and the behavioral core model
 package pdl_tb_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   // Run control
@@ -37,6 +40,15 @@ package pdl_tb_pkg;
     value ^= value >> 32;
     if (value == 0) value = 64'h1;
     return value;
+  endfunction
+
+  // Start of one generator, from the run's +SEED and a salt of its own. The plusarg is read
+  // here rather than passed on, so a generator made at time 0 needs no order among the
+  // initial blocks.
+  function automatic bit [63:0] test_seed(bit [63:0] salt);
+    longint unsigned value;
+    if (!$value$plusargs("SEED=%d", value)) value = 1;
+    return rng_mix(salt, value);
   endfunction
 
   // Address map of the testbench
@@ -243,14 +255,14 @@ package pdl_tb_pkg;
 
     function new(int unsigned index);
       this.index = index;
-      rng = 64'h1;
+      rng = test_seed(64'h57a1e + index);
       req = '0;
       // Stale payload from power-up
-      req.aw.addr = axi_addr_t'({$urandom, $urandom});
-      req.ar.addr = axi_addr_t'({$urandom, $urandom});
-      req.w.data = {$urandom, $urandom, $urandom, $urandom};
-      req.aw.id = axi_id_t'($urandom);
-      req.ar.id = axi_id_t'($urandom);
+      req.aw.addr = axi_addr_t'(draw());
+      req.ar.addr = axi_addr_t'(draw());
+      req.w.data = {draw(), draw()};
+      req.aw.id = axi_id_t'(draw());
+      req.ar.id = axi_id_t'(draw());
       rready_percent = 80;
       bready_percent = 80;
       issue_percent = 60;
@@ -752,6 +764,9 @@ package pdl_tb_pkg;
   endclass
 
   pdl_apb_item apb_queue[$];
+
+  // Set by a test to keep queued transfers back, for example while rst_ni is low
+  bit apb_hold;
 
   // Interconnect behaviour of one port, set by the test
   typedef enum int {

@@ -12,6 +12,9 @@ module comparator_harness #(
     output int unsigned passed_o,
     output int unsigned failed_o
 );
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned RAW_GROUPS = (WIDTH + GROUP_SIZE - 1) / GROUP_SIZE;

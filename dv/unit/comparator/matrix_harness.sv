@@ -8,6 +8,9 @@ module matrix_harness (
     output int unsigned passed_o,
     output int unsigned failed_o
 );
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned RANDOM_CYCLES = 3000;

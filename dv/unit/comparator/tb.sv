@@ -1,5 +1,8 @@
 // Unit testbench of the comparator and the compare matrix
 module tb;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;

@@ -1,6 +1,9 @@
 // Unit testbench of the error unit with a fake compare matrix and a small group model
 
 module tb_pdl_error;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 60000;

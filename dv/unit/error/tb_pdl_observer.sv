@@ -1,5 +1,8 @@
 // Unit testbench of the observer: state timers and heartbeat against a cycle model
 module tb_pdl_observer;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned RUN_CYCLES = 40000;

@@ -1,5 +1,8 @@
 // Expectation model and transaction classes of the port unit testbench
 package pdl_port_tb_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   typedef enum int {

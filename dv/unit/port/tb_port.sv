@@ -1,5 +1,8 @@
 // Unit testbench of the port unit
 module tb;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
   import pdl_port_tb_pkg::*;
 

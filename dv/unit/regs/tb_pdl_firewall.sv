@@ -1,6 +1,9 @@
 // Unit testbench of the firewall region sets behind the register block, with a port's
 // firewall stage deciding on the active set
 module tb_pdl_firewall;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 100000;

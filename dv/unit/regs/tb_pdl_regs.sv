@@ -1,5 +1,8 @@
 // Unit testbench of the APB register block against a register-map model
 module tb_pdl_regs;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;

@@ -1,5 +1,8 @@
 // Unit testbench of the group sequencer
 module tb_pdl_sequencer;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned WATCHDOG = 100000;

@@ -1,5 +1,8 @@
 // Sequencer cases from the Murphi models, and two pairs in every pairing
 module tb_pdl_sequencer_cases;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   localparam int unsigned WATCHDOG = 20000;

@@ -11,6 +11,9 @@
   end
 
 module tb;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
   import vote_tb_pkg::*;
 

@@ -14,6 +14,8 @@ module vote_member
     output logic        [15:0] cycle_o,
     output logic               idle_o
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   typedef struct {
     axi_ax_t     ax;

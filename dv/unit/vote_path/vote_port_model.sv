@@ -11,6 +11,8 @@ module vote_port_model
     output int        error_count_o,
     output logic      idle_o
 );
+  timeunit 1ns;
+  timeprecision 1ps;
 
   typedef struct {
     axi_ax_t     ax;

@@ -1,5 +1,8 @@
 // Types and helpers shared by the voted path testbench
 package vote_tb_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import pdl_pkg::*;
 
   // Traffic of one member; all members of a run get the same settings and seed
