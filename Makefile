@@ -5,6 +5,9 @@ BUILD := build
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
+# Simulator builds kept for reuse by every run of the same sources
+export SIM_CACHE ?= $(abspath $(BUILD))/sim_cache
+
 include tools/tools.mk
 include tools/pnr.mk
 
