@@ -220,6 +220,7 @@ class pdl_ref_model;
     fw_copy_until = 0;
     win_base_view = WIN_BASE_RESET;
     win_base_previous = WIN_BASE_RESET;
+    rom_window = WIN_BASE_RESET;
     for (int c = 0; c < NUM_CORES; c++) begin
       member[c] = 0;
       core_group[c] = -1;
@@ -1386,8 +1387,13 @@ class pdl_ref_model;
     clear_group(g);
     group_free_since[g] = now + 1;
 
-    // A copy that waits for a boundary is made as soon as no group is left
-    if (!group_exists()) fw_commit(now + 1);
+    // A copy that waits for a boundary is made as soon as no group is left. The
+    // specification does not give the cycle in which SAFE_RELEASE ends the group, and the
+    // frame copies one cycle later than this, so a write handed over then may meet either set.
+    if (!group_exists()) begin
+      fw_commit(now + 1);
+      if (fw_changed == now + 1) fw_changed = now + 2;
+    end
     settle(now + 4);
   endfunction
 

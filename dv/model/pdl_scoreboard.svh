@@ -165,6 +165,7 @@ class pdl_scoreboard;
   axi_r_t recent_r[NUM_CORES][$];
   axi_b_t recent_b[NUM_CORES][$];
   bit resync[NUM_CORES];
+  axi_r_t recent_local_r[NUM_CORES][$];
   voted_aw_t voted_aw[NUM_CORES][$];
   int pending_w_beats[NUM_CORES];
   int w_either[NUM_CORES];
@@ -190,6 +191,7 @@ class pdl_scoreboard;
   // value sampled one cycle earlier (0 in the first cycle after rst_ni)
   logic plat_reset_q[NUM_CORES];
   int plat_msip_quiet[NUM_CORES];
+  longint unsigned member_until[NUM_CORES];
   logic rst_prev;
   bit started;
 
@@ -1290,6 +1292,13 @@ class pdl_scoreboard;
     // Local answer
     local_answers++;
     if (local_r[p].size() == 0) begin
+      // A member that became the reference by an outvote may take an answer the old one took
+      if (resync[p])
+        foreach (recent_local_r[p][i])
+          if (recent_local_r[p][i] == r) begin
+            recent_local_r[p].delete(i);
+            return;
+          end
       tb_error($sformatf("core %0d: window answer id %0d that was not due (data %h)", c, r.id,
                          r.data[63:0]));
       return;
@@ -1321,6 +1330,8 @@ class pdl_scoreboard;
     local_r[p][0].beats--;
     if (local_r[p][0].beats == 0) void'(local_r[p].pop_front());
     local_r_done[p] = now;
+    recent_local_r[p].push_back(r);
+    if (recent_local_r[p].size() > 4) void'(recent_local_r[p].pop_front());
   endfunction
 
   // After the voted reference member changes, the new one may still take beats the old one took
@@ -1659,7 +1670,9 @@ class pdl_scoreboard;
       if (model.reset_pin[c].check(obs.core_reset[c], now))
         model.reset_landed(c, obs.core_reset[c], now);
       if (obs.core_reset[c] !== 1'b0) running_since[c] = 0;
-      if (!model.member[c] && plat_msip_quiet[c] > 6)
+      // A core that has just left a group can still show its owner's MSIP for a few cycles
+      if (model.member[c]) member_until[c] = now;
+      if (!model.member[c] && plat_msip_quiet[c] > 6 && now > member_until[c] + 4)
         void'(model.call_pin[c].check(obs.msip[c], now));
     end
     for (int p = 0; p < NUM_CORES; p++) begin

@@ -227,10 +227,14 @@ module pdl_frame_tb;
   endtask
 
   // rst_ni asserts at any point in a cycle and releases on a clock edge
-  task automatic frame_reset(int unsigned hold = 4, realtime offset = 0.4ns);
+  task automatic frame_reset_assert(realtime offset = 0.4ns);
     @(negedge clk);
     #(offset);
     rst_ni = 0;
+  endtask
+
+  task automatic frame_reset(int unsigned hold = 4, realtime offset = 0.4ns);
+    frame_reset_assert(offset);
     cycles(hold);
     rst_ni <= 1;
     @(posedge clk);

@@ -22,59 +22,71 @@ typedef enum int {
   EV_BACKPRESSURE,
   EV_ELIGIBLE,
   EV_READ_STATUS,
-  EV_CST
+  EV_CST,
+  EV_HALT,
+  EV_WIN_BASE,
+  EV_WINDOW_ILLEGAL,
+  EV_FRAME_RESET,
+  EV_INTERRUPTS
 } random_event_e;
 
-localparam int unsigned NUM_RANDOM_EVENTS = 22;
+localparam int unsigned NUM_RANDOM_EVENTS = 27;
 
 // Event kinds drawn unless +EVENTS gives another mask, one bit per kind. HEARTBEAT writes are
-// drawn only by top_random_heartbeat, which keeps the seeds of the other runs on the draws
-// they were chosen for.
-localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 22'h3D_FFFF;
+// drawn only by top_random_heartbeat.
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 27'h03D_FFFF;
 
-// One event, drawn once per event
+// top_random_full adds halt requests, WIN_BASE moves, illegal window accesses, rst_ni and
+// platform interrupt lines on every core
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_FULL = 27'h7FD_FFFF;
+
+// One event, drawn once per event from the test's own generator, so that both simulators draw
+// the same stream
 class pdl_random_event;
-  rand random_event_e kind;
-  rand int unsigned gap;
-  rand int unsigned pick;
-  rand int unsigned size;
-  rand int unsigned length;
-  rand logic [31:0] value;
-  rand bit illegal;
-  rand int unsigned variant;
+  random_event_e kind;
+  int unsigned gap;
+  int unsigned pick;
+  int unsigned size;
+  int unsigned length;
+  logic [31:0] value;
+  bit illegal;
+  int unsigned variant;
 
-  constraint c_kind {
-    kind dist {
-      EV_JOIN_APB := 10,
-      EV_JOIN_REQUEST := 8,
-      EV_JOIN_TRIGGER := 6,
-      EV_JOIN_TOGETHER := 3,
-      EV_EXIT := 20,
-      EV_LONE_JOIN := 3,
-      EV_STRAY_EXIT := 3,
-      EV_DIVERGE := 5,
-      EV_SAFE_RELEASE := 8,
-      EV_ISO_RELEASE := 8,
-      EV_SELFTEST := 3,
-      EV_CLEAR_ERRORS := 6,
-      EV_WARM_FREE := 4,
-      EV_WARM_OWNER := 3,
-      EV_FW_SHADOW := 4,
-      EV_FW_COMMIT := 3,
-      EV_TIMER := 3,
-      EV_HEARTBEAT := 2,
-      EV_BACKPRESSURE := 5,
-      EV_ELIGIBLE := 2,
-      EV_READ_STATUS := 3,
-      EV_CST := 3
-    };
-  }
-  constraint c_gap {gap dist {[2 : 10] := 2, [11 : 60] := 5, [61 : 200] := 3};}
-  constraint c_pick {pick < 1024;}
-  constraint c_size {size dist {2 := 6, 3 := 4};}
-  constraint c_length {length inside {[1 : 24]};}
-  constraint c_illegal {illegal dist {0 := 85, 1 := 15};}
-  constraint c_variant {variant < 16;}
+  // Weight of each event kind, in the order of random_event_e
+  static int unsigned kind_weight[NUM_RANDOM_EVENTS] = '{
+      10, 8, 6, 3, 20, 3, 3, 5, 8, 8, 3, 6, 4, 3, 4, 3, 3, 2, 5, 2, 3, 3, 5, 3, 4, 2, 3};
+
+  function automatic int unsigned below(ref bit [63:0] rng, input int unsigned limit);
+    return int'(rng_next(rng) % limit);
+  endfunction
+
+  function automatic void draw(ref bit [63:0] rng);
+    int unsigned total;
+    int unsigned point;
+    total = 0;
+    foreach (kind_weight[k]) total += kind_weight[k];
+    point = below(rng, total);
+    foreach (kind_weight[k]) begin
+      if (point < kind_weight[k]) begin
+        kind = random_event_e'(k);
+        break;
+      end
+      point -= kind_weight[k];
+    end
+
+    // Gaps of 2 to 10, 11 to 60 and 61 to 200 cycles, weighted 2, 5 and 3 per value
+    point = below(rng, 9 * 2 + 50 * 5 + 140 * 3);
+    if (point < 18) gap = 2 + point / 2;
+    else if (point < 268) gap = 11 + (point - 18) / 5;
+    else gap = 61 + (point - 268) / 3;
+
+    pick = below(rng, 1024);
+    size = (below(rng, 10) < 6) ? 2 : 3;
+    length = 1 + below(rng, 24);
+    value = 32'(rng_next(rng));
+    illegal = below(rng, 100) < 15;
+    variant = below(rng, 16);
+  endfunction
 endclass
 
 // Picks the next event that the model's state allows, or now and then one it forbids
@@ -86,10 +98,12 @@ class pdl_random_generator;
   int unsigned done[NUM_RANDOM_EVENTS];
   int unsigned forced[NUM_RANDOM_EVENTS];
 
-  function new(pdl_ref_model model, int unsigned seed);
+  bit [63:0] rng;
+
+  function new(pdl_ref_model model);
     this.model = model;
     event_item = new();
-    event_item.srandom(seed);
+    rng = test_seed(64'he7e47);
     enabled = RANDOM_EVENTS_DEFAULT;
   endfunction
 
@@ -149,14 +163,26 @@ class pdl_random_generator;
   // The trigger's request lands two or three cycles after its edge, so a trigger is kept apart
   // from a group that may dissolve and from warm reset pulses
   function bit trigger_busy();
+    // A REQUEST that a halted or called core takes late can land beside the trigger's
+    for (int c = 0; c < NUM_CORES; c++) if (mail_pending(c, OP_REQUEST)) return 1;
     for (int g = 0; g < NUM_GROUPS; g++)
       if (model.group_state[g] == GROUP_EXIT || model.exit_success[g]) return 1;
-    return cycle < pulse_until + 4 || u_irq.meip_o != 0;
+    for (int p = 0; p < NUM_CORES; p++)
+      if (u_irq.meip_o[p] && (exit_raised[p] || model.port_group(p) >= 0)) return 1;
+    return cycle < pulse_until + 4;
+  endfunction
+
+  // The model learns the end of a comparator self-test only from the next CST_STATUS poll, so
+  // a join is kept apart from a self-test that may have ended by the time the event is done,
+  // after its gap
+  function bit cst_ending();
+    return model.cst_busy && cycle + event_item.gap + 8 >= model.cst_start_at + 2 * CMP_W - 4;
   endfunction
 
   function bit apart(random_event_e kind);
-    if (kind inside {EV_JOIN_TRIGGER, EV_JOIN_TOGETHER}) return !selftest_busy() && !trigger_busy();
-    if (kind inside {EV_JOIN_APB, EV_JOIN_REQUEST}) return !selftest_busy();
+    if (kind inside {EV_JOIN_TRIGGER, EV_JOIN_TOGETHER})
+      return !selftest_busy() && !trigger_busy() && !cst_ending();
+    if (kind inside {EV_JOIN_APB, EV_JOIN_REQUEST}) return !selftest_busy() && !cst_ending();
     if (kind inside {EV_ISO_RELEASE, EV_SELFTEST}) return !request_busy() && !selftest_busy();
     if (kind == EV_CST) return !request_busy() && !model.cst_busy;
 
@@ -175,7 +201,7 @@ class pdl_random_generator;
       EV_JOIN_REQUEST:
       return !model.refuse_reason(event_item.size, reason) && free_running() != 0;
       EV_EXIT, EV_DIVERGE, EV_WARM_OWNER: return locked_group() >= 0;
-      EV_LONE_JOIN, EV_STRAY_EXIT, EV_WARM_FREE: return free_running() != 0;
+      EV_LONE_JOIN, EV_STRAY_EXIT, EV_WARM_FREE, EV_WINDOW_ILLEGAL: return free_running() != 0;
       EV_SAFE_RELEASE: return group_in(GROUP_SAFE) >= 0;
       EV_ISO_RELEASE: return isolated_free() != 0;
       EV_SELFTEST: return untested_running() != 0;
@@ -193,10 +219,7 @@ class pdl_random_generator;
 
   function pdl_random_event next();
     for (int attempt = 0; attempt < 6; attempt++) begin
-      if (!event_item.randomize()) begin
-        tb_error("random event could not be drawn");
-        break;
-      end
+      event_item.draw(rng);
       if (!enabled[event_item.kind] || !apart(event_item.kind)) continue;
       drawn[event_item.kind]++;
       if (legal(event_item.kind)) return event_item;
@@ -244,23 +267,29 @@ function automatic int pick_core(core_mask_t mask, int unsigned pick);
   return found[pick % found.size()];
 endfunction
 
-function automatic void post_mail(int c, op_e kind, logic [63:0] a = 0);
-  mailbox_op[c] = '{kind, a, 0, 30 + c, 0};
+function automatic void post_mail(int c, op_e kind, logic [63:0] a = 0, logic [31:0] b = 0,
+                                  logic [31:0] d = 0);
+  mailbox_op[c] = '{kind, a, b, 30 + c, d};
   mailbox_resets[c] = cores[c].resets_seen;
   mailbox_valid[c] = 1;
 endfunction
 
-// Exit requests stay raised on the owner's line until the group leaves LOCKED
+// Exit requests stay raised on the owner's line until the group leaves LOCKED. Lines that the
+// interrupt model toggles on its own are left to it.
+bit exit_raised[NUM_CORES];
+
 task automatic exit_keeper();
   forever begin
     @(negedge clk);
     for (int p = 0; p < NUM_CORES; p++) begin
       int g;
-      if (!u_irq.meip_o[p]) continue;
+      if (!u_irq.meip_o[p] || !exit_raised[p]) continue;
       g = model.port_group(p);
       if (g < 0 || model.group_state[g] != GROUP_LOCKED || !model.member[p] ||
-          cycle > exit_wanted[p] + 3000)
+          cycle > exit_wanted[p] + 3000) begin
+        exit_raised[p] = 0;
         u_irq.drive(0, p, 0, 0.37ns);
+      end
     end
   end
 endtask
@@ -297,6 +326,56 @@ task automatic pulse_reset(int unsigned core, int unsigned length);
     end
   join_none
 endtask
+
+task automatic pulse_halt(int unsigned core, int unsigned length);
+  fork
+    begin
+      plat_halt_req[core] <= 1;
+      cycles(length);
+      plat_halt_req[core] <= 0;
+    end
+  join_none
+endtask
+
+// rst_ni in mid-traffic, asserted anywhere in a cycle, with the interconnect reset alongside.
+// APB transfers wait while it is low, and a read is set up in the first cycle after the
+// release. The reset spans at least two clock edges. Released after one, the bound checkers'
+// disable iff would read rst_ni already high at that edge while their $past still holds the
+// value from before the reset.
+task automatic random_frame_reset(pdl_random_event ev);
+  pdl_apb_item probe;
+  while (apb_queue.size() != 0 || u_apb.busy) @(posedge clk);
+  apb_hold = 1;
+  frame_reset_assert(0.05ns + 0.8ns * (ev.variant % 8) / 8);
+  cycles(2 + ev.length % 6);
+  rst_ni <= 1;
+  probe = new(REG_CYCLE_LO, 0, 0, 0);
+  apb_queue.push_back(probe);
+  apb_hold = 0;
+  @(posedge clk);
+  while (!probe.done) @(posedge clk);
+  set_restore(PROG_RANDOM);
+endtask
+
+// A window access against the rules: a burst, a size above 8 bytes, an unknown offset, or a
+// read of a write offset and the reverse
+function automatic void window_illegal(int c, pdl_random_event ev);
+  logic [11:0] offset;
+  bit write;
+  int unsigned len;
+  int unsigned size;
+  write = ev.pick[0];
+  len = 0;
+  size = 3;
+  offset = write ? WIN_OFS_REQUEST : WIN_OFS_STATUS;
+  case (ev.variant % 4)
+    0: len = 1 + ev.length % 15;
+    1: size = 4;
+    2: offset = 12'h028 + 12'(8 * (ev.value % 400));
+    default: offset = write ? WIN_OFS_STATUS : WIN_OFS_SELFTEST;
+  endcase
+  post_mail(c, OP_WINDOW, offset, {13'h0, 3'(size), 8'(len), 7'h0, write}, ev.value[9:8] % 3);
+endfunction
 
 task automatic random_join(pdl_random_event ev, random_event_e kind);
   int c;
@@ -336,6 +415,7 @@ task automatic random_event(pdl_random_event ev);
       g = generator.locked_group();
       if (g >= 0) begin
         exit_wanted[model.group_port[g]] = cycle;
+        exit_raised[model.group_port[g]] = 1;
         u_irq.drive(0, model.group_port[g], 1, 0.21ns);
       end
     end
@@ -397,9 +477,11 @@ task automatic random_event(pdl_random_event ev);
     EV_WARM_OWNER: begin
       g = generator.locked_group();
       if (g >= 0) begin
-        // Now and then a member that does not own the port, whose request is ignored
+        // Now and then a member that does not own the port, whose request is ignored. The
+        // specification leaves open whether an owner isolated out of its triple can still
+        // warm-reset the group, so such an owner's request is not drawn.
         c = (ev.variant < 4) ? pick_core(model.group_live[g], ev.pick) : model.group_port[g];
-        pulse_reset(c, 1 + ev.length);
+        if (model.group_live[g][c]) pulse_reset(c, 1 + ev.length);
       end
     end
     EV_FW_SHADOW: begin
@@ -444,6 +526,18 @@ task automatic random_event(pdl_random_event ev);
       port_config[p].max_latency = 2 + ev.length;
     end
     EV_ELIGIBLE: reg_write(REG_ELIGIBLE, (ev.variant < 10) ? 32'hF : 32'(ev.value[3:0]));
+    EV_HALT: pulse_halt(ev.pick % NUM_CORES, 1 + ev.length);
+    EV_WIN_BASE: begin
+      // Granules that no traffic of the test reaches, or the reset value
+      reg_write(REG_WIN_BASE, (ev.variant < 6) ? 32'(WIN_BASE_RESET) :
+                32'h0060_0000 + 32'(ev.variant));
+    end
+    EV_WINDOW_ILLEGAL: begin
+      c = pick_core(generator.free_running(), ev.pick);
+      if (c >= 0) window_illegal(c, ev);
+    end
+    EV_FRAME_RESET: random_frame_reset(ev);
+    EV_INTERRUPTS: u_irq.set_random(core_mask_t'(ev.value[3:0]), '1, core_mask_t'(ev.value[7:4]));
     EV_CST: begin
       // Entries 6 and 7 and entries with a member are refused, the others run to the end
       reg_write(REG_CST_CTRL, 32'h100 | (ev.variant < 2 ? 6 + ev.variant : ev.pick % NUM_ENTRIES));
@@ -461,12 +555,11 @@ task automatic random_event(pdl_random_event ev);
   generator.done[ev.kind]++;
 endtask
 
-task automatic test_random_regroup(bit heartbeat);
-  int unsigned seed_value;
+task automatic test_random_regroup(bit heartbeat, bit full = 0);
   pdl_random_event ev;
-  if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
   if (!$value$plusargs("CYCLES=%d", random_length)) random_length = 16000;
-  generator = new(model, seed_value);
+  generator = new(model);
+  if (full) generator.enabled = RANDOM_EVENTS_FULL;
   generator.enabled[EV_HEARTBEAT] = heartbeat;
   void'($value$plusargs("EVENTS=%h", generator.enabled));
   random_program();
@@ -501,8 +594,10 @@ task automatic random_tests(string name, output bit found);
   case (name)
     "top_random_regroup": test_random_regroup(0);
     "top_random_heartbeat": test_random_regroup(1);
+    "top_random_full": test_random_regroup(0, 1);
 
-    // The same draws on seeds that meet a known fault of the frame
+    // Seeds chosen under the former draws to meet faults of the frame, since fixed. The
+    // test's own generator gives them new streams.
     "top_random_fw_copy", "top_random_fw_stage", "top_random_no_majority_core",
         "top_random_exit_error":
     test_random_regroup(0);
