@@ -40,8 +40,9 @@ test-top:
 elab:
 	$(ELAB_CMD)
 
+# Each mutant builds its own copy once, so its builds are not kept
 mutants:
-	python3 dv/mutants/run_mutants.py --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
+	SIM_CACHE= python3 dv/mutants/run_mutants.py --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
 
 formal:
 	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal detect vote port lock sim
