@@ -45,10 +45,14 @@ package pdl_tb_pkg;
   // Start of one generator, from the run's +SEED and a salt of its own. The plusarg is read
   // here rather than passed on, so a generator made at time 0 needs no order among the
   // initial blocks.
-  function automatic bit [63:0] test_seed(bit [63:0] salt);
+  function automatic longint unsigned seed_number();
     longint unsigned value;
     if (!$value$plusargs("SEED=%d", value)) value = 1;
-    return rng_mix(salt, value);
+    return value;
+  endfunction
+
+  function automatic bit [63:0] test_seed(bit [63:0] salt);
+    return rng_mix(salt, seed_number());
   endfunction
 
   // Address map of the testbench
