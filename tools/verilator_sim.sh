@@ -74,8 +74,11 @@ sources() {
 # Random initial state is built in always and chosen at run time, so one
 # binary serves both kinds of run. Without the run-time option every
 # variable starts at zero.
+# The C++ is built without optimization. On a loaded machine the optimized build had compiled
+# 27 of about 190 objects after 15 minutes, while this one takes about 3 minutes in all, and
+# a run still takes seconds.
 build_flags=(--binary --assert --timing --coverage-line --coverage-user
-  --x-assign unique --x-initial unique --timescale 1ns/1ps
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS -O0
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ZERODLY)
 
 # A pinned key keeps every run of a regression on one build while the
