@@ -5,6 +5,9 @@ BUILD := build
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
+# Simulator builds kept for reuse by every run of the same sources
+export SIM_CACHE ?= $(abspath $(BUILD))/sim_cache
+
 include tools/tools.mk
 include tools/pnr.mk
 
@@ -22,7 +25,7 @@ lint-slang:
 	slang --top pdl_frame -f $(RTL_F)
 
 lint-tb:
-	verilator --lint-only -Wall --timing -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
+	verilator --lint-only -Wall --timing --timescale 1ns/1ps -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
 	  -f $(RTL_F) -f dv/tb.f
 
 lint-units:
@@ -40,8 +43,9 @@ test-top:
 elab:
 	$(ELAB_CMD)
 
+# Each mutant builds its own copy once, so its builds are not kept
 mutants:
-	python3 dv/mutants/run_mutants.py --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
+	SIM_CACHE= python3 dv/mutants/run_mutants.py --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
 
 formal:
 	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal detect vote port lock sim
