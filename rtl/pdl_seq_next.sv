@@ -2,7 +2,9 @@
 //
 // One cycle of the sequencer as a pure function of the current state and the inputs. Window
 // answers are given in the cycle an access is presented, so each access is decided exactly
-// once. Both table copies run their own instance of this logic.
+// once. The next state leaves out what this cycle's EXIT and R handshakes change, and the
+// hint says where they would change it, so that the copy applies them from its registers in
+// the next cycle. Both table copies run their own instance of this logic.
 module pdl_seq_next
   import pdl_pkg::*;
   import pdl_seq_pkg::*;
@@ -12,7 +14,6 @@ module pdl_seq_next
     input  port_stat_t [NUM_CORES-1:0] port_seq_stat_i,
     input  logic                       vote_seq_busy_i,
     input  core_mask_t                 core_seq_exit_i,
-    input  core_mask_t                 core_seq_rfire_i,
     input  core_mask_t                 plat_seq_reset_req_i,
     input  logic                       sync_seq_trigger_i,
     // Shared structs: we read the join settings, the commands and the reaction requests only
@@ -24,13 +25,14 @@ module pdl_seq_next
     input  obs_seq_t                   obs_seq_i,
     output seq_state_t                 state_o,
     output seq_event_t                 event_o,
-    output seq_late_t                  late_o,
+    output seq_hint_t                  hint_o,
     output carried_t                   carried_o
 );
 
   seq_state_t q;
   seq_state_t d;
   seq_event_t ev;
+  seq_hint_t  hint;
 
   assign q = state_i;
 
@@ -143,23 +145,19 @@ module pdl_seq_next
   logic form;
   logic form_group;
 
-  // Exit decisions, the tail's applied after the group machines
-  core_mask_t [NUM_GROUPS-1:0] leaving;
+  // Exit decisions, the answers given after the group machines
   logic [NUM_GROUPS-1:0] dissolving;
   core_mask_t [NUM_GROUPS-1:0] dissolved_members;
-  logic [NUM_GROUPS-1:0] granted;
-  logic [NUM_GROUPS-1:0] started;
   logic [NUM_GROUPS-1:0] in_tail;
   logic [NUM_GROUPS-1:0] tail_lead;
   logic [NUM_GROUPS-1:0][1:0] tail_since;
   logic [NUM_GROUPS-1:0] exit_answer;
   logic [NUM_GROUPS-1:0] exit_busy;
-  // The tail's distance in the next cycle if the lead has taken the answer by then
-  logic [NUM_GROUPS-1:0][1:0] lead_since;
 
   always_comb begin
     d = q;
     ev = '0;
+    hint = '0;
 
     d.held = plat_seq_reset_req_i;
     d.trigger = sync_seq_trigger_i;
@@ -330,20 +328,13 @@ module pdl_seq_next
     end
 
     // Group machines
-    leaving = '0;
     dissolving = '0;
     dissolved_members = '0;
-    granted = '0;
-    started = '0;
     in_tail = '0;
     tail_lead = '0;
     tail_since = '0;
     exit_answer = '0;
     exit_busy = '0;
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      lead_since[g] = 2'd1;
-      if (q.exit_lead[g]) lead_since[g] = (q.exit_since[g] == 2'd3) ? 2'd3 : q.exit_since[g] + 2'd1;
-    end
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_entry_t entry;
       core_mask_t members;
@@ -351,12 +342,12 @@ module pdl_seq_next
       core_idx_t owner;
       core_idx_t lead;
       logic [2:0] lead_slot;
-      logic lead_now;
       logic [1:0] since_now;
       core_mask_t staying;
       core_mask_t due;
       logic busy;
       logic safe;
+      logic counted;
 
       entry = q.table_q.group[g];
       members = entry.members;
@@ -369,12 +360,10 @@ module pdl_seq_next
       d.exit_waiting[g] = q.exit_waiting[g] && port_seq_stat_i[owner].read_hold;
       d.exit_rearm[g] = q.exit_waiting[g] && !port_seq_stat_i[owner].read_hold;
 
-      // Member exit reads, counted in the member's own view
+      // Member exit reads, counted in the member's own view from the next cycle on
       arrivals = q.exit_arrived & members;
-      if (!q.exit_success[g] && (entry.state == GROUP_RELEASE || entry.state == GROUP_LOCKED ||
-                                 entry.state == GROUP_EXIT)) begin
-        arrivals = arrivals | (core_seq_exit_i & members);
-      end
+      counted = !q.exit_success[g] && (entry.state == GROUP_RELEASE ||
+                                        entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT);
 
       // Isolation of a member, the group carries on without it
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
@@ -386,6 +375,7 @@ module pdl_seq_next
         end
       end
       entry.members = members;
+      if (counted) hint.arrive_mask[g] = members;
 
       unique case (entry.state)
         GROUP_RESET: begin
@@ -401,6 +391,7 @@ module pdl_seq_next
         GROUP_RELEASE: begin
           if (q.step[g] == RELEASE_STEP_LAST) begin
             entry.state = (arrivals == '0) ? GROUP_LOCKED : GROUP_EXIT;
+            hint.arrive_state[g] = 1'b1;
             d.step[g]   = '0;
             if (!q.rewarm[g]) ev.regroup = 1'b1;
             d.rewarm[g] = 1'b0;
@@ -412,9 +403,9 @@ module pdl_seq_next
         GROUP_LOCKED, GROUP_EXIT: begin
           if (q.exit_success[g]) begin
             // Exit tail: each member leaves in the cycle after it takes the answer, the
-            // lowest slot first and every further slot its slot distance later
-            // The R handshakes come late, so everything else is settled first and they
-            // only gate the members that are due
+            // lowest slot first and every further slot its slot distance later. The R
+            // handshakes are applied from the registers in the next cycle, here we only
+            // settle which members are due.
             lead = lowest(members);
             lead_slot = {1'b0, slot_in(q.formed[g], entry.size, 32'(lead))};
             since_now = q.exit_lead[g] ? q.exit_since[g] : 2'd0;
@@ -424,49 +415,48 @@ module pdl_seq_next
               distance = {1'b0, slot_in(q.formed[g], entry.size, c)} - lead_slot;
               due[c]   = staying[c] && {1'b0, since_now} >= distance;
             end
-            lead_now = q.exit_lead[g] || core_seq_rfire_i[lead];
             // A safe request in the cycle of the last release keeps the group and takes
             // back this cycle's releases
             // An outvoted member is not released, it waits for its isolation
-            if (!safe && lead_now) leaving[g] = due & core_seq_rfire_i & ~err_seq_i.hold;
             in_tail[g] = !safe;
-            tail_lead[g] = lead_now;
+            tail_lead[g] = q.exit_lead[g];
             tail_since[g] = since_now;
-            started[g] = !q.exit_lead[g] && lead_now && !safe;
-            if (!safe && (staying & ~leaving[g]) == '0) begin
+            if (!safe && staying == '0) begin
               dissolving[g] = 1'b1;
               dissolved_members[g] = members;
             end
+            hint.tail[g] = !safe && staying != '0;
+            hint.due[g] = due & ~err_seq_i.hold;
+            hint.lead[g] = lead;
+            hint.lead_taken[g] = q.exit_lead[g];
+            hint.since[g] = since_now;
           end else if (((member[owner] && members[owner]) || isolated[owner]) &&
                        plat_seq_reset_req_i[owner]) begin
             // Group warm reset, pending exit reads are dropped with the flush. An isolated
             // owner's request still counts, the group runs on its port under its hart ID.
             entry.state = GROUP_QUIESCE;
             arrivals = '0;
+            hint.arrive_mask[g] = '0;
             d.exit_waiting[g] = 1'b0;
             d.exit_rearm[g] = 1'b0;
-          end else if (arrivals == members && shown_exit[owner] && !safe) begin
-            exit_answer[g] = 1'b1;
-            exit_busy[g] = busy;
-            // The patch of the controls applies the voted path's busy flag itself
-            granted[g] = !port_seq_stat_i[owner].busy;
-            if (!busy) begin
-              entry.state = GROUP_EXIT;
-              d.exit_success[g] = 1'b1;
-              d.exit_lead[g] = 1'b0;
-              d.exit_since[g] = '0;
-            end else begin
-              entry.state = GROUP_LOCKED;
-              arrivals = '0;
-              d.exit_waiting[g] = 1'b1;
-            end
           end else begin
+            // The answer goes out now with this cycle's EXIT handshakes, its effect on the
+            // state follows from the registers in the next cycle
+            if (shown_exit[owner] && !safe) begin
+              hint.answer_open[g] = 1'b1;
+              hint.answer_need[g] = members & ~arrivals;
+              hint.answer_busy[g] = busy;
+              exit_answer[g] = (core_seq_exit_i & members & ~arrivals) == (members & ~arrivals);
+              exit_busy[g] = busy;
+            end
             entry.state = (arrivals != '0) ? GROUP_EXIT : GROUP_LOCKED;
+            hint.arrive_state[g] = 1'b1;
           end
         end
 
         GROUP_QUIESCE: begin
           arrivals = '0;
+          hint.arrive_mask[g] = '0;
           if (!plat_seq_reset_req_i[owner] && !busy) begin
             entry.state = GROUP_RESET;
             d.step[g]   = '0;
@@ -476,6 +466,7 @@ module pdl_seq_next
 
         GROUP_SAFE: begin
           arrivals = '0;
+          hint.arrive_mask[g] = '0;
           if (err_seq_i.safe_release[g]) begin
             for (int unsigned c = 0; c < NUM_CORES; c++) begin
               if (members[c] && !q.released[c]) begin
@@ -501,6 +492,7 @@ module pdl_seq_next
         entry.state = GROUP_SAFE;
         entry.members = members;
         arrivals = '0;
+        hint.arrive_mask[g] = '0;
         d.exit_success[g] = 1'b0;
         d.exit_waiting[g] = 1'b0;
         d.exit_rearm[g] = 1'b0;
@@ -546,21 +538,6 @@ module pdl_seq_next
         d.exit_lead[g] = tail_lead[g];
         if (tail_lead[g] && tail_since[g] != 2'd3) d.exit_since[g] = tail_since[g] + 2'd1;
       end
-      for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        if (leaving[g][c]) begin
-          d.released[c] = 1'b1;
-          d.table_q.core[c] = '0;
-        end
-      end
-      // Also the final compare of a degraded triple of slots 0 and 1, after its dissolve
-      d.tail_compare = d.tail_compare | held_entries(
-        d.table_q.group[g].members,
-        q.table_q.group[g].size,
-        q.formed[g],
-        q.released,
-        leaving[g],
-        lead_since[g]
-      );
       if (dissolving[g]) begin
         d.table_q.group[g] = '0;
         d.formed[g] = '0;
@@ -635,11 +612,6 @@ module pdl_seq_next
 
   assign state_o = d;
   assign event_o = ev;
-  assign late_o = '{
-          leaving: leaving,
-          dissolving: dissolving,
-          granted: granted,
-          started: started
-      };
+  assign hint_o = hint;
 
 endmodule

@@ -72,6 +72,21 @@ package pdl_seq_pkg;
     logic [NUM_GROUPS-1:0] started;
   } seq_late_t;
 
+  // What a cycle's EXIT and R handshakes may still change, formed from the state and the early
+  // inputs of that cycle and registered with the handshakes
+  typedef struct packed {
+    logic [NUM_GROUPS-1:0] answer_open;
+    core_mask_t [NUM_GROUPS-1:0] answer_need;
+    logic [NUM_GROUPS-1:0] answer_busy;
+    core_mask_t [NUM_GROUPS-1:0] arrive_mask;
+    logic [NUM_GROUPS-1:0] arrive_state;
+    logic [NUM_GROUPS-1:0] tail;
+    core_mask_t [NUM_GROUPS-1:0] due;
+    core_idx_t [NUM_GROUPS-1:0] lead;
+    logic [NUM_GROUPS-1:0] lead_taken;
+    logic [NUM_GROUPS-1:0][1:0] since;
+  } seq_hint_t;
+
   function automatic logic [2:0] count_of(core_mask_t mask);
     logic [2:0] count;
     count = '0;
@@ -295,13 +310,93 @@ package pdl_seq_pkg;
     return seq_decode_carried(state, carried_of(state));
   endfunction
 
-  // Controls of the next state from the decode of its early part and the late decisions
+  // Exit answers, releases and dissolves of the last cycle's handshakes
+  function automatic seq_late_t seq_late_of(seq_state_t early, seq_hint_t hint, core_mask_t exits,
+                                            core_mask_t rfires);
+    seq_late_t late;
+    late = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      logic lead_now;
+      core_mask_t staying;
+      lead_now = hint.lead_taken[g] || rfires[hint.lead[g]];
+      staying = early.table_q.group[g].members & ~early.released;
+      if (hint.tail[g] && lead_now) late.leaving[g] = hint.due[g] & rfires;
+      late.dissolving[g] = hint.tail[g] && (staying & ~late.leaving[g]) == '0;
+      late.started[g] = hint.tail[g] && !hint.lead_taken[g] && lead_now;
+      late.granted[g] = hint.answer_open[g] && !hint.answer_busy[g] &&
+          (exits & hint.answer_need[g]) == hint.answer_need[g];
+    end
+    return late;
+  endfunction
+
+  // The state with the last cycle's handshakes applied to the state registered without them
+  function automatic seq_state_t seq_apply(seq_state_t early, seq_hint_t hint, seq_late_t late,
+                                           core_mask_t exits);
+    seq_state_t state;
+    state = early;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      core_mask_t members;
+      core_mask_t arrivals;
+      logic answered;
+      logic [1:0] lead_since;
+      members = early.table_q.group[g].members;
+      arrivals = exits & hint.arrive_mask[g];
+      answered = hint.answer_open[g] &&
+          (exits & hint.answer_need[g]) == hint.answer_need[g];
+
+      // Arrivals and the exit answer
+      if (answered && hint.answer_busy[g]) begin
+        state.table_q.group[g].state = GROUP_LOCKED;
+        state.exit_arrived = state.exit_arrived & ~members;
+        state.exit_waiting[g] = 1'b1;
+      end else begin
+        state.exit_arrived = state.exit_arrived | arrivals;
+        if (hint.arrive_state[g] && arrivals != '0) state.table_q.group[g].state = GROUP_EXIT;
+        if (answered) begin
+          state.table_q.group[g].state = GROUP_EXIT;
+          state.exit_success[g] = 1'b1;
+          state.exit_lead[g] = 1'b0;
+          state.exit_since[g] = '0;
+        end
+      end
+
+      // Exit tail
+      lead_since = 2'd1;
+      if (hint.lead_taken[g]) lead_since = (hint.since[g] == 2'd3) ? 2'd3 : hint.since[g] + 2'd1;
+      if (late.started[g]) begin
+        state.exit_lead[g]  = 1'b1;
+        state.exit_since[g] = 2'd1;
+      end
+      state.tail_compare = state.tail_compare | held_entries(
+        members, early.table_q.group[g].size, early.formed[g], early.released, late.leaving[g],
+        lead_since
+      );
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (late.leaving[g][c]) begin
+          state.released[c] = 1'b1;
+          state.table_q.core[c] = '0;
+        end
+      end
+      if (late.dissolving[g]) begin
+        state.table_q.group[g] = '0;
+        state.formed[g] = '0;
+        state.released = state.released & ~members;
+        state.exit_arrived = state.exit_arrived & ~members;
+        state.exit_success[g] = 1'b0;
+        state.exit_lead[g] = 1'b0;
+        state.exit_since[g] = '0;
+      end
+    end
+    return state;
+  endfunction
+
+  // Controls of the state from the decode of its early part and the late decisions
   //
-  // The early state is the next state as if no core had an EXIT or R handshake in this
-  // cycle. Those handshakes can only grant an exit, release members in an exit tail and
+  // The early state is the state registered as if no core had an EXIT or R handshake in the
+  // last cycle. Those handshakes can only grant an exit, release members in an exit tail and
   // dissolve a group, so we patch the few controls these change instead of decoding the
-  // whole table after them. The result equals seq_decode of the full next state in every
-  // state with disjoint groups.
+  // whole table after them. The result equals seq_decode of the full state in every state
+  // with disjoint groups.
   function automatic seq_ctrl_t seq_patch(seq_ctrl_t early_ctrl, seq_state_t early,
                                           carried_t early_carried, seq_late_t late,
                                           logic vote_busy = 1'b0);

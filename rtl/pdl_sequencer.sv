@@ -43,6 +43,7 @@ module pdl_sequencer
 
   localparam int unsigned STATE_W = $bits(seq_state_t);
   localparam int unsigned CTRL_W = $bits(seq_ctrl_t);
+  localparam int unsigned HINT_W = $bits(seq_hint_t) + 2 * NUM_CORES;
 
   // Table copies
   // The status shows the table and the join masks, the rest of the state stays inside
@@ -52,14 +53,21 @@ module pdl_sequencer
   seq_state_t stored_a;
   seq_state_t stored_b;
   seq_ctrl_t  ctrl_a;
-  // The lock rail of copy B is taken from its stored complement
-  /* verilator lint_off UNUSEDSIGNAL */
   seq_ctrl_t  ctrl_b;
+  // Copy B's state feeds only its view of the status
+  /* verilator lint_off UNUSEDSIGNAL */
+  seq_state_t state_b;
   /* verilator lint_on UNUSEDSIGNAL */
   seq_ctrl_t  stored_ctrl_a;
   seq_ctrl_t  stored_ctrl_b;
   seq_event_t event_a;
   seq_event_t event_b;
+  seq_hint_t  stored_hint_a;
+  seq_hint_t  stored_hint_b;
+  core_mask_t [1:0] stored_shake_a;
+  core_mask_t [1:0] stored_shake_b;
+  logic dissolved_a;
+  logic dissolved_b;
 
   (* keep_hierarchy = "yes" *)
   pdl_seq_copy #(
@@ -82,7 +90,10 @@ module pdl_sequencer
       .stored_state_o      (stored_a),
       .ctrl_o              (ctrl_a),
       .stored_ctrl_o       (stored_ctrl_a),
-      .event_o             (event_a)
+      .stored_hint_o       (stored_hint_a),
+      .stored_shake_o      (stored_shake_a),
+      .event_o             (event_a),
+      .dissolved_o         (dissolved_a)
   );
 
   (* keep_hierarchy = "yes" *)
@@ -102,13 +113,14 @@ module pdl_sequencer
       .regs_seq_cmd_i      (regs_seq_cmd_i),
       .obs_seq_i           (obs_seq_i),
       .err_seq_i           (err_seq_i),
-      // verilator lint_off PINCONNECTEMPTY
-      .state_o             (),
-      // verilator lint_on PINCONNECTEMPTY
+      .state_o             (state_b),
       .stored_state_o      (stored_b),
       .ctrl_o              (ctrl_b),
       .stored_ctrl_o       (stored_ctrl_b),
-      .event_o             (event_b)
+      .stored_hint_o       (stored_hint_b),
+      .stored_shake_o      (stored_shake_b),
+      .event_o             (event_b),
+      .dissolved_o         (dissolved_b)
   );
 
   // Copy compare: every state and control flop of A against its complement in B, this
@@ -124,17 +136,15 @@ module pdl_sequencer
   localparam int unsigned DATAPATH_OUT_W = $bits(seq_vote_ctrl_o) + $bits(seq_cmp_enable_o);
   localparam int unsigned STATUS_OUT_W = $bits(seq_port_status_o) + $bits(seq_stat_o);
   localparam int unsigned OUT_W = CONTROL_OUT_W + DATAPATH_OUT_W + STATUS_OUT_W;
-  localparam int unsigned EARLY_W = STATE_W + CTRL_W + ERR_W + NUM_CORES;
+  localparam int unsigned EARLY_W = STATE_W + CTRL_W + HINT_W + ERR_W + NUM_CORES + 1;
   localparam int unsigned LATE_W = PULSE_W + ANSWER_W;
   localparam int unsigned CTRL_AT = STATE_W;
-  localparam int unsigned ERR_AT = CTRL_AT + CTRL_W;
+  localparam int unsigned HINT_AT = CTRL_AT + CTRL_W;
+  localparam int unsigned ERR_AT = HINT_AT + HINT_W;
   localparam int unsigned REQUEST_AT = ERR_AT + ERR_W;
+  localparam int unsigned DISSOLVED_AT = REQUEST_AT + NUM_CORES;
   localparam int unsigned ANSWER_AT = PULSE_W;
 
-  // Copy B's state feeds only its view of the status
-  /* verilator lint_off UNUSEDSIGNAL */
-  seq_state_t state_b;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [OUT_W-1:0] outputs_a;
   logic [OUT_W-1:0] outputs_b;
   logic [ERR_W-1:0] errors_a;
@@ -152,7 +162,6 @@ module pdl_sequencer
   logic [1:0] copy_pair;
   logic copy_error;
 
-  assign state_b   = ~stored_b;
 
   assign errors_a  = event_a.err;
   assign errors_b  = event_b.err;
@@ -166,6 +175,18 @@ module pdl_sequencer
   for (genvar i = 0; i < CTRL_W; i++) begin : gen_ctrl_pair
     assign copy_early_pairs[CTRL_AT+i] = {stored_ctrl_a[i], stored_ctrl_b[i]};
   end
+
+  logic [HINT_W-1:0] hints_a;
+  logic [HINT_W-1:0] hints_b;
+
+  assign hints_a = {stored_hint_a, stored_shake_a};
+  assign hints_b = {stored_hint_b, stored_shake_b};
+
+  for (genvar i = 0; i < HINT_W; i++) begin : gen_hint_pair
+    assign copy_early_pairs[HINT_AT+i] = {hints_a[i], hints_b[i]};
+  end
+
+  assign copy_early_pairs[DISSOLVED_AT] = {dissolved_a, ~dissolved_b};
 
   for (genvar i = 0; i < ERR_W; i++) begin : gen_err_pair
     assign copy_early_pairs[ERR_AT+i] = {errors_a[i], ~errors_b[i]};
@@ -265,7 +286,7 @@ module pdl_sequencer
       seq_core_ctrl_o[p] = ctrl_a.core[p];
       seq_core_ctrl_o[p].warm_reset = ctrl_a.core[p].warm_reset || ctrl_b.core[p].warm_reset;
 
-      seq_port_lock_o[p] = {ctrl_a.locked[p], stored_ctrl_b.locked[p]};
+      seq_port_lock_o[p] = {ctrl_a.locked[p], ~ctrl_b.locked[p]};
     end
 
     seq_vote_ctrl_o = ctrl_a.vote;
@@ -334,7 +355,9 @@ module pdl_sequencer
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign seq_stat_o = stat_of(state_a, boundary_q, regroup_q);
+  // A dissolve by last cycle's R handshakes is a boundary and a regroup of this cycle, as the
+  // registered pulses of the others are
+  assign seq_stat_o = stat_of(state_a, boundary_q || dissolved_a, regroup_q || dissolved_a);
 
   // Outputs as driven, and the same outputs formed from copy B alone
   port_ctrl_t  [NUM_CORES-1:0] port_ctrl_b;
@@ -350,7 +373,7 @@ module pdl_sequencer
   end
 
   assign cmp_enable_b = ctrl_b.cmp_enable | state_b.tail_compare;
-  assign stat_b = stat_of(state_b, boundary_b_q, regroup_b_q);
+  assign stat_b = stat_of(state_b, boundary_b_q || dissolved_b, regroup_b_q || dissolved_b);
 
   assign outputs_a = {
     seq_port_ctrl_o,
@@ -366,7 +389,7 @@ module pdl_sequencer
   // The output compare taps each output net ahead of its branch out of the unit, so the voter
   // compares its controls with their complement and each port compares its controls and
   // STATUS word with their parity.
-  assign seq_vote_ctrl_n_o = stored_ctrl_b.vote;
+  assign seq_vote_ctrl_n_o = ~ctrl_b.vote;
 
   for (genvar p = 0; p < NUM_CORES; p++) begin : gen_port_parity
     assign seq_port_ctrl_par_o[p] = port_ctrl_parity(port_ctrl_b[p], ctrl_b.status[p]);
