@@ -427,9 +427,16 @@ module pdl_seq_next
             end
             hint.tail[g] = !safe && staying != '0;
             hint.due[g] = due & ~err_seq_i.hold;
-            hint.lead[g] = lead;
+            hint.lead[g][lead] = 1'b1;
             hint.lead_taken[g] = q.exit_lead[g];
-            hint.since[g] = since_now;
+            if (hint.tail[g]) begin
+              held_sides_t sides;
+              logic [1:0] lead_since;
+              lead_since = 2'd1;
+              if (q.exit_lead[g]) lead_since = (q.exit_since[g] == 2'd3) ? 2'd3 : q.exit_since[g] + 2'd1;
+              sides = held_sides(members, entry.size, q.formed[g], q.released, lead_since);
+              hint.held = hint.held | sides;
+            end
           end else if (((member[owner] && members[owner]) || isolated[owner]) &&
                        plat_seq_reset_req_i[owner]) begin
             // Group warm reset, pending exit reads are dropped with the flush. An isolated

@@ -72,6 +72,14 @@ package pdl_seq_pkg;
     logic [NUM_GROUPS-1:0] started;
   } seq_late_t;
 
+  // Entries of the exit tail's held slot-1 tap, by which core of the entry leaves
+  typedef struct packed {
+    entry_mask_t first_kept;
+    entry_mask_t first_staying;
+    entry_mask_t second_kept;
+    entry_mask_t second_staying;
+  } held_sides_t;
+
   // What a cycle's EXIT and R handshakes may still change, formed from the state and the early
   // inputs of that cycle and registered with the handshakes
   typedef struct packed {
@@ -82,9 +90,9 @@ package pdl_seq_pkg;
     logic [NUM_GROUPS-1:0] arrive_state;
     logic [NUM_GROUPS-1:0] tail;
     core_mask_t [NUM_GROUPS-1:0] due;
-    core_idx_t [NUM_GROUPS-1:0] lead;
+    core_mask_t [NUM_GROUPS-1:0] lead;
     logic [NUM_GROUPS-1:0] lead_taken;
-    logic [NUM_GROUPS-1:0][1:0] since;
+    held_sides_t held;
   } seq_hint_t;
 
   function automatic logic [2:0] count_of(core_mask_t mask);
@@ -114,21 +122,23 @@ package pdl_seq_pkg;
     return slot_t'(rank);
   endfunction
 
-  // Entries that only the deskew's held slot-1 tap aligns in a triple's exit tail. A
-  // released slot-1 member's output of the cycle it took the EXIT answer reaches the compare
+  // Entries that only the deskew's held slot-1 tap aligns in a triple's exit tail
+  //
+  // A released slot-1 member's output of the cycle it took the EXIT answer reaches the compare
   // in its release cycle, 2 - s cycles after the lead (the lowest member left, in slot s)
-  // took the answer. In lockstep that is the cycle after the member leaves, so everything
-  // but this cycle's leaving mask comes from the current state, and the late handshakes
-  // only gate the result. Since is the tail's distance in the next cycle.
-  function automatic entry_mask_t held_entries(core_mask_t members, logic [1:0] size,
-                                               core_mask_t formed, core_mask_t released,
-                                               core_mask_t leaving, logic [1:0] since);
-    entry_mask_t mask;
+  // took the answer. In lockstep that is the cycle after the member leaves. Everything but the
+  // leaving mask comes from the state, so we form it one cycle ahead as four entry masks, for
+  // the first or second core of an entry leaving while the other is kept or stays. Since is
+  // the tail's distance in the next cycle.
+  function automatic held_sides_t held_sides(core_mask_t members, logic [1:0] size,
+                                             core_mask_t formed, core_mask_t released,
+                                             logic [1:0] since);
+    held_sides_t sides;
     core_mask_t held;
     core_mask_t staying;
     core_mask_t kept;
     logic [2:0] lead_slot;
-    mask = '0;
+    sides = '0;
     lead_slot = {1'b0, slot_in(formed, size, 32'(lowest(members)))};
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       slot_t slot;
@@ -142,10 +152,25 @@ package pdl_seq_pkg;
       core_idx_t second;
       first = core_idx_t'(entry_first(e));
       second = core_idx_t'(entry_second(e));
-      mask[e] = (leaving[first] && held[first] &&
-                 (kept[second] || (staying[second] && !leaving[second]))) ||
-          (leaving[second] && held[second] &&
-           (kept[first] || (staying[first] && !leaving[first])));
+      sides.first_kept[e] = held[first] && kept[second];
+      sides.first_staying[e] = held[first] && staying[second];
+      sides.second_kept[e] = held[second] && kept[first];
+      sides.second_staying[e] = held[second] && staying[first];
+    end
+    return sides;
+  endfunction
+
+  function automatic entry_mask_t held_entries(held_sides_t sides, core_mask_t leaving);
+    entry_mask_t mask;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      core_idx_t first;
+      core_idx_t second;
+      first = core_idx_t'(entry_first(e));
+      second = core_idx_t'(entry_second(e));
+      mask[e] = (leaving[first] && (sides.first_kept[e] ||
+                                    (sides.first_staying[e] && !leaving[second]))) ||
+          (leaving[second] && (sides.second_kept[e] ||
+                               (sides.second_staying[e] && !leaving[first])));
     end
     return mask;
   endfunction
@@ -318,7 +343,7 @@ package pdl_seq_pkg;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       logic lead_now;
       core_mask_t staying;
-      lead_now = hint.lead_taken[g] || rfires[hint.lead[g]];
+      lead_now = hint.lead_taken[g] || (rfires & hint.lead[g]) != '0;
       staying = early.table_q.group[g].members & ~early.released;
       if (hint.tail[g] && lead_now) late.leaving[g] = hint.due[g] & rfires;
       late.dissolving[g] = hint.tail[g] && (staying & ~late.leaving[g]) == '0;
@@ -333,12 +358,15 @@ package pdl_seq_pkg;
   function automatic seq_state_t seq_apply(seq_state_t early, seq_hint_t hint, seq_late_t late,
                                            core_mask_t exits);
     seq_state_t state;
+    core_mask_t leaving;
     state = early;
+    leaving = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) leaving = leaving | late.leaving[g];
+    state.tail_compare = state.tail_compare | held_entries(hint.held, leaving);
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       core_mask_t members;
       core_mask_t arrivals;
       logic answered;
-      logic [1:0] lead_since;
       members = early.table_q.group[g].members;
       arrivals = exits & hint.arrive_mask[g];
       answered = hint.answer_open[g] &&
@@ -361,16 +389,10 @@ package pdl_seq_pkg;
       end
 
       // Exit tail
-      lead_since = 2'd1;
-      if (hint.lead_taken[g]) lead_since = (hint.since[g] == 2'd3) ? 2'd3 : hint.since[g] + 2'd1;
       if (late.started[g]) begin
         state.exit_lead[g]  = 1'b1;
         state.exit_since[g] = 2'd1;
       end
-      state.tail_compare = state.tail_compare | held_entries(
-        members, early.table_q.group[g].size, early.formed[g], early.released, late.leaving[g],
-        lead_since
-      );
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         if (late.leaving[g][c]) begin
           state.released[c] = 1'b1;
