@@ -78,7 +78,12 @@ module pdl_lock_harness
       .stored_a_i     (u_sequencer.stored_a),
       .stored_b_i     (u_sequencer.stored_b),
       .stored_ctrl_a_i(u_sequencer.stored_ctrl_a),
-      .stored_ctrl_b_i(u_sequencer.stored_ctrl_b)
+      .stored_ctrl_b_i(u_sequencer.stored_ctrl_b),
+      .ctrl_a_i       (u_sequencer.ctrl_a),
+      .stored_hint_a_i(u_sequencer.stored_hint_a),
+      .stored_hint_b_i(u_sequencer.stored_hint_b),
+      .stored_shake_a_i(u_sequencer.stored_shake_a),
+      .stored_shake_b_i(u_sequencer.stored_shake_b)
   );
 `endif
 

@@ -18,7 +18,12 @@ module pdl_lock_props
     input seq_state_t                       stored_a_i,
     input seq_state_t                       stored_b_i,
     input seq_ctrl_t                        stored_ctrl_a_i,
-    input seq_ctrl_t                        stored_ctrl_b_i
+    input seq_ctrl_t                        stored_ctrl_b_i,
+    input seq_ctrl_t                        ctrl_a_i,
+    input seq_hint_t                        stored_hint_a_i,
+    input seq_hint_t                        stored_hint_b_i,
+    input core_mask_t [1:0]                 stored_shake_a_i,
+    input core_mask_t [1:0]                 stored_shake_b_i
 );
 
   function automatic logic [2:0] count_of(core_mask_t mask);
@@ -136,7 +141,10 @@ module pdl_lock_props
   logic copies_same;
 
   assign copies_same = stored_b_i == ~stored_a_i && stored_ctrl_b_i == ~stored_ctrl_a_i &&
+      stored_hint_b_i == ~stored_hint_a_i && stored_shake_b_i == ~stored_shake_a_i &&
       stored_ctrl_a_i == seq_decode(
+      stored_a_i
+  ) && ctrl_a_i == seq_decode(
       state_a_i
   );
 

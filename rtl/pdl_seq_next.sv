@@ -343,6 +343,7 @@ module pdl_seq_next
       core_idx_t lead;
       logic [2:0] lead_slot;
       logic [1:0] since_now;
+      logic [1:0] lead_since;
       core_mask_t staying;
       core_mask_t due;
       logic busy;
@@ -429,14 +430,12 @@ module pdl_seq_next
             hint.due[g] = due & ~err_seq_i.hold;
             hint.lead[g][lead] = 1'b1;
             hint.lead_taken[g] = q.exit_lead[g];
-            if (hint.tail[g]) begin
-              held_sides_t sides;
-              logic [1:0] lead_since;
-              lead_since = 2'd1;
-              if (q.exit_lead[g]) lead_since = (q.exit_since[g] == 2'd3) ? 2'd3 : q.exit_since[g] + 2'd1;
-              sides = held_sides(members, entry.size, q.formed[g], q.released, lead_since);
-              hint.held = hint.held | sides;
-            end
+            // The tail's distance in the next cycle if the lead has taken the answer by then
+            lead_since = (since_now == 2'd3) ? 2'd3 : since_now + 2'd1;
+            if (hint.tail[g])
+              hint.held = hint.held | held_sides(
+                  members, entry.size, q.formed[g], q.released, lead_since
+              );
           end else if (((member[owner] && members[owner]) || isolated[owner]) &&
                        plat_seq_reset_req_i[owner]) begin
             // Group warm reset, pending exit reads are dropped with the flush. An isolated

@@ -17,7 +17,12 @@ module pdl_lock_sva
     input seq_state_t                       stored_a_i,
     input seq_state_t                       stored_b_i,
     input seq_ctrl_t                        stored_ctrl_a_i,
-    input seq_ctrl_t                        stored_ctrl_b_i
+    input seq_ctrl_t                        stored_ctrl_b_i,
+    input seq_ctrl_t                        ctrl_a_i,
+    input seq_hint_t                        stored_hint_a_i,
+    input seq_hint_t                        stored_hint_b_i,
+    input core_mask_t [1:0]                 stored_shake_a_i,
+    input core_mask_t [1:0]                 stored_shake_b_i
 );
 
   localparam int unsigned NUM_CHECKS = 6;
@@ -163,7 +168,10 @@ module pdl_lock_sva
 
   copies_match :
   assert property (disable iff (!rst_ni) stored_b_i == ~stored_a_i &&
-      stored_ctrl_b_i == ~stored_ctrl_a_i && stored_ctrl_a_i == seq_decode(
+      stored_ctrl_b_i == ~stored_ctrl_a_i && stored_hint_b_i == ~stored_hint_a_i &&
+      stored_shake_b_i == ~stored_shake_a_i && stored_ctrl_a_i == seq_decode(
+      stored_a_i
+  ) && ctrl_a_i == seq_decode(
       state_a_i
   ))
   else begin
@@ -211,5 +219,10 @@ bind pdl_lock_harness pdl_lock_sva u_lock_sva (
     .stored_a_i     (u_sequencer.stored_a),
     .stored_b_i     (u_sequencer.stored_b),
     .stored_ctrl_a_i(u_sequencer.stored_ctrl_a),
-    .stored_ctrl_b_i(u_sequencer.stored_ctrl_b)
+    .stored_ctrl_b_i(u_sequencer.stored_ctrl_b),
+    .ctrl_a_i       (u_sequencer.ctrl_a),
+    .stored_hint_a_i(u_sequencer.stored_hint_a),
+    .stored_hint_b_i(u_sequencer.stored_hint_b),
+    .stored_shake_a_i(u_sequencer.stored_shake_a),
+    .stored_shake_b_i(u_sequencer.stored_shake_b)
 );
