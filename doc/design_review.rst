@@ -227,8 +227,9 @@ specification, row X-7 on the version that settles them.
        entries, kept the voted path busy and could reach a live member's view.
      - serious
      - The sequencer's voted-path controls carry ``port_free``, decoded with the port mode
-       and patched with the same cycle's releases. From the owner's release cycle the voted
-       path takes no R or B beat and no ready from that port. No latency is added.
+       and patched with the releases of the registered R handshakes. From the owner's
+       release cycle the voted path takes no R or B beat and no ready from that port. No
+       latency is added.
      - unit_vote_path (released_port_lag0, released_port_lag4), assertion
        a_response_from_group_port, top_owner_release_read_port0/1,
        top_owner_release_write_port0/1 (these pass with and without the fix, because the stray
