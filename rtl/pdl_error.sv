@@ -130,9 +130,11 @@ module pdl_error
   entry_mask_t cmp_mismatch;
   entry_mask_t cmp_code;
   core_mask_t  mismatch_cores;
+  core_mask_t  code_cores;
 
   always_comb begin
     mismatch_cores = '0;
+    code_cores = '0;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
       cmp_mismatch[entry] = cmp_err_enable_i[entry]
           && cmp_err_pair_i[entry][1] == cmp_err_pair_i[entry][0];
@@ -142,6 +144,10 @@ module pdl_error
       if (cmp_mismatch[entry] && !cmp_voted[entry]) begin
         mismatch_cores[entry_first(entry)]  = 1'b1;
         mismatch_cores[entry_second(entry)] = 1'b1;
+      end
+      if (cmp_code[entry]) begin
+        code_cores[entry_first(entry)]  = 1'b1;
+        code_cores[entry_second(entry)] = 1'b1;
       end
     end
   end
@@ -192,6 +198,7 @@ module pdl_error
   always_comb begin
     fast_flags = voter_fast;
     fast_flags[ERR_MISMATCH] = mismatch_cores;
+    fast_flags[ERR_CMP_CODE] = code_cores;
   end
 
   // Other flags, registered once
@@ -205,12 +212,6 @@ module pdl_error
     flags_d = '0;
     for (int unsigned unit = 0; unit < NUM_INPUTS; unit++) begin
       flags_d = flags_d | unit_flags[unit];
-    end
-    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      if (cmp_code[entry]) begin
-        flags_d[ERR_CMP_CODE][entry_first(entry)]  = 1'b1;
-        flags_d[ERR_CMP_CODE][entry_second(entry)] = 1'b1;
-      end
     end
     flags_d[ERR_NONE] = '0;
   end
@@ -473,7 +474,7 @@ module pdl_error
       .rst_ni        (rst_ni),
       .flags_i       (flags_q | fast_flags),
       .cmp_mismatch_i(cmp_mismatch & ~cmp_voted),
-      .cmp_code_i    (cmp_code_q),
+      .cmp_code_i    (cmp_code),
       .table_i       (seq_err_stat_i.table_q),
       // verilator lint_off PINCONNECTEMPTY
       .safe_o        (),

@@ -549,8 +549,8 @@ module tb_pdl_error;
         fast[ERR_MISMATCH][entry_second(entry)] = 1'b1;
       end
       if (code[entry]) begin
-        total[ERR_CMP_CODE][entry_first(entry)]  = 1'b1;
-        total[ERR_CMP_CODE][entry_second(entry)] = 1'b1;
+        fast[ERR_CMP_CODE][entry_first(entry)]  = 1'b1;
+        fast[ERR_CMP_CODE][entry_second(entry)] = 1'b1;
       end
     end
 
@@ -588,8 +588,8 @@ module tb_pdl_error;
     if (idle_cores != '0) owe(0, ports_of_mask(idle_cores, table_value), FLAG_BOUND + 1);
 
     // Sticky status and first record
-    // The fast flags show on the pins a cycle before the registered ones, so they are
-    // recorded first, stamped with the fire cycle.
+    // The fast flags (pair mismatch, code error and the voter's) show on the pins a cycle
+    // before the registered ones, so they are recorded first, stamped with the fire cycle.
     // A no-majority is recorded on its lowest live core. Cores isolated in the table or
     // outvoted in an earlier cycle of this table are not live, unless no named core is.
     for (int source = 1; source < NUM_ERR_SRC; source++) begin
