@@ -530,10 +530,15 @@ specification, row X-7 on the version that settles them.
        t+6, before the B reaches it through its two-cycle delay, so its write never
        completes.
      - minor
-     - fix: the group's request readys are low from the cycle after the code is chosen (in
-       the members' slot-delayed views), so nothing is accepted between the code and the
-       beat. A healthy core does not issue a store before its EXIT load returns, so this
-       needs a core that breaks the software contract. Open.
-     - top_exit_late_store (a store 1 to 5 cycles behind the EXIT read must complete at
-       both members; the RTL before the redesign takes it only from t+4, so the window is
-       not entered there)
+     - Fixed. No request is taken between the code and the beat, and the specification
+       gives the cycles. A pair's port takes no AR or AW while its EXIT read waits there,
+       which covers the code's cycle. In a triple a handover by member 0 in the code's cycle
+       is busy at once, so the code is BUSY. After a SUCCESS code in c the request readys
+       are low from c+1 in slot-0 time until each member's release, and a late request is
+       taken at the member's own port. The RTL already held them so. Only request readys
+       are held, so the pair exit (4 cycles) and the triple exit (8) stay as measured. The
+       software contract is unchanged, because a late request only waits for the release.
+     - top_exit_late_store (a store 1 to 5 cycles behind a pair's EXIT read and 1 to 9
+       behind a triple's must complete at every member, and must not be taken from the
+       cycle after the pair's last EXIT read, or from the cycle before a triple member's
+       answer, up to that answer)

@@ -528,7 +528,8 @@ The readys seen by the members come from credits, not from the port. A channel's
 high for member 0 only if the buffer occupancy plus the handovers still in the voting
 pipeline is below the buffer depth, and members 1 and 2 see the same ready one and two
 cycles later. A hold on the group (behind a pending window read, or after a SUCCESS exit
-answer) lowers the credit ready too, so the members see it with the same slot delay.
+code, see `Leaving a group`_) lowers the credit ready too, so the members see it with the
+same slot delay.
 With the interconnect always ready, each channel of a triple carries one transfer per
 cycle.
 
@@ -835,14 +836,22 @@ a retry has arrived by then, and the timer starts afresh. A BUSY answer held beh
 that outlasts the TIMER_EXIT limit therefore ends in ERR_TIMER_EXIT and the safe state,
 and the safe state drops the answer.
 
-The members receive the answer through their normal input path. After a SUCCESS answer
-the group's request readys are low. Each member is released in the cycle after it
-consumes the answer (its R handshake as it sees it), unless it was outvoted (see `Errors
-against the answer`_). From its release cycle the member's
-inputs come from its own port, that port is free (writes pass the firewall), and the
-port's lock pin shows free from the next cycle. The group is compared until its last
-member is released, and the group dissolves (GROUP_NONE) at that release. A pending
-firewall commit is applied at the last release.
+No request is taken between a SUCCESS code and the answer's beat. While a pair's EXIT read
+waits at the group's port, from the cycle after the leader's EXIT read handshake up to and
+including the cycle the code is chosen, the port takes no AR and no AW. In a triple, a
+request that member 0 hands over in the cycle the code is chosen counts as outstanding, so
+the code is BUSY. If the code chosen in cycle c is SUCCESS, the group's request readys
+(AWREADY, WREADY and ARREADY) are low from c+1, in slot-0 time, until each member's release,
+and a member in slot k sees them low from c+1+k. A request that a member presents in that
+time is taken from its release on, at its own port.
+
+The members receive the answer through their normal input path. Each member is released in
+the cycle after it consumes the answer (its R handshake as it sees it), unless it was
+outvoted (see `Errors against the answer`_). From its release cycle the member's inputs
+come from its own port, that port is free (writes pass the firewall), and the port's lock
+pin shows free from the next cycle. The group is compared until its last member is
+released, and the group dissolves (GROUP_NONE) at that release. A pending firewall commit
+is applied at the last release.
 
 Every output that a member drives up to and including the cycle in which it takes the
 answer is compared, also where it reaches the compare after the member's release. In a
@@ -869,7 +878,8 @@ The time from the last member's EXIT read handshake to the last release is limit
    * - t
      - Core 1 hands over its EXIT read. Group state becomes EXIT.
    * - t+1
-     - The EXIT read is pending at port 1. Core 1's ARREADY is low.
+     - The EXIT read is pending at port 1. Core 1's ARREADY and AWREADY are low until its
+       release.
    * - t+2
      - Core 3 hands over its EXIT read (it saw ARREADY high two cycles late).
    * - t+3
@@ -2058,9 +2068,9 @@ Contention
      - Both sticky bits are set. ERR_FIRST takes the lower source number, and for one
        source the lowest named core.
    * - A safety-region write in the cycle a group dissolves
-     - The group's port takes no request between the SUCCESS answer and a member's
-       release. From its release cycle the member's port is free, so the write passes the
-       firewall and is refused with SLVERR.
+     - The group takes no request between the SUCCESS code and a member's release (see
+       `Leaving a group`_). From its release cycle the member's port is free, so the write
+       passes the firewall and is refused with SLVERR.
 
 Targets
 =======

@@ -284,12 +284,13 @@ endtask
 // 1 to 5, so that one of them meets the cycles between the SUCCESS code and the answer. Every
 // store a member hands over must complete at that member, whether the exit is answered BUSY or
 // the store waits until the member is free.
-task automatic test_exit_late_store();
-  string placed;
-  placed = "";
-  for (int d = 1; d <= 5; d++) begin
-    longint unsigned exit_at;
-    longint unsigned store_at;
+// A store presented d cycles behind a member's EXIT read. The group's request readys are low
+// from the SUCCESS code to each member's release, so the store must not be taken in the two
+// cycles up to the member's answer (a pair holds them from the cycle after its EXIT read), and
+// it must complete on the member's own port. A store taken earlier makes the first answer BUSY
+// ("b" in the log), and the store is then taken before the retried EXIT read.
+task automatic late_store_group(core_mask_t members, int unsigned last_delay, ref string placed);
+  for (int d = 1; d <= last_delay; d++) begin
     program_clear(PROG_TEST);
     program_set(PROG_TEST, 0, OP_STATUS);
     program_set(PROG_TEST, 1, OP_TRAFFIC, 20, TF_MIXED);
@@ -298,25 +299,61 @@ task automatic test_exit_late_store();
     program_set(PROG_TEST, 4, OP_EXIT, 0, EXIT_LATE_WRITE, TAIL_EXIT_ID, d);
     program_set(PROG_TEST, 5, OP_FENCE);
     program_set(PROG_TEST, 6, OP_STATUS);
-    form_pair(4'b0101, PROG_TEST);
+    if ($countones(members) == 2) form_pair(members, PROG_TEST);
+    else form_triple(members, PROG_TEST);
     events_clear();
     for (int i = 0; i < 3000 && !(model.group_state[0] inside {GROUP_NONE, GROUP_SAFE}); i++)
       @(negedge clk);
     cycles(200);
-    exit_at = 0;
-    store_at = 0;
-    foreach (core_ar_taken[0][i])
-      if (window_offset(core_ar_taken[0][i].addr, WIN_OFS_EXIT) && exit_at == 0)
-        exit_at = core_ar_taken[0][i].at;
-    foreach (core_aw_taken[0][i])
-      if (core_aw_taken[0][i].at > exit_at && store_at == 0) store_at = core_aw_taken[0][i].at;
-    placed = {placed, $sformatf(" %0d:%0d", d, longint'(store_at) - longint'(exit_at))};
-    for (int c = 0; c < NUM_CORES; c += 2)
+    placed = {placed, $sformatf(" %0d:", d)};
+    for (int c = 0; c < NUM_CORES; c++) begin
+      longint unsigned first_exit_at;
+      longint unsigned exit_at;
+      longint unsigned answer_at;
+      longint unsigned store_at;
+      longint unsigned closed_from;
+      if (!members[c]) continue;
+      answer_at = 0;
+      foreach (core_r_taken[c][i])
+        if (core_r_taken[c][i].id == TAIL_EXIT_ID && core_r_taken[c][i].data == WIN_CODE_SUCCESS &&
+            answer_at == 0)
+          answer_at = core_r_taken[c][i].at;
+      first_exit_at = 0;
+      exit_at = 0;
+      foreach (core_ar_taken[c][i])
+        if (window_offset(core_ar_taken[c][i].addr, WIN_OFS_EXIT) &&
+            core_ar_taken[c][i].at < answer_at) begin
+          if (first_exit_at == 0) first_exit_at = core_ar_taken[c][i].at;
+          exit_at = core_ar_taken[c][i].at;
+        end
+      store_at = 0;
+      foreach (core_aw_taken[c][i])
+        if (core_aw_taken[c][i].at > first_exit_at && store_at == 0)
+          store_at = core_aw_taken[c][i].at;
+      closed_from = ($countones(members) == 2) ? exit_at + 1 : answer_at - 1;
+      placed = {placed, $sformatf("%0d", longint'(store_at) - longint'(first_exit_at)),
+                (exit_at != first_exit_at) ? "b" : "",
+                (c == NUM_CORES - 1 || (members >> (c + 1)) == '0) ? "" : "/"};
+      if (answer_at == 0 || exit_at == 0 || store_at == 0)
+        tb_error($sformatf("delay %0d: core %0d has no SUCCESS answer, EXIT read or store", d, c));
+      else if (store_at >= closed_from && store_at <= answer_at)
+        tb_error($sformatf("delay %0d: core %0d handed its store over in %0d, between %0d and its answer in %0d",
+                           d, c, store_at, closed_from, answer_at));
       if (cores[c].outstanding() != 0 || cores[c].pc != 7)
         tb_error($sformatf("delay %0d: core %0d stopped at step %0d with %0d transfers open", d, c,
                            cores[c].pc, cores[c].outstanding()));
+    end
   end
-  tb_info($sformatf("store handshake after the EXIT read, by delay:%s", placed));
+endtask
+
+task automatic test_exit_late_store();
+  string placed;
+  placed = "";
+  late_store_group(4'b0101, 5, placed);
+  tb_info($sformatf("pair store handshake after the EXIT read, by delay:%s", placed));
+  placed = "";
+  late_store_group(4'b0111, 9, placed);
+  tb_info($sformatf("triple store handshake after the EXIT read, by delay:%s", placed));
 endtask
 
 task automatic exit_case_tests(string name, output bit found);
