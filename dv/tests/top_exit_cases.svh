@@ -280,15 +280,14 @@ task automatic test_exit_owner_reset();
   tb_info($sformatf("outcomes by offset:%s", outcomes));
 endtask
 
-// Pair of cores 0 and 2 whose members present a store d cycles after their EXIT read, for d from
-// 1 to 5, so that one of them meets the cycles between the SUCCESS code and the answer. Every
-// store a member hands over must complete at that member, whether the exit is answered BUSY or
-// the store waits until the member is free.
-// A store presented d cycles behind a member's EXIT read. The group's request readys are low
-// from the SUCCESS code to each member's release, so the store must not be taken in the two
-// cycles up to the member's answer (a pair holds them from the cycle after its EXIT read), and
-// it must complete on the member's own port. A store taken earlier makes the first answer BUSY
-// ("b" in the log), and the store is then taken before the retried EXIT read.
+// Pair of cores 0 and 2, then a triple of cores 0 to 2, whose members present a store d cycles
+// after their EXIT read, so that some of them meet the cycles between the SUCCESS code and the
+// answer. Every store a member hands over must complete at that member, whether the exit is
+// answered BUSY ("b" in the log, the store is then taken before the retried EXIT read) or the
+// store waits until the member is free. The group's request readys are low from the cycle after
+// the SUCCESS code to each member's release, and a pair's from the cycle after its EXIT read, so
+// the store must not be taken from then up to the member's answer. For a triple we check the
+// cycle before the answer and the answer's own cycle.
 task automatic late_store_group(core_mask_t members, int unsigned last_delay, ref string placed);
   for (int d = 1; d <= last_delay; d++) begin
     program_clear(PROG_TEST);
