@@ -355,6 +355,47 @@ task automatic test_exit_late_store();
   tb_info($sformatf("triple store handshake after the EXIT read, by delay:%s", placed));
 endtask
 
+// Pair of cores 0 and 2. The code pair of their compare entry is forced to an invalid code in
+// the leader's SUCCESS handshake cycle a, so the code error is judged in a and must win: no member
+// takes the answer, and both are held in the safe state.
+task automatic test_exit_cmp_code_decision();
+  core_mask_t members;
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned answer;
+  longint unsigned rose;
+  members = 4'b0101;
+  case_measure(members, answer_at);
+  case_wake(members, wake);
+  answer = longint'(wake) + answer_at;
+  while (longint'(cycle) < longint'(answer)) @(negedge clk);
+  model.internal_fault(ERR_CMP_CODE, members, answer, answer + 5);
+  $assertoff(0, pdl_frame_tb.u_frame);
+  forced_code = ~`PDL_NET_CMP_PAIR(1);
+  force `PDL_NET_CMP_PAIR(1) = forced_code;
+  @(negedge clk);
+  release `PDL_NET_CMP_PAIR(1);
+  fork
+    begin
+      cycles(FAULT_SETTLE_CYCLES);
+      $asserton(0, pdl_frame_tb.u_frame);
+    end
+  join_none
+  wait_group(0, GROUP_SAFE, 100);
+  cycles(10);
+  for (int c = 0; c < NUM_CORES; c += 2) begin
+    if (tail_handshake(c) != 0)
+      tb_error($sformatf("core %0d took SUCCESS in %0d against a code error judged in %0d", c,
+                         tail_handshake(c), answer));
+    if (!race_reset_rose(c, wake, rose) || rose > answer + 4)
+      tb_error($sformatf("core %0d not held by %0d", c, answer + 4));
+  end
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_CMP_CODE));
+  reg_expect(REG_ERR_FIRST, error_record(ERR_CMP_CODE, 0));
+  recover(0, members, PROG_SELFTEST_OK);
+  wait_until_idle();
+endtask
+
 task automatic exit_case_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -365,6 +406,7 @@ task automatic exit_case_tests(string name, output bit found);
     "top_exit_leader_rready": test_exit_leader_rready();
     "top_exit_owner_reset": test_exit_owner_reset();
     "top_exit_late_store": test_exit_late_store();
+    "top_exit_cmp_code_decision": test_exit_cmp_code_decision();
     default: found = 0;
   endcase
 endtask
