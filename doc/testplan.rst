@@ -307,18 +307,8 @@ The whole corner point is ``cg_corner.corner``.
 Holes
 =====
 
-One bin is not hit by any passing run. It is listed with the same reason in
-``dv/coverage_holes.txt``, so ``make coverage`` passes while it stays unhit and notes it
-once a passing run reaches it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Bin
-     - Reason
-   * - ``cg_error.source.cmp_code``
-     - top_fault_cmp_code raises it by forcing the code pair of the pair's compare entry to
-       the inverted phase pair for a cycle, but the run fails on its error stamp (see
-       ``dv/tests/known_issues.txt``) and failing runs are not counted. No pin sequence
-       can give an entry in use an invalid code.
+A bin that no passing run reaches is listed with its reason in ``dv/coverage_holes.txt``,
+so ``make coverage`` passes while it stays unhit and notes it once a passing run reaches
+it. No bin is listed at present. The compare-code bin (``cg_error.source.cmp_code``) is hit
+by top_fault_cmp_code, which forces the code pair of a pair's compare entry for a cycle,
+because no pin sequence can give an entry in use an invalid code.
