@@ -8,8 +8,9 @@ import subprocess
 import sys
 from pathlib import Path
 
+from run_units import UNIT_LIST, read_units
+
 ROOT = Path(__file__).resolve().parent.parent
-UNIT_LIST = ROOT / "dv" / "unit" / "units.list"
 WAIVERS = ["rtl/lint.vlt", "dv/lint_tb.vlt"]
 
 
@@ -18,13 +19,7 @@ def read_builds():
     # simulation, and a row with a preparation script (@SCRIPT) lints a generated copy of a
     # testbench that another row already names.
     builds = {}
-    for number, line in enumerate(UNIT_LIST.read_text().splitlines(), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
-            continue
-        name, seeds, *words = line.split()
-        if not seeds.startswith("seeds="):
-            sys.exit(f"{UNIT_LIST}:{number}: seeds= expected after the name")
+    for name, _, words in read_units():
         if any(word.startswith("@") for word in words):
             continue
         command = []
@@ -44,9 +39,9 @@ def read_builds():
             elif word.startswith("+"):
                 index += 1
             else:
-                sys.exit(f"{UNIT_LIST}:{number}: cannot lint with the word {word}")
+                sys.exit(f"{UNIT_LIST}: {name}: cannot lint with the word {word}")
         if top is None:
-            sys.exit(f"{UNIT_LIST}:{number}: no --top")
+            sys.exit(f"{UNIT_LIST}: {name}: no --top")
         key = (top, tuple(command))
         builds.setdefault(key, name)
     return [(name, top, list(command)) for (top, command), name in builds.items()]
