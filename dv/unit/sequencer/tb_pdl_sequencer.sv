@@ -446,6 +446,25 @@ module tb_pdl_sequencer;
     check(seq_port_lock[1] == 2'b10 && seq_port_lock[3] == 2'b10, "lock kept through");
   endtask
 
+  // Reactions of the error unit, one cycle each
+  task automatic retest(core_mask_t cores);
+    err_seq.iso_release = cores;
+    tick();
+    err_seq = '0;
+    err_seq.tested = cores;
+    tick();
+    err_seq = '0;
+  endtask
+
+  task automatic safe_and_release(int unsigned group);
+    err_seq.safe[group] = 1'b1;
+    tick();
+    err_seq = '0;
+    err_seq.safe_release[group] = 1'b1;
+    tick();
+    err_seq = '0;
+  endtask
+
   // Safe state, SAFE_RELEASE, isolation release and self-test pass
   task automatic test_safe();
     err_seq.safe_release[0] = 1'b1;
@@ -518,20 +537,10 @@ module tb_pdl_sequencer;
     tick();
     err_seq = '0;
     check(seq_core_ctrl[0].warm_reset, "ISO_RELEASE refused while the port carries the group");
-    err_seq.safe[0] = 1'b1;
-    tick();
-    err_seq = '0;
-    err_seq.safe_release[0] = 1'b1;
-    tick();
-    err_seq = '0;
+    safe_and_release(0);
     check(seq_stat.table_q.group[0].state == GROUP_NONE && !seq_vote_ctrl.active,
           "degraded triple dissolved");
-    err_seq.iso_release = 4'b0111;
-    tick();
-    err_seq = '0;
-    err_seq.tested = 4'b0111;
-    tick();
-    err_seq = '0;
+    retest(4'b0111);
   endtask
 
   // A retry that arrives while a BUSY answer still waits is counted, and the group shows LOCKED
@@ -586,18 +595,8 @@ module tb_pdl_sequencer;
         seq_stat.table_q.core[0].isolated && seq_core_ctrl[0].warm_reset &&
           seq_stat.table_q.group[0].members == 4'b0110 && seq_port_ctrl[0].mode == PORT_VOTED,
         "owner still isolated, group on its port");
-    err_seq.safe[0] = 1'b1;
-    tick();
-    err_seq = '0;
-    err_seq.safe_release[0] = 1'b1;
-    tick();
-    err_seq = '0;
-    err_seq.iso_release = 4'b0111;
-    tick();
-    err_seq = '0;
-    err_seq.tested = 4'b0111;
-    tick();
-    err_seq = '0;
+    safe_and_release(0);
+    retest(4'b0111);
   endtask
 
   // Full triple exit with member 1 outvoted before its answer: the error unit's hold keeps it
@@ -619,12 +618,7 @@ module tb_pdl_sequencer;
         seq_stat.table_q.group[0].state == GROUP_NONE && seq_stat.table_q.core[1].isolated &&
           seq_core_ctrl[1].warm_reset,
         "isolation of the last member dissolves the group");
-    err_seq.iso_release = 4'b0010;
-    tick();
-    err_seq = '0;
-    err_seq.tested = 4'b0010;
-    tick();
-    err_seq = '0;
+    retest(4'b0010);
   endtask
 
   // Group 0 {0,1} loses core 1 and waits in the safe state, while core 1 comes back and
@@ -645,12 +639,7 @@ module tb_pdl_sequencer;
           seq_stat.table_q.group[0].members == 4'b0001 && seq_stat.table_q.core[1].isolated,
         "group 0 safe without core 1");
 
-    err_seq.iso_release = 4'b0010;
-    tick();
-    err_seq = '0;
-    err_seq.tested = 4'b0010;
-    tick();
-    err_seq = '0;
+    retest(4'b0010);
     form_group(4'b1010, 1);
     check(
         seq_stat.table_q.group[1].port == 1 && seq_port_lock[1] == 2'b10 &&
@@ -703,12 +692,7 @@ module tb_pdl_sequencer;
     err_seq.isolate = 4'b0010;
     tick();
     err_seq = '0;
-    err_seq.iso_release = 4'b0010;
-    tick();
-    err_seq = '0;
-    err_seq.tested = 4'b0010;
-    tick();
-    err_seq = '0;
+    retest(4'b0010);
     check(seq_stat.table_q.group[1].members == 4'b0001 && seq_port_lock[0] == 2'b10,
           "group 1 carries on with core 0");
     form_group(4'b1010, 0);
