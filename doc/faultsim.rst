@@ -218,7 +218,9 @@ options ``--tests-per-fault 1`` and
 ``--replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500``. We
 sized it from the null replays of a stopped trial run, which cost
 about 10 s of one job each under the load of the shared machine. The same sample in two
-tests per fault would have needed about twice the replays and did not fit the time we had.
+tests per fault would have needed about twice the replays and did not fit the time we had,
+so the voter and the sequencer were run again in two tests per fault on their own (see
+`Two tests per fault`_).
 
 .. list-table:: Steps of a run
    :header-rows: 1
@@ -410,6 +412,55 @@ and all nine are detected in time or have no effect. Among them are port 3's hol
 at 0 on its output pin (``seq_port_ctrl_o[17]``), the site of one of the two escapes of the
 earlier run, and five buffers of reserved STATUS bits, which the ports' control parity now
 sees.
+
+Two tests per fault
+-------------------
+
+The voter and the sequencer, the two units whose figures were under 100 percent, were run
+again on the same commit with the default of two tests per fault and the same samples::
+
+    make faultsim BUILD=build/fs2 FAULTSIM_JOBS=4 FAULTSIM_ARGS="--units voter,sequencer --replay-limit voter=4095,sequencer=500"
+
+The same seeds draw the same faults and the same first tests, and each fault adds one more
+activating test drawn at random. The run took 37 minutes on 4 jobs, and 1,630 distinct
+replays averaged 4.5 s.
+
+.. list-table:: Classes in two tests per fault (``make faultsim``)
+   :header-rows: 1
+   :widths: 18 9 10 10 10 10 10 9 14
+
+   * - Unit
+     - Replayed in two tests
+     - Detected, no effect
+     - Detected before effect
+     - Detected during or after
+     - Not detected, no effect
+     - Not detected, effect
+     - Figure
+     - 95 percent interval
+   * - voter
+     - 1,248 of 1,339
+     - 162
+     - 1,142
+     - 23
+     - 11
+     - 1
+     - 99.9 %
+     - 99.6 to 100
+   * - sequencer
+     - 493 of 500
+     - 309
+     - 88
+     - 91
+     - 9
+     - 3
+     - 99.4 %
+     - 98.3 to 99.8
+
+The faults not in two tests are activated by one workload test only. The second test
+changed the class of 27 voter faults and 19 sequencer faults, in every case between the
+classes that count as caught, and no fault escaped only in its second test. The four escapes
+are the same as in the main run, and each escaped in both of its tests.
 
 Escapes
 =======

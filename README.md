@@ -85,7 +85,7 @@ README.
 | unit layouts at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | 5 of 10 units met; every net routed, no router violation, hold met in every unit at both corners, setup missed at WC by 209.7 to 452.2 ps in 5 units (see known issues) | `make pnr` |
 | routed netlists equal to their RTL | proved for every unit | proved for 10 of 10 | `make pnr` |
 | synthesized frame netlist from unknown values, pair tests | pass, every control output known from the first edge after reset | 4 of 4 runs pass | `make gatesim` |
-| activated stuck-at faults detected in time or without effect | 99 percent per unit | compare matrix 100 (95 percent interval 99.2 to 100), voter 99.9 (all 1,339 activated faults), sequencer 99.4 (98.3 to 99.8), firewall region sets 100 (99.2 to 100), firewall stages 100 (99.2 to 100), all five pooled 99.9 percent (samples of 500 activated faults per other unit, one workload test per fault) | `make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"` |
+| activated stuck-at faults detected in time or without effect | 99 percent per unit | compare matrix 100 (95 percent interval 99.2 to 100), voter 99.9 (all 1,339 activated faults), sequencer 99.4 (98.3 to 99.8), firewall region sets 100 (99.2 to 100), firewall stages 100 (99.2 to 100), all five pooled 99.9 percent (samples of 500 activated faults per other unit, one workload test per fault; the voter and the sequencer give the same figures in two tests per fault, `doc/faultsim.rst`) | `make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"` |
 
 ## Known issues
 
@@ -96,7 +96,8 @@ Each line is a test, target or feature that is not met or not built, with its re
   agree), the platform's warm reset request stuck at the sequencer's input (both table
   copies read it), a core's `voted` control bit stuck on its branch past the sequencer's
   output compare, and a constant window answer bit (design review FS-8). The compare
-  matrix and both firewall units were replayed in one workload test per fault, the figures
+  matrix and both firewall units were replayed in one workload test per fault (the voter
+  and the sequencer in two as well, with the same figures and escapes), the figures
   of all units but the voter are sample estimates, and the replay into the frame is
   open-loop (`doc/faultsim.rst`).
 - `make synth` meets setup on this commit with 34.6 ps to spare, but the margin is thin and
