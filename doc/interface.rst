@@ -1128,9 +1128,10 @@ dissolves. In the table, members means the members of the group concerned.
      - ERR_CTRL_COPY
      - integrity
      - The two copies of group control state disagree, an output of the sequencer differs
-       from the same output formed from the second copy, or a window request does not
-       match its parity (see below).
-     - all cores
+       from the same output formed from the second copy, a window request does not match
+       its parity, or a reader of the sequencer's or the voter's outputs finds them apart
+       from their second rail (see below).
+     - all cores, or the cores a reader's check concerns
      - within 3 cycles
    * - 11
      - ERR_FW_PARITY
@@ -1229,6 +1230,19 @@ against its parity in every cycle, whether or not the request is valid.
 A disagreement or a parity error raises ERR_CTRL_COPY in the next cycle. The sequencer's
 own error flags and the lock rails are not part of this compare. The lock rails come one
 from each copy and are checked as a complementary pair (see Safety-manager pins).
+
+The compare reads each output ahead of the branch that carries it to its reader, so some
+readers check what they receive as well. The sequencer sends the voted path controls a
+second time, from the second copy in complement form, and sends each port the even parity of
+its port controls and STATUS word, formed from the second copy. The voter's second selection
+copy reads the complement controls, and the voter compares both control words in every
+cycle. Each port compares its controls and STATUS word with their parity in every cycle and
+raises ERR_CTRL_COPY on its own core in the next cycle. In the same way the voter sends its
+push, its selection and the cores it names for ERR_OUTVOTE and ERR_NO_MAJORITY from both
+selection copies, the second in complement form. The voted path pushes only when both push
+rails agree on a push and raises ERR_CTRL_COPY when either pair is not complementary, and
+the error unit raises ERR_CTRL_COPY in the next cycle on every core whose two flag rails are
+not complementary.
 
 Detection bounds
 ----------------
