@@ -68,7 +68,7 @@ README.
 | leader out of reset after the last join read and the drain | 32 cycles | 18 | `make test` |
 | exit of a pair after the last exit read | 8 cycles | 4 | `make test` |
 | exit of a triple after the last exit read | 8 cycles | 8 | `make test` |
-| unit and top-level tests, directed and random | all pass | 25 unit runs and 151 top-level runs pass, 8 random regrouping runs of about 16,500 cycles among them; 8 runs of four exit race tests are listed as known to fail (see known issues) | `make test` |
+| unit and top-level tests, directed and random | all pass | 25 unit runs and 157 top-level runs pass, 8 random regrouping runs of about 16,500 cycles among them; 8 runs of four exit race tests are listed as known to fail (see known issues) | `make test` |
 | planted faults | every one caught, proved equivalent or waived (at most two) | 42 rows: 38 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines, 96.8 percent of branches (Verilator, procedural code only, 137 passing runs) | `make coverage` |
 | cover points of the test plan | every bin hit | 155 of 160 bins hit; the other 5 are listed holes (see known issues) | `make coverage` |
