@@ -68,7 +68,7 @@ README.
 | leader out of reset after the last join read and the drain | 32 cycles | 18 | `make test` |
 | exit of a pair after the last exit read | 8 cycles | 4 | `make test` |
 | exit of a triple after the last exit read | 8 cycles | 8 | `make test` |
-| unit and top-level tests, directed and random | all pass | 25 unit runs and 151 top-level runs pass, 8 random regrouping runs of about 16,500 cycles among them; 8 runs of four exit race tests are listed as known to fail (see known issues) | `make test` |
+| unit and top-level tests, directed and random | all pass | 25 unit runs and 157 top-level runs pass, 8 random regrouping runs of about 16,500 cycles among them; 8 runs of four exit race tests are listed as known to fail (see known issues) | `make test` |
 | planted faults | every one caught, proved equivalent or waived (at most two) | 42 rows: 38 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines, 96.8 percent of branches (Verilator, procedural code only, 137 passing runs) | `make coverage` |
 | cover points of the test plan | every bin hit | 155 of 160 bins hit; the other 5 are listed holes (see known issues) | `make coverage` |
@@ -85,7 +85,7 @@ README.
 | unit layouts at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | 5 of 10 units met; every net routed, no router violation, hold met in every unit at both corners, setup missed at WC by 209.7 to 452.2 ps in 5 units (see known issues) | `make pnr` |
 | routed netlists equal to their RTL | proved for every unit | proved for 10 of 10 | `make pnr` |
 | synthesized frame netlist from unknown values, pair tests | pass, every control output known from the first edge after reset | 4 of 4 runs pass | `make gatesim` |
-| activated stuck-at faults detected in time or without effect | 99 percent per unit | compare matrix 100 (95 percent interval 99.2 to 100), voter 99.9 (all 1,339 activated faults), sequencer 99.4 (98.3 to 99.8), firewall region sets 100 (99.2 to 100), firewall stages 100 (99.2 to 100), all five pooled 99.9 percent (samples of 500 activated faults per other unit, one workload test per fault) | `make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"` |
+| activated stuck-at faults detected in time or without effect | 99 percent per unit | compare matrix 100 (95 percent interval 99.2 to 100), voter 99.9 (all 1,339 activated faults), sequencer 99.4 (98.3 to 99.8), firewall region sets 100 (99.2 to 100), firewall stages 100 (99.2 to 100), all five pooled 99.9 percent (samples of 500 activated faults per other unit, one workload test per fault; the voter and the sequencer give the same figures in two tests per fault, `doc/faultsim.rst`) | `make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"` |
 
 ## Known issues
 
@@ -96,7 +96,8 @@ Each line is a test, target or feature that is not met or not built, with its re
   agree), the platform's warm reset request stuck at the sequencer's input (both table
   copies read it), a core's `voted` control bit stuck on its branch past the sequencer's
   output compare, and a constant window answer bit (design review FS-8). The compare
-  matrix and both firewall units were replayed in one workload test per fault, the figures
+  matrix and both firewall units were replayed in one workload test per fault (the voter
+  and the sequencer in two as well, with the same figures and escapes), the figures
   of all units but the voter are sample estimates, and the replay into the frame is
   open-loop (`doc/faultsim.rst`).
 - `make synth` meets setup on this commit with 34.6 ps to spare, but the margin is thin and
