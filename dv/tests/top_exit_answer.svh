@@ -355,6 +355,8 @@ task automatic test_exit_late_store();
   tb_info($sformatf("triple store handshake after the EXIT read, by delay:%s", placed));
 endtask
 
+// The case below forces a net inside the compare matrix, so a netlist run leaves it out
+`ifndef PDL_NETLIST
 // Pair of cores 0 and 2. The code pair of their compare entry is forced to an invalid code in
 // the leader's SUCCESS handshake cycle a, so the code error is judged in a and must win: no member
 // takes the answer, and both are held in the safe state.
@@ -395,6 +397,7 @@ task automatic test_exit_cmp_code_decision();
   recover(0, members, PROG_SELFTEST_OK);
   wait_until_idle();
 endtask
+`endif
 
 task automatic exit_answer_tests(string name, output bit found);
   found = 1;
@@ -406,7 +409,9 @@ task automatic exit_answer_tests(string name, output bit found);
     "top_exit_leader_rready": test_exit_leader_rready();
     "top_exit_owner_reset": test_exit_owner_reset();
     "top_exit_late_store": test_exit_late_store();
+`ifndef PDL_NETLIST
     "top_exit_cmp_code_decision": test_exit_cmp_code_decision();
+`endif
     default: found = 0;
   endcase
 endtask
