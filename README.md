@@ -34,10 +34,12 @@ runs, on request from a core, from APB or from an external trigger.
   degrade to a voted pair. The voter's push, selection and error flags leave in two rails
   from its two selection copies and are checked where they are used.
 - Join with the first N responders in rotating priority, drain, staggered warm reset to a
-  restore vector, and exit after every member's exit read. All sequencer state is held
-  twice, the second copy in complement form, and every output is compared against the
-  second copy. The voter and the ports check the controls they read against the second
-  copy as well.
+  restore vector, and exit after every member's exit read. A group error judged in or
+  before the cycle the exit answer is decided wins over it, read straight from the compare
+  entries and the voter. The sequencer registers the cores' EXIT and R handshakes before its
+  next-state logic. All sequencer state is held twice, the second copy in complement form,
+  and every output is compared against the second copy. The voter and the ports check the
+  controls they read against the second copy as well.
 - Firewall of 16 regions with 4 KiB granules, keyed by the dual-rail lock indicator, with
   shadow settings committed only when software marks them complete. Region parity travels
   from the register write, and each port's firewall stage holds its control twice.
@@ -47,8 +49,8 @@ runs, on request from a core, from APB or from an external trigger.
 - APB4 register block and a C register header (`sw/include/pdl_regs.h`).
 
 The specification is `doc/interface.rst` and the design-review record is
-`doc/design_review.rst`. Other documents: the test plan with its cover points (`doc/testplan.rst`), the unit layout
-flow (`doc/layout.rst`), the stuck-at fault simulation (`doc/faultsim.rst`) and the proofs
+`doc/design_review.rst`. Other documents: the test plan with its cover points
+(`doc/testplan.rst`), the flat layout flow (`doc/layout.rst`), the stuck-at fault simulation (`doc/faultsim.rst`) and the proofs
 (`formal/README.rst`).
 
 ## Measured results
@@ -63,107 +65,96 @@ README.
 | added latency, free-core reads | 0 cycles | 0 | `make test` |
 | added latency, voted path (member handover to port) | 5 cycles | 5 | `make test` |
 | voted read data to member 0 | bypass, 0 cycles | 0 | `make test` |
-| detection in a pair, leader diverging in cycle t | t+4 | t+4 | `make test` |
+| detection in a pair, leader diverging in cycle t | t+4 | t+4 (checker first: t+2) | `make test` |
 | detection in a triple, each slot | t+5 | t+5 | `make test` |
 | leader out of reset after the last join read and the drain | 32 cycles | 18 | `make test` |
 | exit of a pair after the last exit read | 8 cycles | 4 | `make test` |
-| exit of a triple after the last exit read | 8 cycles | 8 | `make test` |
-| unit and top-level tests, directed and random | all pass | 25 unit runs and 157 top-level runs pass, 8 random regrouping runs of about 16,500 cycles among them; 8 runs of four exit race tests are listed as known to fail (see known issues) | `make test` |
-| planted faults | every one caught, proved equivalent or waived (at most two) | 42 rows: 38 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
-| RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines, 96.8 percent of branches (Verilator, procedural code only, 137 passing runs) | `make coverage` |
-| cover points of the test plan | every bin hit | 155 of 160 bins hit; the other 5 are listed holes (see known issues) | `make coverage` |
+| exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
+| an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts | `make test` |
+| unit and top-level tests, directed and random | all pass | 25 unit runs and 209 top-level runs pass, none listed as known to fail; among them 25 random runs of about 16,500 cycles each (`top_random_*`) | `make test` |
+| planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
+| RTL line and branch coverage over the top-level tests | 90 percent | 99.8 percent of lines (502 of 503), 96.7 percent of branches (790 of 817), Verilator, procedural code only, all 209 runs counted, one exclusion with its reason in `dv/coverage_exclusions.txt` | `make coverage` |
+| cover points of the test plan | every bin hit | 219 of 219 bins hit, no listed holes | `make coverage` |
 | every divergence detected within the bound (proof) | t+4 in a pair | proved by k-induction, depth 5 (pair entries; a triple's disagreement goes through the voter) | `make formal-ci` |
 | no voted output without a majority (proof) | never | proved by k-induction, depth 6 | `make formal-ci` |
 | no AXI transaction lost or duplicated across a regrouping (port proof) | never | proved by k-induction, depth 2, full environment | `make formal-ci` |
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
-| join and leave protocol, four cores, one faulty requester | no error, no deadlock | 6 model parts pass: join model 1,354,599 states in four parts (one per faulty core), pipeline model 1,880,722 and 4,159,191 states (APB join of 2 and 3) | `make model` |
-| CI from a clean clone with an empty HOME | passes | passes in 42 minutes on 8 shared cores, on the RTL, testbench and checks of this commit | `.ci/run` |
+| join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`) | `make model` |
+| CI from a clean clone with an empty HOME | passes | passes in 19 minutes on 8 cores (18 minutes 42 seconds, with no other run on the machine), on the RTL, testbench and checks of this commit | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| lint | Verilator -Wall and slang clean | clean; the testbench with the rules waived in `dv/lint_tb.vlt` | `make lint` |
-| synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +34.6 ps worst setup slack, 0 ps total negative slack, in the synthesis static report; 126,913 cells (18,737 registers), area 17,055; hold before repair -68.9 ps, reported only (see known issues) | `make synth` |
-| unit layouts at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | 5 of 10 units met; every net routed, no router violation, hold met in every unit at both corners, setup missed at WC by 209.7 to 452.2 ps in 5 units (see known issues) | `make pnr` |
-| routed netlists equal to their RTL | proved for every unit | proved for 10 of 10 | `make pnr` |
-| synthesized frame netlist from unknown values, pair tests | pass, every control output known from the first edge after reset | 4 of 4 runs pass | `make gatesim` |
-| activated stuck-at faults detected in time or without effect | 99 percent per unit | compare matrix 100 (95 percent interval 99.2 to 100), voter 99.9 (all 1,339 activated faults), sequencer 99.4 (98.3 to 99.8), firewall region sets 100 (99.2 to 100), firewall stages 100 (99.2 to 100), all five pooled 99.9 percent (samples of 500 activated faults per other unit, one workload test per fault; the voter and the sequencer give the same figures in two tests per fault, `doc/faultsim.rst`) | `make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"` |
+| lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
+| synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +38.0 ps worst setup slack, 0 ps total negative slack; 128,118 cells (18,996 registers), area 17,303; hold -8.9 ps before repair, reported only (see known issues) | `make synth` |
+| flat layout of the frame at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | met: 146,482 cells, area 19,200.6 um2 at 50.0 percent utilisation; setup +40.2 ps (WC) and +332.2 ps (BC), hold +19.2 ps (WC) and +9.6 ps (BC), total negative slack 0 at both; 0 router violations; 148,008 of 148,008 nets routed; synthesis 0.5, layout 7.9 and equivalence 1.0 minutes with `NUM_CORES=2` | `make pnr` |
+| routed netlist equal to its RTL | proved | proved | `make pnr` |
+| synthesized frame netlist from unknown values, a pair and a triple test | pass, every control output known from the first edge after reset | 6 of 6 runs pass (`top_pair_traffic` seeds 1 and 2, `top_triple_join` seeds 1 to 4), known-output check in every run | `make gatesim` |
+| activated stuck-at faults detected in time or without effect | 99 percent per unit | met on an earlier commit (see known issues): compare matrix 100 (95 percent interval 99.2 to 100), voter 99.9 (all 1,339 activated faults), sequencer 99.4 (98.3 to 99.8), firewall region sets 100 (99.2 to 100), firewall stages 100 (99.2 to 100), all five pooled 99.9 percent; samples of 500 activated faults per other unit, one workload test per fault, and the voter and sequencer again in two tests per fault with the same figures | `make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"` and `FAULTSIM_ARGS="--units voter,sequencer --replay-limit voter=4095,sequencer=500"` |
 
 ## Known issues
 
 Each line is a test, target or feature that is not met or not built, with its reason.
 
-- Stuck-at fault coverage meets its 99 percent target in every unit, but four escapes are
-  left: the voter's reset input stuck active (both selection copies stay in reset and
-  agree), the platform's warm reset request stuck at the sequencer's input (both table
-  copies read it), a core's `voted` control bit stuck on its branch past the sequencer's
-  output compare, and a constant window answer bit (design review FS-8). The compare
-  matrix and both firewall units were replayed in one workload test per fault (the voter
-  and the sequencer in two as well, with the same figures and escapes), the figures
-  of all units but the voter are sample estimates, and the replay into the frame is
+- The fault simulation was not run on this commit. Its figures come from the RTL of an
+  earlier commit that carries the voter's two-rail flags and the readers' control checks
+  (design review FS-9 to FS-11) but not the exit answer gate, the sequencer's registered
+  handshakes or the compare-code timing fix, all of which change the sequencer and the
+  error unit's reaction. The compare matrix and both firewall units were replayed in one
+  workload test per fault, not the two of the default run, because two did not fit the
+  time; the voter and the sequencer were replayed in two as well, with the same figures. Four
+  escapes are left: the voter's reset input stuck active (both selection copies stay in
+  reset and agree), the platform's warm reset request stuck at the sequencer's input (both
+  table copies read it), a core's `voted` control bit stuck on its branch past the
+  sequencer's output compare, and a constant window answer bit (design review FS-8). The
+  figures of all units but the voter are sample estimates, and the replay into the frame is
   open-loop (`doc/faultsim.rst`).
-- `make synth` meets setup on this commit with 34.6 ps to spare, but the margin is thin and
-  moves with unrelated RTL changes: commits of this release ranged from -72.6 ps to
-  +34.6 ps on the same path, from a port's R valid through the cores' R handshakes into the
-  sequencer's registered controls. Registering the R handshake would close the path, but it
-  would add a cycle to a triple's exit, which is at its 8-cycle limit. The fan-out limit of
-  8 in the constraints, which the margin rests on, adds about 22,000 buffer cells.
-- Hold is not timed by synthesis. OpenSTA on the synthesized netlist, with ideal clocks and
-  no repair, shows -68.9 ps worst (zero minimum input delay into registers against the 50 ps
-  uncertainty). The unit layouts repair hold.
-- `make pnr` meets timing in five of its ten units (compare matrix, firewall region sets,
-  observer, error unit and register block). The two port kinds, the replication unit, the
-  voter with the voted path and the sequencer miss setup at WC by 256.1, 263.5, 209.7,
-  452.2 and 344.7 ps, each on a path that runs through three or more units in one cycle:
-  the sequencer's port hold bit to a core's W ready, a port response through the
-  replication unit's parity tree, the voter's busy flag, and a core's EXIT read to the
-  sequencer's window answer. In the port, voter and sequencer paths the input's budgeted
-  arrival already comes after the output's due time, so no change inside the unit can close
-  them, and registering them at the unit boundary would cost a cycle each and change
-  specified timing. This is the third layout run and the misses are of the same size as
-  before. The synchronizers, the lock pins and the gates of `pdl_frame` are not laid out
-  and there is no assembly of the units. At BC the flow's fast-corner XOR2 and XNOR2 cells
-  have an arc that static timing skips with a warning, so hold is not checked through it
-  (`doc/layout.rst`).
-- The gate-level test (`make gatesim`) runs the unrouted synthesis netlist with two pair
-  tests only, and the tests that force nets inside the units are compiled out of it.
-- A group's EXIT SUCCESS answer can still be given in the cycle a mismatch or no majority is
-  judged, and up to two cycles after it, so the members are released (or released and then
-  held) instead of entering the safe state. The directed tests `top_race_pair_leader`,
-  `top_race_pair_checker`, `top_race_no_majority_slots01` and
-  `top_race_no_majority_slots12` reproduce it at offsets -5 to -3 (pair) and -6 to -4
-  (triple) from the answer, and are listed in `dv/tests/known_issues.txt`; the error itself
-  is reported within its bound in every case. The answer is decided a cycle before it
-  reaches the core, and the reaction reaches the sequencer two cycles after the judgment, so
-  blocking every such answer needs either a later answer (a pair has the margin, a triple's
-  exit has none) or the judgment inside the answer's decision cycle, which the timing of the
-  answer path does not allow. Not fixed. The specification also reads two ways here: the
-  contention table lets the error win over an exit answer of the same cycle, while the exit
-  tail lets a member that takes its answer between judgment and reaction be released or
-  held. The tests take the first reading. In those runs the pair leader's latency target
-  also reads 5 or 6 cycles, a knock-on of the released leader.
-- A core whose EXIT waits at its port when its group dissolves was tested on five routes
-  (`top_dissolve_*`: mismatch and exit timer of a pair with the EXIT pending or answered
-  BUSY, isolation of a waiting triple member and owner) with no effect at the ports. Not
-  tried: a new group in group 1, the waiting core rejoining as a triple member, and a core
-  released in the open window then rejoining.
+- The setup margin of `make synth` is thin (+38.0 ps on this commit) and moves with
+  unrelated RTL changes (from -20.3 to +36.6 ps between equivalent states of the sequencer's registered handshakes, and
+  +9.8 ps before them). The fan-out limit of 8 in the constraints, which the margin rests
+  on, is still in place. Synthesis does not time hold; OpenSTA on the synthesized netlist
+  with ideal clocks shows -8.9 ps, reported only, and the layout repairs hold and meets it.
+- The sequencer registers the cores' EXIT and R handshakes and applies them in the next
+  cycle, but the voted path's busy flag and the port status still enter its next state
+  unregistered (both are formed from flops in their units), and a core's EXIT read still
+  reaches the window answer in the same cycle. The layout meets timing with them.
+- The layout takes the 30 percent budget that the specification gives the pass-through
+  paths for every synchronous port, because it gives no other figure, and the minimum
+  delays come from the kit's flip-flop timing. Ports are timed from the clock pin of one
+  leaf register, whose name comes from synthesis; `syn/pnr/results.py` refuses a run in
+  which that pin is missing. At BC static timing skips one XOR2 and XNOR2 arc group with a
+  warning; a one-off check showed that group equal to a characterised one, but the flow
+  does not check it. `make gatesim` runs the netlist of `make synth`, not the laid-out one.
+  The requirements allow a block of more than 40,000 cells to be laid out at reduced size
+  or unit by unit; the frame is laid out whole instead.
 - The triple's exit is measured at exactly its 8-cycle limit, with no margin.
+- Around the exit answer: an outvoted member can take the SUCCESS beat (RDATA 0) before its
+  isolation holds it in warm reset, although it is never released. The answer hold of the
+  error unit clears only when the reaction lands in the group table, so a fault that made
+  the two disagree would stall the group's window reads until the exit timer, and only in
+  EXIT. The answer hold is formed once, in the error unit, which the fault simulation does
+  not count, so a hold stuck at 0 would let a member take SUCCESS after a judged error,
+  although the error is still reported within its bound. After a BUSY answer has left, the group reads LOCKED for one cycle even when a retry
+  has arrived, and that cycle may restart the heartbeat. The exit race sweep runs with
+  RREADY always high. `top_dissolve_open_window` needs the design to release the checker at
+  offset -2, where the specification also allows holding it. The group warm reset test
+  accepts the members' reset anywhere from 2 to 6 cycles after the sampling edge, because
+  the specification gives no exact cycle.
 - The sequencer's second copy is the same next-state module with complement storage, so a
   design error common to both copies is not caught by the copy check.
 - About 250 sequencer output bits are constants in the unit's netlist (the unused data bits
   of the window answers). A stuck buffer on one of them changes a read, and no compare
-  inside the sequencer sees it (design review FS-8). The constant STATUS bits are now
-  checked by the ports' control parity. The window answers, the core controls, the compare
-  enables and the status the other units read are checked only by the output compare inside
-  the sequencer, ahead of the branch to their readers, so a fault on that branch shows only
-  through its effect.
-  The window-request parity is formed from the port's output net, so a stuck request bit
-  inside the port before that net is not caught. The lock rails and the error flags are not
-  in the sequencer's output compare (the rails are checked as a complementary pair).
+  inside the sequencer sees it (design review FS-8). The window answers, the core controls,
+  the compare enables and the status the other units read are checked only by the output
+  compare inside the sequencer, ahead of the branch to their readers. The window-request
+  parity is formed from the port's output net, so a stuck request bit inside the port
+  before that net is not caught. The lock rails and the error flags are not in the
+  sequencer's output compare (the rails are checked as a complementary pair).
 - A compare-entry enable stuck at 1 on an entry not in use is silent, because the entry then
   compares its first core with itself. An enable stuck at 0 on a pair's entry is caught only
   by the idle-entry check, as ERR_CMP_SELFTEST one cycle after the pair bound and with no
-  safe state. A parity fault of the deskewed bundle of an unused entry's first core shows as
-  ERR_CMP_SELFTEST, naming the comparator. The idle-entry property is proved only to depth 8
-  (`detect.idle`, `make formal`); its induction did not finish.
+  safe state. The registered code of a pair's entry feeds only the voter, so forcing it to
+  00 or 11 in a pair raises no error and has no effect at the ports. The idle-entry
+  property is proved only to depth 8 (`detect.idle`, `make formal`); its induction did not
+  finish.
 - Inputs that both control copies of a firewall stage share (its output ready, input valid,
   flush and reset) are caught only by the port's count of AWs in the stage, so an output
   ready stuck low with AWs queued is flagged only after duplicate AWs have left. A parity
@@ -174,46 +165,26 @@ Each line is a test, target or feature that is not met or not built, with its re
   decided just before the error can still leave during it.
 - Parity, buffer index, rail, firewall and control-copy errors cannot be caused from the
   pins. The top-level tests raise them by forcing one internal net (`dv/tb/pdl_fault_paths.svh`)
-  with the bound checkers turned off for that window. For delay-line parity, rail and the
-  voted buffer's index the forced net is the detector's output, so the detectors themselves
-  are exercised only in the unit testbenches. The reset and release timers cannot expire
-  from the pins, and their tests force the observer's expiry pulse.
-- Under Verilator, which `make coverage` uses, the 14 random runs (all `top_random_*`
-  seeds but seed 1 of `top_random_regroup`) fail, while all pass in the simulator, so
-  `make coverage` counts only the 137 passing runs and prints the ones it leaves out. The
-  causes found so far are in the testbench and are listed in the next item; a third
-  difference, somewhere in the first 120 cycles of the core, memory or reset models, is
-  not yet found.
-- The testbench sets no time unit, so the simulator runs it in whole nanoseconds: the
-  1.666 ns clock runs at 2 ns, and the 0.2 ns offsets of the reset, interrupt and trigger
-  edges fall on clock edges, where Verilator places them inside the cycle. `randomize()` and
-  `$urandom` draw different numbers in the two simulators, and the interrupt model reseeds
-  its generator at time 0 after the test has seeded it, so in the simulator every seed
-  draws the same interrupt stream. A trial with a picosecond precision and draws from the
-  testbench's own generator made two random runs fail in the simulator. One was the port
-  checker reading the active set after a copy, now fixed. The other is the open case below.
-  The trial is not part of this commit.
-- The specification does not say whether the platform warm reset request of a port owner
-  that has been isolated out of its triple starts a group warm reset. The design ignores it
-  (the owner is no longer a member), so nothing from the platform can warm-reset such a
-  degraded triple, while the reference model expects the group warm reset.
-- Three cases are open in the specification, found by the protocol models and not
-  simulated: a full triple in its exit tail whose last unreleased member is outvoted after
-  the other two left (the models isolate it and dissolve the group), an EXIT retry in the
-  cycle after a BUSY answer's handshake (the wording of the arrival clear would drop it, the
-  design counts it), and a comparator self-test started in the cycle a degraded triple's
-  held compare entry is still in use (accepted by the refusal rules).
-- The random test keeps some races apart (self-test writes against join requests, triggers
-  against exits and warm resets, SAFE_RELEASE against a forming group) and does not draw
-  halt requests, WIN_BASE moves, illegal window bursts, `rst_ni` in mid-run or platform
-  software interrupts.
-- Five cover-point bins of the test plan are not hit, each listed with its reason in
-  `dv/coverage_holes.txt`: a safety-region AW handshake in the dissolve cycle (the AW is
-  presented then, as `top_fw_dissolve_write` checks, but accepted later), a stray EXIT in a
-  triple, an invalid compare code, and the triples {0,1,3} and {0,2,3}. Line coverage
-  counts procedural code only.
-- `make lint` checks the top-level testbench with whole rules waived (`dv/lint_tb.vlt`); the
-  unit testbenches are not linted.
+  with the bound checkers turned off for that window. The delay-line parity, rail and voted
+  buffer index detectors are driven from their inputs (`top_fault_*_input`), but a free
+  core's reaction to delay-line parity and rail errors is tested only by forcing the
+  detector's output. The reset and release timers cannot expire from the pins, and their
+  tests force the observer's expiry pulse.
+- The random test (`top_random_*`) still keeps some races apart: self-test writes against
+  join requests, SAFE_RELEASE against a forming group, triggers against exits, warm resets
+  and a pending REQUEST, and joins against the possible end of a comparator self-test. It
+  does not draw the warm reset of an owner isolated out of its triple, holds `rst_ni` for
+  at least two edges, and resets the interconnect model with `rst_ni`. The seeds of
+  `top_random_fw_copy`, `_fw_stage`, `_no_majority_core` and `_exit_error` were chosen for
+  an earlier random stream and are now plain extra seeds. The unit testbenches still draw
+  with `$urandom` and run in the simulator only.
+- The specification does not say in which cycle SAFE_RELEASE ends a group, so a pending
+  firewall copy may land a cycle later than a reader expects; the reference model accepts
+  either cycle.
+- The protocol models leave out the stray window access in the triple parts and platform
+  warm resets in the self-test parts, take one event per cycle (so a warm reset request
+  never meets a SUCCESS handover in one cycle), and do not model the request hold between
+  a SUCCESS code and its beat. The pair part runs 227 s against its 300 s limit.
 - The lock proofs read the sequencer's status output (membership, group state and port),
   so they take that status as correct. An isolation request that the error unit should not
   have made still counts for the unlock rule, and EXIT reads count from the moment a port
@@ -224,11 +195,17 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ## Release 1.0
 
-Release 1.0 is not claimed. `.ci/run` passes on this commit, but these release conditions
-are not met: `make pnr` misses setup in five units, an EXIT answer can still be given
-after a mismatch is judged (the four race tests listed as known failures), and the random
-runs fail under Verilator. The version register
-reads 0x0001_0000 and agrees with the register header and the specification.
+Release 1.0 is not claimed. The RTL carries every feature of the frame that the
+requirements list, each run at the top level, and the known issues hold no data
+corruption, no hang in operation without a fault, and no case in which a judged error lets
+a group be released instead of reaching its reaction. `.ci/run`, `make synth`, `make pnr`,
+`make gatesim`, `make formal`, `make model` and `make mutants-equiv` ran on the RTL of this
+commit (`make synth`, `make pnr` and `make gatesim` on a commit with the same RTL and, for `make gatesim`, the same testbench; `make formal` as its CI tasks in `.ci/run` and the bounded idle-entry task on its own). One release condition is not met: `make faultsim` ran on an earlier
+commit, before the exit answer gate, the sequencer's registered handshakes and the
+compare-code timing fix, and the compare matrix and both firewall units were replayed in
+one workload test per fault only. The checkpoint-and-rollback unit and the cluster cache
+are later units, not part of this frame. The version register reads 0x0001_0000 and agrees
+with the register header and the specification.
 
 ## Repository
 
@@ -239,7 +216,7 @@ reads 0x0001_0000 and agrees with the register header and the specification.
 | `doc/` | specification, design-review record, test plan, layout flow and fault simulation |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the join and leave protocol (Rumur) |
-| `syn/` | timing constraints of the frame, the setup check of `make synth`, its hold report, and the unit layout flow in `syn/pnr/` |
+| `syn/` | timing constraints of the frame, the setup check of `make synth`, its hold report, and the flat layout flow in `syn/pnr/` |
 | `sw/include/` | register header |
 | `tools/` | the team's simulation, synthesis and equivalence tool wrappers (see `tools/README.rst`) |
 
@@ -253,7 +230,7 @@ runs the planted faults of `dv/mutants/mutants.tsv`, `make coverage` measures li
 and cover-point coverage with Verilator, and `make formal-ci` runs the proofs that fit CI's
 budget. CI runs these six through `.ci/run`. Outside CI: `make synth`, `make model`,
 `make formal` (all proofs, adding the bounded idle-entry proof to the CI set), `make
-mutants-equiv`, `make pnr` (the unit layouts, about half an hour on two cores), `make
-gatesim` and `make faultsim` (about 20 minutes with `FAULTSIM_JOBS=6`). The simulator, synthesis,
+mutants-equiv`, `make pnr` (the flat layout of the frame, about ten minutes), `make
+gatesim` and `make faultsim` (over an hour with `FAULTSIM_JOBS=4` at the sizes above). The simulator, synthesis,
 layout and equivalence tools are called only through `tools/`, whose README gives their
 versions and which step each one runs.
