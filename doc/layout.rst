@@ -28,7 +28,7 @@ Clock and ports
 ===============
 
 The clock is 1,667 ps, with 50 ps of uncertainty for setup and 20 ps for hold. Until CTS
-it is ideal with 340 ps of latency, about what the tree of 18,849 registers takes at WC
+it is ideal with 340 ps of latency, about what the tree of some 19,000 registers takes at WC
 after placement. The routed tree reaches the registers after about 250 ps at WC and 150 ps
 at BC.
 
@@ -110,8 +110,8 @@ are design rules for buffering, not exceptions.
 Results
 =======
 
-Results of ``make pnr NUM_CORES=4`` on this commit (area in square micrometres, slack in
-ps, time in minutes on a shared 8-core machine):
+Results of ``make pnr NUM_CORES=2`` on the RTL of this commit (area in square micrometres,
+slack in ps, time in minutes on a shared 8-core machine):
 
 .. list-table:: Results of make pnr
    :header-rows: 1
@@ -119,27 +119,25 @@ ps, time in minutes on a shared 8-core machine):
    * - figure
      - value
    * - cells (logic, clock tree and repair buffers, ties; no taps or fillers)
-     - 144,748
+     - 146,482
    * - area
-     - 18,942
+     - 19,200.6
    * - utilisation
-     - 49.5 percent of a 38,276 square-micrometre core
+     - 50.0 percent
    * - setup slack WC / BC
-     - +57.0 / +330.7 (no negative slack at either corner)
+     - +40.2 / +332.2 (no negative slack at either corner)
    * - hold slack WC / BC
-     - +15.1 / +9.4
+     - +19.2 / +9.6
    * - router violations
      - 0
    * - routed nets
-     - 145,566 of 145,566
+     - 148,008 of 148,008
    * - routed netlist equal to the RTL
      - proved
    * - time (synthesis, layout, equivalence)
-     - 1.8, 13.2 and 3.5
+     - 0.5, 7.9 and 1.0
 
-Synthesis gives 125,579 cells, 18,849 of them registers. Placement adds ties and repair
-buffers, CTS 3,443 clock buffers, and hold repair 1,037 buffers. The worst paths at each
-corner are:
+The worst paths at each corner are:
 
 .. list-table:: Worst paths of make pnr
    :header-rows: 1
@@ -150,30 +148,31 @@ corner are:
      - to
      - slack (ps)
    * - setup WC
-     - ``core_frame_req_i[657]``
-     - ``frame_core_rsp_o[597]``
-     - 57.0
+     - ``u_sequencer.u_copy_b/stored_rfire_q[2]``
+     - ``frame_core_rsp_o[296]``
+     - 40.2
    * - hold WC
-     - ``plat_frame_reset_req_i[0]``
-     - ``plat_seq_reset_req_q[0]``
-     - 15.1
+     - ``apb_frame_req_i[10]``
+     - ``u_regs.restore_hi_q[3]``
+     - 19.2
    * - setup BC
-     - ``core_frame_req_i[266]``
-     - ``frame_core_rsp_o[298]``
-     - 330.7
+     - ``core_frame_req_i[656]``
+     - ``frame_core_rsp_o[447]``
+     - 332.2
    * - hold BC
-     - ``u_deskew.delay1_q[80]``
-     - ``u_deskew.delay2_q[80]``
-     - 9.4
+     - ``u_vote_path.slot_payload_s3_q[54]``
+     - ``u_vote_path.slot_payload_s4_q[54]``
+     - 9.6
 
-The worst setup path is a core request answered in the same cycle, which has 667 ps of
-the period between the two 30 percent budgets. The paths that missed in the earlier
-unit-by-unit layout meet once the frame is laid out whole. Read from the routed frame at
-WC, the sequencer's control copy to a core's AXI answer has 81.6 ps of setup slack, a port
-response through the replication unit into the error unit 175.5 ps, and the voted path
-into the sequencer 280.2 ps. These were found by the cell names of each unit, which the
-flat netlist keeps for most cells but not all. A core's EXIT read into the window answer
-could not be picked out that way and is covered only by the frame's worst slack.
+The worst setup path at WC runs from the sequencer's registered R handshakes through the
+patched controls to a core's AXI answer. The paths that missed in the earlier unit-by-unit
+layout meet once the frame is laid out whole. In an earlier run of this flow, before the
+sequencer registered the handshakes, the sequencer's control copy to a core's AXI answer
+had 81.6 ps of setup slack at WC, a port response through the replication unit into the
+error unit 175.5 ps, and the voted path into the sequencer 280.2 ps. These were found by
+the cell names of each unit, which the flat netlist keeps for most cells but not all. A
+core's EXIT read into the window answer could not be picked out that way and is covered
+only by the frame's worst slack.
 
 ``syn/pnr/results.py`` reads the summary, the final constraints, the router's log and its
 violation report, the worst-path reports of both corners, the equivalence result and the
