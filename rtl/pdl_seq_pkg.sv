@@ -420,15 +420,13 @@ package pdl_seq_pkg;
   // whole table after them. The result equals seq_decode of the full state in every state
   // with disjoint groups.
   function automatic seq_ctrl_t seq_patch(seq_ctrl_t early_ctrl, seq_state_t early,
-                                          carried_t early_carried, seq_late_t late,
-                                          logic vote_busy = 1'b0);
+                                          carried_t early_carried, seq_late_t late);
     seq_ctrl_t ctrl;
     logic frame_busy;
     core_mask_t carried;
     logic [NUM_CORES-1:0] carried_group;
     core_mask_t leaving;
     core_mask_t freed;
-    logic [NUM_GROUPS-1:0] granted;
 
     ctrl = early_ctrl;
     frame_busy = early.frame_step != FRAME_STEP_DONE;
@@ -438,7 +436,6 @@ package pdl_seq_pkg;
     leaving = '0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       leaving = leaving | late.leaving[g];
-      granted[g] = late.granted[g] && !(vote_busy && early.table_q.group[g].size == 2'd3);
     end
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
       freed[p] = leaving[p] || (carried[p] && late.dissolving[carried_group[p]]);
@@ -473,7 +470,7 @@ package pdl_seq_pkg;
         ctrl.status[p].size = '0;
         ctrl.status[p].group_id = 1'b0;
         ctrl.status[p].slot = '0;
-      end else if (carried[p] && granted[carried_group[p]]) begin
+      end else if (carried[p] && late.granted[carried_group[p]]) begin
         ctrl.port[p].hold = 1'b1;
       end
     end
@@ -486,7 +483,7 @@ package pdl_seq_pkg;
         if (late.dissolving[g]) begin
           ctrl.vote = '0;
         end else begin
-          if (granted[g]) begin
+          if (late.granted[g]) begin
             ctrl.vote.hold_write = 1'b1;
             ctrl.vote.hold_read  = 1'b1;
           end
