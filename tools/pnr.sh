@@ -24,7 +24,7 @@ if [[ " $steps " == *" synth "* ]]; then
   mkdir -p "$synth"
   start=$(date +%s)
   gatesyn --run-record "$synth/run.json" --top "$top" "${lib_words[@]}" \
-    --sdc syn/pdl_frame.sdc --threads "${NUM_CORES:-4}" --same-polarity \
+    --sdc syn/pdl_frame.sdc --threads "${PNR_THREADS:-4}" --same-polarity \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
     --stages "$synth/stages" --stat "$synth/cells.rpt" -o "$synth/$top.v" \
     -f rtl/pdl_frame.f >"$synth/synth.log" 2>&1 || { tail -20 "$synth/synth.log"; exit 1; }
@@ -41,7 +41,7 @@ if [[ " $steps " == *" layout "* ]]; then
   start=$(date +%s)
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     SYNTH_NETLIST_FILES="$synth/$top.v" WORK_HOME="$flow" \
-    NUM_CORES="${NUM_CORES:-4}" OPENROAD_EXE="$(command -v laypnr)" PNR_ALIGN_VIRTUAL_CLOCKS=1 finish \
+    NUM_CORES="${PNR_THREADS:-4}" OPENROAD_EXE="$(command -v laypnr)" PNR_ALIGN_VIRTUAL_CLOCKS=1 finish \
     >"$flow/flow.log" 2>&1 || { tail -30 "$flow/flow.log"; exit 1; }
   echo "layout_seconds $(($(date +%s) - start))" >"$flow/time.txt"
 fi
