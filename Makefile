@@ -86,7 +86,10 @@ synth:
 	python3 syn/check_timing.py $(BUILD)/synth/timing_summary.txt \
 	  --report $(BUILD)/synth/timing_max.rpt --hold $(BUILD)/synth/hold_summary.txt
 
-# Flat layout of the frame at both corners, its equivalence proof, then the results
+# Flat layout of the frame at both corners, its equivalence proof, then the results.
+# PNR_THREADS is the number of threads that synthesis and the layout steps use.
+export PNR_THREADS ?= 4
+
 pnr:
 	status=0; \
 	$(PNR_CMD) $(BUILD)/pnr || status=1; \

@@ -110,7 +110,7 @@ are design rules for buffering, not exceptions.
 Results
 =======
 
-Results of ``make pnr NUM_CORES=2`` on the RTL of this commit (area in square micrometres,
+Results of ``make pnr PNR_THREADS=2`` on the RTL of this commit (area in square micrometres,
 slack in ps, time in minutes on a shared 8-core machine):
 
 .. list-table:: Results of make pnr

@@ -85,7 +85,7 @@ README.
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +38.0 ps worst setup slack, 0 ps total negative slack; 128,118 cells (18,996 registers), area 17,303; hold -8.9 ps before repair, reported only (see known issues) | `make synth` |
-| flat layout of the frame at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | met: 146,482 cells, area 19,200.6 um2 at 50.0 percent utilisation; setup +40.2 ps (WC) and +332.2 ps (BC), hold +19.2 ps (WC) and +9.6 ps (BC), total negative slack 0 at both; 0 router violations; 148,008 of 148,008 nets routed; synthesis 0.5, layout 7.9 and equivalence 1.0 minutes with `NUM_CORES=2` | `make pnr` |
+| flat layout of the frame at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | met: 146,482 cells, area 19,200.6 um2 at 50.0 percent utilisation; setup +40.2 ps (WC) and +332.2 ps (BC), hold +19.2 ps (WC) and +9.6 ps (BC), total negative slack 0 at both; 0 router violations; 148,008 of 148,008 nets routed; synthesis 0.5, layout 7.9 and equivalence 1.0 minutes with `PNR_THREADS=2` | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized frame netlist from unknown values, a pair and a triple test | pass, every control output known from the first edge after reset | 6 of 6 runs pass (`top_pair_traffic` seeds 1 and 2, `top_triple_join` seeds 1 to 4), known-output check in every run | `make gatesim` |
 | activated stuck-at faults detected in time or without effect | 99 percent per unit | met on an earlier commit (see known issues): compare matrix 100 (95 percent interval 99.2 to 100), voter 99.9 (all 1,339 activated faults), sequencer 99.4 (98.3 to 99.8), firewall region sets 100 (99.2 to 100), firewall stages 100 (99.2 to 100), all five pooled 99.9 percent; samples of 500 activated faults per other unit, one workload test per fault, and the voter and sequencer again in two tests per fault with the same figures | `make faultsim FAULTSIM_JOBS=4 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=4095,compare_matrix=500,sequencer=500,firewall=500,fw_stage=500"` and `FAULTSIM_ARGS="--units voter,sequencer --replay-limit voter=4095,sequencer=500"` |
