@@ -18,8 +18,8 @@ idle: depth 8
 smtbmc bitwuzla
 
 [script]
-idle: read_slang -DFORMAL -DDETECT_IDLE pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_comparator.sv pdl_compare_matrix.sv pdl_deskew.sv pdl_error_pin_true.sv pdl_error_pin_comp.sv pdl_error_first.sv pdl_error_react.sv pdl_error_cst.sv pdl_error.sv pdl_detect_props.sv pdl_detect_harness.sv --top pdl_detect_harness
-~idle: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_comparator.sv pdl_compare_matrix.sv pdl_deskew.sv pdl_error_pin_true.sv pdl_error_pin_comp.sv pdl_error_first.sv pdl_error_react.sv pdl_error_cst.sv pdl_error.sv pdl_detect_props.sv pdl_detect_harness.sv --top pdl_detect_harness
+idle: read_slang -DFORMAL -DDETECT_IDLE pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_comparator.sv pdl_compare_matrix.sv pdl_deskew.sv pdl_error_pin_true.sv pdl_error_pin_comp.sv pdl_error_first.sv pdl_error_react.sv pdl_error_gate_comp.sv pdl_error_gate.sv pdl_error_cst.sv pdl_error.sv pdl_detect_props.sv pdl_detect_harness.sv --top pdl_detect_harness
+~idle: read_slang -DFORMAL pdl_pkg.sv pdl_two_rail_cell.sv pdl_two_rail_tree.sv pdl_comparator.sv pdl_compare_matrix.sv pdl_deskew.sv pdl_error_pin_true.sv pdl_error_pin_comp.sv pdl_error_first.sv pdl_error_react.sv pdl_error_gate_comp.sv pdl_error_gate.sv pdl_error_cst.sv pdl_error.sv pdl_detect_props.sv pdl_detect_harness.sv --top pdl_detect_harness
 prep -top pdl_detect_harness
 
 [files]
@@ -33,6 +33,8 @@ prep -top pdl_detect_harness
 ../rtl/pdl_error_pin_comp.sv
 ../rtl/pdl_error_first.sv
 ../rtl/pdl_error_react.sv
+../rtl/pdl_error_gate_comp.sv
+../rtl/pdl_error_gate.sv
 ../rtl/pdl_error_cst.sv
 ../rtl/pdl_error.sv
 pdl_detect_props.sv

@@ -53,6 +53,7 @@ module pdl_lock_harness
       .seq_port_lock_o     (lock_o),
       .seq_port_status_o   (),
       .seq_stat_o          (stat_o),
+      .seq_err_table_n_o   (),
       .seq_err_o           ()
   );
 

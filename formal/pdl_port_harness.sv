@@ -51,6 +51,7 @@ module pdl_port_harness
       .seq_port_win_i      (seq_win_i),
       .err_port_win_i      (err_win_i),
       .err_port_hold_i     (hold_i),
+      .err_port_hold_n_i   (~hold_i),
       .port_ctrl_stat_o    (stat_o),
       .port_err_parity_o   (),
       .port_err_fw_copy_o  (),

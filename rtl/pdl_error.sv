@@ -25,6 +25,7 @@ module pdl_error
     input  core_mask_t                         voter_err_live_i,
     input  voter_rail_t                        voter_err_n_i,
     input  seq_stat_t                          seq_err_stat_i,
+    input  group_table_t                       seq_err_table_n_i,
     // Shared structs: we read the self-test settings and our own commands only
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                               regs_err_cfg_i,
@@ -33,6 +34,7 @@ module pdl_error
     input  win_req_t    [  NUM_CORES-1:0]      port_err_win_i,
     output win_rsp_t    [  NUM_CORES-1:0]      err_port_win_o,
     output core_mask_t                         err_port_hold_o,
+    output core_mask_t                         err_port_hold_n_o,
     output err_seq_t                           err_seq_o,
     output logic                               err_cmp_test_active_o,
     output logic        [            2:0]      err_cmp_test_entry_o,
@@ -455,66 +457,29 @@ module pdl_error
   );
 
   // Answer gate
-  // A second reaction judges the flags of this cycle as the pins will show them, so an error
-  // judged in the cycle a group's EXIT answer would leave still holds the answer back. We keep
-  // each request until the group's reaction shows in the table. A safe request holds the
-  // group's local read answer at its port. An isolation keeps the member from being released
-  // by the exit, from the next cycle on, and a port owner already in the judgment cycle,
-  // because the owner takes the answer first.
-  logic [NUM_GROUPS-1:0] gate_safe;
-  core_mask_t gate_isolate;
-  logic [NUM_GROUPS-1:0] gate_safe_q;
-  core_mask_t gate_isolate_q;
-  core_mask_t gate_owner;
-  core_mask_t core_kept;
   core_mask_t core_hold;
 
-  pdl_error_react u_react_now (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flags_i       (flags_q | fast_flags),
-      .cmp_mismatch_i(cmp_mismatch & ~cmp_voted),
-      .cmp_code_i    (cmp_code),
-      .table_i       (seq_err_stat_i.table_q),
-      // verilator lint_off PINCONNECTEMPTY
-      .safe_o        (),
-      .isolate_o     (),
-      // verilator lint_on PINCONNECTEMPTY
-      .safe_now_o    (gate_safe),
-      .isolate_now_o (gate_isolate)
+  (* keep_hierarchy = "yes" *)
+  pdl_error_gate #(
+      .NUM_INPUTS(NUM_INPUTS)
+  ) u_gate (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flags_i        (flags_q | fast_flags),
+      .cmp_mismatch_i (cmp_mismatch & ~cmp_voted),
+      .cmp_code_i     (cmp_code),
+      .table_i        (seq_err_stat_i.table_q),
+      .unit_flags_i   (unit_flags),
+      .outvote_n_i    (voter_err_n_i.outvote),
+      .no_majority_n_i(voter_err_n_i.no_majority),
+      .cmp_pair_i     (cmp_err_pair_i),
+      .cmp_enable_i   (cmp_err_enable_i),
+      .cmp_expect_i   (cmp_err_expect_i),
+      .table_n_i      (seq_err_table_n_i),
+      .hold_o         (err_port_hold_o),
+      .hold_n_o       (err_port_hold_n_o),
+      .core_hold_o    (core_hold)
   );
-
-  always_comb begin
-    err_port_hold_o = '0;
-    gate_owner = '0;
-    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-      core_idx_t port;
-      port = seq_err_stat_i.table_q.group[group].port;
-      if (seq_err_stat_i.table_q.group[group].state != GROUP_NONE) begin
-        if (gate_safe[group] || gate_safe_q[group]) err_port_hold_o[port] = 1'b1;
-        gate_owner[port] = 1'b1;
-      end
-    end
-    for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      core_kept[core] = seq_err_stat_i.table_q.core[core].member ||
-          seq_err_stat_i.table_q.core[core].isolated;
-    end
-    core_hold = core_kept & (gate_isolate_q | (gate_isolate & gate_owner));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gate_safe_q <= '0;
-      gate_isolate_q <= '0;
-    end else begin
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        gate_safe_q[group] <= (gate_safe[group] || gate_safe_q[group]) &&
-            seq_err_stat_i.table_q.group[group].state != GROUP_NONE &&
-            seq_err_stat_i.table_q.group[group].state != GROUP_SAFE;
-      end
-      gate_isolate_q <= core_kept & (gate_isolate_q | gate_isolate);
-    end
-  end
 
   assign err_seq_o = '{
           safe: react_safe,

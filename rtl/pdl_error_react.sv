@@ -17,16 +17,6 @@ module pdl_error_react
     output core_mask_t                    isolate_now_o
 );
 
-  // Member-level sources, the ones that can isolate one member of a full triple
-  localparam logic [NUM_ERR_SRC-1:0] MEMBER_SOURCES = (NUM_ERR_SRC'(1) << ERR_PAR_DELAY)
-      | (NUM_ERR_SRC'(1) << ERR_PAR_BUFFER) | (NUM_ERR_SRC'(1) << ERR_BUF_INDEX)
-      | (NUM_ERR_SRC'(1) << ERR_RAIL) | (NUM_ERR_SRC'(1) << ERR_OUTVOTE);
-
-  // Group-level sources that always end in the safe state
-  localparam logic [NUM_ERR_SRC-1:0] GROUP_SOURCES = (NUM_ERR_SRC'(1) << ERR_TIMER_RESET)
-      | (NUM_ERR_SRC'(1) << ERR_TIMER_RELEASE) | (NUM_ERR_SRC'(1) << ERR_TIMER_EXIT)
-      | (NUM_ERR_SRC'(1) << ERR_TIMER_QUIESCE) | (NUM_ERR_SRC'(1) << ERR_NO_MAJORITY);
-
   function automatic logic [1:0] count_cores(core_mask_t mask);
     logic [1:0] count;
     count = '0;
@@ -46,8 +36,8 @@ module pdl_error_react
     member_named = '0;
     group_named  = '0;
     for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
-      if (MEMBER_SOURCES[source]) member_named = member_named | flags_i[source];
-      if (GROUP_SOURCES[source]) group_named = group_named | flags_i[source];
+      if (ERR_MEMBER_MASK[source]) member_named = member_named | flags_i[source];
+      if (ERR_GROUP_MASK[source]) group_named = group_named | flags_i[source];
     end
     port_named = flags_i[ERR_PAR_PORT];
     copy_error = |flags_i[ERR_CTRL_COPY];

@@ -100,6 +100,7 @@ module pdl_frame
   cfg_t regs_cfg;
   cmd_t regs_cmd;
   seq_stat_t seq_stat;
+  group_table_t seq_err_table_n;
   err_stat_t err_stat;
   fw_stat_t fw_stat;
 
@@ -132,6 +133,7 @@ module pdl_frame
 
   win_rsp_t [NUM_CORES-1:0] err_port_win;
   core_mask_t err_port_hold;
+  core_mask_t err_port_hold_n;
   err_seq_t err_seq;
   logic err_cmp_test_active;
   logic [2:0] err_cmp_test_entry;
@@ -249,6 +251,7 @@ module pdl_frame
         .seq_port_win_i      (seq_port_win[port]),
         .err_port_win_i      (err_port_win[port]),
         .err_port_hold_i     (err_port_hold[port]),
+        .err_port_hold_n_i   (err_port_hold_n[port]),
         .port_ctrl_stat_o    (port_ctrl_stat[port]),
         .port_err_parity_o   (port_err_parity[port]),
         .port_err_fw_copy_o  (port_err_fw_copy[port]),
@@ -371,6 +374,7 @@ module pdl_frame
       .seq_port_lock_o     (seq_port_lock),
       .seq_port_status_o   (seq_port_status),
       .seq_stat_o          (seq_stat),
+      .seq_err_table_n_o   (seq_err_table_n),
       .seq_err_o           (seq_err)
   );
 
@@ -424,11 +428,13 @@ module pdl_frame
       .voter_err_live_i      (voter_err_live),
       .voter_err_n_i         (voter_err_n),
       .seq_err_stat_i        (seq_stat),
+      .seq_err_table_n_i     (seq_err_table_n),
       .regs_err_cfg_i        (regs_cfg),
       .regs_err_cmd_i        (regs_cmd),
       .port_err_win_i        (port_ctrl_win),
       .err_port_win_o        (err_port_win),
       .err_port_hold_o       (err_port_hold),
+      .err_port_hold_n_o     (err_port_hold_n),
       .err_seq_o             (err_seq),
       .err_cmp_test_active_o (err_cmp_test_active),
       .err_cmp_test_entry_o  (err_cmp_test_entry),

@@ -422,6 +422,16 @@ package pdl_pkg;
       (1 << ERR_TIMER_RESET) | (1 << ERR_TIMER_RELEASE) | (1 << ERR_TIMER_EXIT) |
       (1 << ERR_TIMER_QUIESCE) | (1 << ERR_HEARTBEAT) | (1 << ERR_JOIN_ABANDON));
 
+  // Member-level sources, the ones that can isolate one member of a full triple
+  localparam logic [NUM_ERR_SRC-1:0] ERR_MEMBER_MASK = NUM_ERR_SRC'(
+      (1 << ERR_PAR_DELAY) | (1 << ERR_PAR_BUFFER) | (1 << ERR_BUF_INDEX) | (1 << ERR_RAIL) |
+      (1 << ERR_OUTVOTE));
+
+  // Group-level sources that always end in the safe state
+  localparam logic [NUM_ERR_SRC-1:0] ERR_GROUP_MASK = NUM_ERR_SRC'(
+      (1 << ERR_TIMER_RESET) | (1 << ERR_TIMER_RELEASE) | (1 << ERR_TIMER_EXIT) |
+      (1 << ERR_TIMER_QUIESCE) | (1 << ERR_NO_MAJORITY));
+
   localparam int unsigned STAMP_W = 48;
 
   // Voter flags in complement form, formed from the complement selection copy

@@ -32,6 +32,7 @@ module pdl_port
     input  win_rsp_t          seq_port_win_i,
     input  win_rsp_t          err_port_win_i,
     input  logic              err_port_hold_i,
+    input  logic              err_port_hold_n_i,
     output port_stat_t        port_ctrl_stat_o,
     output logic              port_err_parity_o,
     output logic              port_err_fw_copy_o,
@@ -407,12 +408,13 @@ module pdl_port
 
   // A group's local read answer is not presented while an error of the group is judged and
   // not yet taken up by its reaction, so that the error wins over an EXIT answer of the same
-  // cycle. A beat already presented stays until it is taken, as AXI asks.
+  // cycle. A beat already presented stays until it is taken, as AXI asks. The hold comes in
+  // two rails from two forms of the gate, and either one holds the answer.
   logic answer_shown_q;
   logic answer_held;
 
-  assign answer_held = err_port_hold_i && (seq_port_ctrl_i.mode == PORT_PAIR || voted) &&
-      !answer_shown_q;
+  assign answer_held = (err_port_hold_i || !err_port_hold_n_i) &&
+      (seq_port_ctrl_i.mode == PORT_PAIR || voted) && !answer_shown_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -636,19 +638,23 @@ module pdl_port
   assign port_err_parity_o = parity_error_q;
 
   // Sequencer controls and STATUS word against the parity formed from its copy B. The
-  // sequencer's own output compare reads these nets ahead of their branch to us.
+  // sequencer's own output compare reads these nets ahead of their branch to us. The answer
+  // hold rails must be complementary in every cycle.
   logic ctrl_parity_error_q;
+  logic hold_rail_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_parity_error_q <= 1'b0;
+      hold_rail_error_q <= 1'b0;
     end else begin
       ctrl_parity_error_q <= port_ctrl_parity(seq_port_ctrl_i, seq_port_status_i) !=
           seq_port_ctrl_par_i;
+      hold_rail_error_q <= err_port_hold_i == err_port_hold_n_i;
     end
   end
 
-  assign port_err_ctrl_copy_o = ctrl_parity_error_q;
+  assign port_err_ctrl_copy_o = ctrl_parity_error_q || hold_rail_error_q;
 
   // Status
   assign stalled = ar_copy_valid_q || aw_copy_valid_q || w_copy_valid_q;

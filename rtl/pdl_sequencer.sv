@@ -38,6 +38,7 @@ module pdl_sequencer
     output logic        [NUM_CORES-1:0][1:0] seq_port_lock_o,
     output win_status_t [NUM_CORES-1:0]      seq_port_status_o,
     output seq_stat_t                        seq_stat_o,
+    output group_table_t                     seq_err_table_n_o,
     output err_flags_t                       seq_err_o
 );
 
@@ -390,6 +391,9 @@ module pdl_sequencer
   // compares its controls with their complement and each port compares its controls and
   // STATUS word with their parity.
   assign seq_vote_ctrl_n_o = ~ctrl_b.vote;
+
+  // The error unit forms the second rail of its answer gate from this table
+  assign seq_err_table_n_o = ~stat_b.table_q;
 
   for (genvar p = 0; p < NUM_CORES; p++) begin : gen_port_parity
     assign seq_port_ctrl_par_o[p] = port_ctrl_parity(port_ctrl_b[p], ctrl_b.status[p]);

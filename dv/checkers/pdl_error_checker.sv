@@ -20,7 +20,9 @@ module pdl_error_checker
     input err_src_e                          first_source,
     input core_idx_t                         first_core,
     input logic       [    STAMP_W-1:0]      first_stamp,
-    input logic                              first_rearm
+    input logic                              first_rearm,
+    input core_mask_t                        answer_hold,
+    input core_mask_t                        answer_hold_n
 );
   timeunit 1ns;
   timeprecision 1ps;
@@ -114,6 +116,10 @@ module pdl_error_checker
   a_first_named :
   assert property (@(posedge clk_i) disable iff (!checking_q) first_valid |-> first_source != ERR_NONE);
 
+  // The two forms of the answer gate agree in every cycle
+  a_answer_hold_rails :
+  assert property (@(posedge clk_i) disable iff (!checking_q) answer_hold_n == ~answer_hold);
+
 endmodule
 
 bind pdl_error pdl_error_checker u_pdl_error_checker (
@@ -135,5 +141,7 @@ bind pdl_error pdl_error_checker u_pdl_error_checker (
     .first_source      (first_source),
     .first_core        (first_core),
     .first_stamp       (first_stamp),
-    .first_rearm       (regs_err_cmd_i.first_clear)
+    .first_rearm       (regs_err_cmd_i.first_clear),
+    .answer_hold       (err_port_hold_o),
+    .answer_hold_n     (err_port_hold_n_o)
 );

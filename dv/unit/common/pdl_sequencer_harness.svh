@@ -26,6 +26,7 @@
   logic [NUM_CORES-1:0][1:0] seq_port_lock;
   win_status_t [NUM_CORES-1:0] seq_port_status;
   seq_stat_t seq_stat;
+  group_table_t seq_err_table_n;
   err_flags_t seq_err;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -54,6 +55,7 @@
       .seq_port_lock_o     (seq_port_lock),
       .seq_port_status_o   (seq_port_status),
       .seq_stat_o          (seq_stat),
+      .seq_err_table_n_o   (seq_err_table_n),
       .seq_err_o           (seq_err)
   );
 
@@ -64,7 +66,7 @@
   int unsigned reader_rail_errors = 0;
 
   always_comb begin
-    reader_rails_ok = seq_vote_ctrl_n == ~seq_vote_ctrl;
+    reader_rails_ok = seq_vote_ctrl_n == ~seq_vote_ctrl && seq_err_table_n == ~seq_stat.table_q;
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
       if (seq_port_ctrl_par[p] != port_ctrl_parity(seq_port_ctrl[p], seq_port_status[p])) begin
         reader_rails_ok = 1'b0;

@@ -52,10 +52,13 @@ module tb_pdl_error;
   cmd_t cmd;
   win_req_t [NUM_CORES-1:0] win_req;
   voter_rail_t voter_rail_flip = '0;
+  group_table_t table_n_flip = '0;
 
   // DUT outputs
   win_rsp_t [NUM_CORES-1:0] win_rsp;
   err_seq_t seq_req;
+  core_mask_t port_hold;
+  core_mask_t port_hold_n;
   logic test_active;
   logic [2:0] test_entry;
   cmp_vec_t test_pattern;
@@ -87,13 +90,13 @@ module tb_pdl_error;
                                 unit_err[2][ERR_NO_MAJORITY],
                                 voting} ^ voter_rail_flip),
       .seq_err_stat_i        (stat),
+      .seq_err_table_n_i     (~stat.table_q ^ table_n_flip),
       .regs_err_cfg_i        (cfg),
       .regs_err_cmd_i        (cmd),
       .port_err_win_i        (win_req),
       .err_port_win_o        (win_rsp),
-      // verilator lint_off PINCONNECTEMPTY
-      .err_port_hold_o       (),
-      // verilator lint_on PINCONNECTEMPTY
+      .err_port_hold_o       (port_hold),
+      .err_port_hold_n_o     (port_hold_n),
       .err_seq_o             (seq_req),
       .err_cmp_test_active_o (test_active),
       .err_cmp_test_entry_o  (test_entry),
@@ -1178,7 +1181,9 @@ module tb_pdl_error;
     // Voter flag rails
     // Each complement bit of the outvote, no-majority and live masks flipped for one cycle
     // must raise ERR_CTRL_COPY on that core, as if a unit had flagged it. The model takes the
-    // flag from the named slot, which drives no input for this source.
+    // flag from the named slot, which drives no input for this source. The complement form of
+    // the answer gate reads the flipped rails too, so its rail check is off meanwhile.
+    $assertoff(0, dut.u_pdl_error_checker.a_answer_hold_rails);
     for (int rail_bit = 0; rail_bit < $bits(voter_rail_t); rail_bit++) begin
       table_kind_e kind;
       kind = rail_bit % 2 == 0 ? KIND_TRIPLE : KIND_DEGRADED;
@@ -1191,6 +1196,7 @@ module tb_pdl_error;
       check_outcome($sformatf("voter rail bit %0d", rail_bit));
       clear_all();
     end
+    $asserton(0, dut.u_pdl_error_checker.a_answer_hold_rails);
 
     // Command pass-through
     begin

@@ -45,6 +45,10 @@ module tb;
   win_status_t status_flip;
   bit ctrl_copy_planted;
 
+  // Answer hold rails from the error unit's two gate forms
+  logic gate_hold = 1'b0;
+  logic gate_hold_n = 1'b1;
+
   pdl_port #(
       .PORT_INDEX(PORT_INDEX),
       .VOTED_EN  (VOTED_EN)
@@ -68,7 +72,8 @@ module tb;
       .port_ctrl_win_o     (win_req),
       .seq_port_win_i      (seq_win),
       .err_port_win_i      (err_win),
-      .err_port_hold_i     (1'b0),
+      .err_port_hold_i     (gate_hold),
+      .err_port_hold_n_i   (gate_hold_n),
       .port_ctrl_stat_o    (stat),
       .port_err_parity_o   (err_parity),
       .port_err_fw_copy_o  (err_fw_copy),
