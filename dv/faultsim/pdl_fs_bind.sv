@@ -105,6 +105,7 @@ bind pdl_sequencer pdl_fs_probe #(
           seq_port_lock_o,
           seq_port_status_o,
           seq_stat_o,
+          seq_err_table_n_o,
           seq_err_o
       }))
 ) u_fs_probe (
@@ -135,6 +136,7 @@ bind pdl_sequencer pdl_fs_probe #(
           seq_port_lock_o,
           seq_port_status_o,
           seq_stat_o,
+          seq_err_table_n_o,
           seq_err_o
       })
 );
@@ -220,5 +222,48 @@ bind pdl_fw_stage pdl_fs_probe #(
           busy_o,
           err_copy_o,
           err_parity_o
+      })
+);
+
+bind pdl_error_gate pdl_fs_probe #(
+    .IN_W ($bits({
+          rst_ni,
+          flags_i,
+          cmp_mismatch_i,
+          cmp_code_i,
+          table_i,
+          unit_flags_i,
+          outvote_n_i,
+          no_majority_n_i,
+          cmp_pair_i,
+          cmp_enable_i,
+          cmp_expect_i,
+          table_n_i
+      })),
+    .OUT_W($bits({
+          hold_o,
+          hold_n_o,
+          core_hold_o
+      }))
+) u_fs_probe (
+    .clk_i(clk_i),
+    .in_i ({
+          rst_ni,
+          flags_i,
+          cmp_mismatch_i,
+          cmp_code_i,
+          table_i,
+          unit_flags_i,
+          outvote_n_i,
+          no_majority_n_i,
+          cmp_pair_i,
+          cmp_enable_i,
+          cmp_expect_i,
+          table_n_i
+      }),
+    .out_i({
+          hold_o,
+          hold_n_o,
+          core_hold_o
       })
 );

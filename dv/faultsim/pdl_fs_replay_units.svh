@@ -54,6 +54,7 @@ case (unit)
         pdl_frame_tb.u_frame.u_sequencer.seq_port_lock_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_port_status_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_stat_o,
+        pdl_frame_tb.u_frame.u_sequencer.seq_err_table_n_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_err_o
     });
     if (width != file_width) $fatal(1, "replay of sequencer: %0d output bits in the file, %0d in the unit", file_width, width);
@@ -68,6 +69,7 @@ case (unit)
         pdl_frame_tb.u_frame.u_sequencer.seq_port_lock_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_port_status_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_stat_o,
+        pdl_frame_tb.u_frame.u_sequencer.seq_err_table_n_o,
         pdl_frame_tb.u_frame.u_sequencer.seq_err_o
     } = value;
   end
@@ -192,6 +194,19 @@ case (unit)
         pdl_frame_tb.u_frame.gen_port[3].u_port.u_fw_stage.busy_o,
         pdl_frame_tb.u_frame.gen_port[3].u_port.u_fw_stage.err_copy_o,
         pdl_frame_tb.u_frame.gen_port[3].u_port.u_fw_stage.err_parity_o
+    } = value;
+  end
+  "error_gate": begin
+    width = $bits({
+        pdl_frame_tb.u_frame.u_error.u_gate.hold_o,
+        pdl_frame_tb.u_frame.u_error.u_gate.hold_n_o,
+        pdl_frame_tb.u_frame.u_error.u_gate.core_hold_o
+    });
+    if (width != file_width) $fatal(1, "replay of error_gate: %0d output bits in the file, %0d in the unit", file_width, width);
+    force {
+        pdl_frame_tb.u_frame.u_error.u_gate.hold_o,
+        pdl_frame_tb.u_frame.u_error.u_gate.hold_n_o,
+        pdl_frame_tb.u_frame.u_error.u_gate.core_hold_o
     } = value;
   end
   default: $fatal(1, "unknown replay unit %s", unit);

@@ -64,9 +64,9 @@ SEVERITY = ["not detected with effect", "detected during or after effect",
 
 # Replayed activated faults per unit, and the activating tests each of them runs in
 REPLAY_LIMITS = {"compare_matrix": 250, "voter": 250, "sequencer": 250, "firewall": 250,
-                 "fw_stage": 250}
+                 "fw_stage": 250, "error_gate": 250}
 TESTS_PER_FAULT = 2
-UNIT_ORDER = ["compare_matrix", "fw_stage", "firewall", "sequencer", "voter"]
+UNIT_ORDER = ["compare_matrix", "fw_stage", "firewall", "sequencer", "error_gate", "voter"]
 TRACE_BYTES = 300_000_000
 
 BIT = np.full(256, 255, dtype=np.uint8)
