@@ -5,7 +5,7 @@ build=${1:-build/faultsim/netlist}
 shift || true
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(pdl_compare_matrix pdl_voter pdl_sequencer pdl_firewall pdl_fw_stage)
+  units=(pdl_compare_matrix pdl_voter pdl_sequencer pdl_firewall pdl_fw_stage pdl_error_gate)
 fi
 mkdir -p "$build"
 source "$(dirname "$0")/asap7_libs.sh"
