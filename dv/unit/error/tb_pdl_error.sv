@@ -266,6 +266,18 @@ module tb_pdl_error;
     last_phase_pins = phase_pins;
   end
 
+  // Answer gate rails in the sampled cycles
+  bit gate_sample = 0;
+  core_mask_t gate_hold_seen;
+  core_mask_t gate_hold_n_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && gate_sample) begin
+      gate_hold_seen |= port_hold;
+      gate_hold_n_seen |= ~port_hold_n;
+    end
+  end
+
   // Reaction monitor
   logic [NUM_GROUPS-1:0] seen_safe;
   core_mask_t seen_isolate;
@@ -1197,6 +1209,65 @@ module tb_pdl_error;
       clear_all();
     end
     $asserton(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+
+    // Answer gate rails
+    // A pair error holds the group's port in both forms of the gate, in the judgment cycle of
+    // a mismatch and in the cycle after a registered flag. With copy B's table showing no
+    // group only the true form holds, and with the true form's flags and mismatches forced
+    // quiet only the complement form holds, so each form judges from its own inputs.
+    for (int variant = 0; variant < 6; variant++) begin
+      group_table_t table_value;
+      int group;
+      int first;
+      int second;
+      core_mask_t port_mask;
+      bit true_holds;
+      bit complement_holds;
+      table_value = make_table(KIND_PAIR);
+      group = table_value.group[0].state != GROUP_NONE ? 0 : 1;
+      first = -1;
+      second = -1;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (table_value.group[group].members[core]) begin
+          if (first < 0) first = core;
+          else second = core;
+        end
+      end
+      port_mask = core_mask_t'(1) << table_value.group[group].port;
+      set_table(table_value);
+      clear_stage();
+      if (variant % 2 == 0) begin
+        stage_pair(entry_index(first, second), PAIR_ZERO, 1'b1);
+      end else begin
+        stage_flag(0, ERR_PAR_DELAY, core_mask_t'(1) << second);
+      end
+      true_holds = variant / 2 != 2;
+      complement_holds = variant / 2 != 1;
+      if (variant / 2 != 0) $assertoff(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+      if (variant / 2 == 1) table_n_flip.group[group].state = table_value.group[group].state;
+      if (variant / 2 == 2) begin
+        force dut.u_gate.flags_i = '0;
+        force dut.u_gate.cmp_mismatch_i = '0;
+      end
+      gate_hold_seen = '0;
+      gate_hold_n_seen = '0;
+      gate_sample = 1'b1;
+      fire();
+      @(negedge clk);
+      gate_sample = 1'b0;
+      table_n_flip = '0;
+      release dut.u_gate.flags_i;
+      release dut.u_gate.cmp_mismatch_i;
+      check(gate_hold_seen == (true_holds ? port_mask : '0), $sformatf(
+            "answer gate variant %0d: true rail held ports %b, expected %b", variant,
+            gate_hold_seen, true_holds ? port_mask : '0));
+      check(gate_hold_n_seen == (complement_holds ? port_mask : '0), $sformatf(
+            "answer gate variant %0d: complement rail held ports %b, expected %b", variant,
+            gate_hold_n_seen, complement_holds ? port_mask : '0));
+      check_outcome($sformatf("answer gate variant %0d", variant));
+      $asserton(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+      clear_all();
+    end
 
     // Command pass-through
     begin

@@ -1650,6 +1650,61 @@ module tb;
     drain();
   endtask
 
+  // An EXIT answer reaches the port under each of the four states of the answer hold rails.
+  // Either rail asking for the hold keeps it back in a locked mode, and rails that agree raise
+  // the control copy error one cycle later in every mode.
+  task automatic test_hold_rails(port_mode_e mode, logic [1:0] lock_value);
+    set_mode(mode, lock_value);
+    p_source_ready = 100;
+    drain();
+    ctrl_copy_planted = 1'b1;
+    for (int unsigned rails = 0; rails < 4; rails++) begin
+      port_txn read_txn;
+      axi_ax_t ax;
+      int unsigned waited;
+      bit held;
+      bit disagree;
+      {gate_hold, gate_hold_n} = 2'(rails);
+      held = mode != PORT_FREE && (gate_hold || !gate_hold_n);
+      disagree = gate_hold == gate_hold_n;
+      step();
+
+      ax = make_ax(2, 1'b1);
+      ax.addr[11:0] = {9'h001, 3'd0};
+      read_txn = add_read(ax);
+      waited = 0;
+      while (!u_dut.local_read_select && waited < 60) begin
+        if (err_ctrl_copy != disagree) begin
+          fail($sformatf("hold rails %b: control copy error %0d", 2'(rails), err_ctrl_copy));
+        end
+        step();
+        waited++;
+      end
+      if (!u_dut.local_read_select) fail("EXIT answer never selected at the port");
+
+      // Answer presented at once, or held for as long as the rails ask
+      for (int unsigned cycle_held = 0; cycle_held < 6; cycle_held++) begin
+        if (core_rsp.r_valid == held) begin
+          fail($sformatf("hold rails %b, mode %s: R valid %0d", 2'(rails), mode.name(),
+                         core_rsp.r_valid));
+        end
+        if (err_ctrl_copy != disagree) begin
+          fail($sformatf("hold rails %b: control copy error %0d", 2'(rails), err_ctrl_copy));
+        end
+        if (!held) break;
+        step();
+      end
+      if (held && read_txn.answered) fail("EXIT answer taken while held");
+
+      {gate_hold, gate_hold_n} = 2'b01;
+      step();
+      if (err_ctrl_copy) fail("control copy error after the rails were restored");
+      drain();
+      if (!read_txn.answered) fail("EXIT answer not delivered after the hold");
+    end
+    ctrl_copy_planted = 1'b0;
+  endtask
+
   task automatic test_refuse_all();
     set_mode(PORT_FREE, 2'b01);
     refuse_all = 1'b1;
@@ -1866,6 +1921,20 @@ module tb;
     begin_test("control parity, pair");
     test_ctrl_parity(PORT_PAIR, 2'b10);
     end_test();
+
+    begin_test("answer hold rails, free");
+    test_hold_rails(PORT_FREE, 2'b01);
+    end_test();
+
+    begin_test("answer hold rails, pair");
+    test_hold_rails(PORT_PAIR, 2'b10);
+    end_test();
+
+    if (VOTED_EN) begin
+      begin_test("answer hold rails, voted");
+      test_hold_rails(PORT_VOTED, 2'b10);
+      end_test();
+    end
 
     begin_test("refuse all");
     test_refuse_all();
