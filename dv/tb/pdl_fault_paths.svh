@@ -55,6 +55,10 @@
 // The parity that port 1 sends with its window request to the sequencer
 `define PDL_NET_SEQ_REQUEST_PARITY u_frame.port_ctrl_win_par[1]
 
+// The two rails of a port's answer hold as the port reads them
+`define PDL_NET_PORT_HOLD(PORT) u_frame.gen_port[PORT].u_port.err_port_hold_i
+`define PDL_NET_PORT_HOLD_N(PORT) u_frame.gen_port[PORT].u_port.err_port_hold_n_i
+
 // A port's controls and STATUS word as it reads them, past the sequencer's output compare
 `define PDL_NET_PORT_CTRL(PORT) u_frame.gen_port[PORT].u_port.seq_port_ctrl_i
 `define PDL_NET_PORT_STATUS(PORT) u_frame.gen_port[PORT].u_port.seq_port_status_i

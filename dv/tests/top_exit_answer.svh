@@ -397,6 +397,70 @@ task automatic test_exit_cmp_code_decision();
   recover(0, members, PROG_SELFTEST_OK);
   wait_until_idle();
 endtask
+
+// The same code error in the decision cycle a, with one rail of the answer hold stuck where
+// port 0 reads it, from a for HOLD_RAIL_CYCLES cycles. The port holds if either rail asks, so
+// no member takes SUCCESS. The rails agree in a stuck cycle, at the latest once the group's safe
+// state lets the fault-free hold fall, and port 0 raises ERR_CTRL_COPY, which lights every
+// integrity pin.
+localparam int unsigned HOLD_RAIL_CYCLES = 16;
+
+task automatic test_exit_hold_rail(bit complement, bit value);
+  core_mask_t members;
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned answer;
+  longint unsigned rose;
+  longint unsigned copy_seen;
+  string rail;
+  members = 4'b0101;
+  rail = $sformatf("%s rail stuck at %0d", complement ? "complement" : "true", value);
+  case_measure(members, answer_at);
+  case_wake(members, wake);
+  answer = longint'(wake) + answer_at;
+  while (longint'(cycle) < longint'(answer)) @(negedge clk);
+  model.internal_fault(ERR_CMP_CODE, members, answer, answer + 5);
+  model.internal_fault(ERR_CTRL_COPY, 4'b0001, answer + 1, answer + HOLD_RAIL_CYCLES + 2);
+  $assertoff(0, pdl_frame_tb.u_frame);
+  forced_code = ~`PDL_NET_CMP_PAIR(1);
+  force `PDL_NET_CMP_PAIR(1) = forced_code;
+  if (complement) force `PDL_NET_PORT_HOLD_N(0) = value;
+  else force `PDL_NET_PORT_HOLD(0) = value;
+  @(negedge clk);
+  release `PDL_NET_CMP_PAIR(1);
+  copy_seen = 0;
+  for (int unsigned k = 1; k < HOLD_RAIL_CYCLES; k++) begin
+    if (copy_seen == 0 && frame_sm_integrity[1] === 2'b00 && frame_sm_integrity[3] === 2'b00)
+      copy_seen = cycle;
+    @(negedge clk);
+  end
+  if (complement) release `PDL_NET_PORT_HOLD_N(0);
+  else release `PDL_NET_PORT_HOLD(0);
+  fork
+    begin
+      cycles(FAULT_SETTLE_CYCLES);
+      $asserton(0, pdl_frame_tb.u_frame);
+    end
+  join_none
+  if (copy_seen == 0)
+    tb_error($sformatf("%s: ports 1 and 3 showed no integrity error while it was stuck", rail));
+  else tb_info($sformatf("%s: decision cycle %0d, integrity pins of ports 1 and 3 low in %0d",
+                         rail, answer, copy_seen));
+  wait_group(0, GROUP_SAFE, 100);
+  cycles(10);
+  for (int c = 0; c < NUM_CORES; c += 2) begin
+    if (tail_handshake(c) != 0)
+      tb_error($sformatf("%s: core %0d took SUCCESS in %0d against a code error judged in %0d",
+                         rail, c, tail_handshake(c), answer));
+    if (!race_reset_rose(c, wake, rose) || rose > answer + 4)
+      tb_error($sformatf("%s: core %0d not held by %0d", rail, c, answer + 4));
+  end
+  reg_expect(REG_ERR_STATUS, 32'((1 << ERR_CMP_CODE) | (1 << ERR_CTRL_COPY)));
+  reg_expect(REG_ERR_PORT, 32'h0000_000F);
+  reg_expect(REG_ERR_FIRST, error_record(ERR_CMP_CODE, 0));
+  recover(0, members, PROG_SELFTEST_OK);
+  wait_until_idle();
+endtask
 `endif
 
 task automatic exit_answer_tests(string name, output bit found);
@@ -411,6 +475,10 @@ task automatic exit_answer_tests(string name, output bit found);
     "top_exit_late_store": test_exit_late_store();
 `ifndef PDL_NETLIST
     "top_exit_cmp_code_decision": test_exit_cmp_code_decision();
+    "top_exit_hold_true_stuck0": test_exit_hold_rail(0, 0);
+    "top_exit_hold_true_stuck1": test_exit_hold_rail(0, 1);
+    "top_exit_hold_comp_stuck0": test_exit_hold_rail(1, 0);
+    "top_exit_hold_comp_stuck1": test_exit_hold_rail(1, 1);
 `endif
     default: found = 0;
   endcase
