@@ -491,20 +491,20 @@ def null_replay_check(args, names, golden_ports):
                 if not len(out_of_reset):
                     fail(f"{label} in {test}: the record never leaves reset")
                 first = start + int(out_of_reset[0])
-                replay_file = folder / "input" / f"{label}_{test}.txt"
+                replay_file = folder / "input" / f"{label}_{test}_s{seed}.txt"
                 replay_file.parent.mkdir(parents=True, exist_ok=True)
                 lines = hex_lines(record["out"][first:], record["out_width"])
                 replay_file.write_text(f"{first} {record['out_width']}\n" + "\n".join(lines)
                                        + "\n")
                 jobs.append({"unit": label, "instance": instance, "test": test, "seed": seed,
                              "first": first, "file": str(replay_file), "record": str(path),
-                             "folder": folder / f"{label}_{test}"})
+                             "folder": folder / f"{label}_{test}_s{seed}"})
 
     def one(job):
         _, replay, problem = replay_one(args, job)
         if problem:
             return job, problem
-        found = first_difference(golden_ports[job["test"]], replay["ports"])
+        found = first_difference(golden_ports[(job["test"], job["seed"])], replay["ports"])
         if found:
             return job, f"the port record differs from the good run at cycle {found[0]}, {found[1]}"
         if replay["horizon"] is not None:
@@ -514,7 +514,8 @@ def null_replay_check(args, names, golden_ports):
     problems = map_cache_first(args, one, jobs)
     for job, problem in problems:
         if problem:
-            log(f"null replay of {job['unit']} in {job['test']} from cycle {job['first']}: "
+            log(f"null replay of {job['unit']} in {job['test']} seed {job['seed']} from cycle "
+                f"{job['first']}: "
                 f"{problem} ({job['folder']})")
     failed = [job for job, problem in problems if problem]
     if failed:
@@ -625,7 +626,7 @@ def trace_task(build, name, column, rows, starts, fault_limit, seed, sites):
             for (row, start), trace in zip(batch, traces):
                 lines = faulty_vectors(unit, record, trace, start)
                 text = f"{start} {record['out_width']}\n" + "\n".join(lines) + "\n"
-                key = hashlib.sha1((label + test + text).encode()).hexdigest()
+                key = hashlib.sha1((f"{label} {test} {seed_number} " + text).encode()).hexdigest()
                 replay_file = folder / f"{key}.txt"
                 replay_file.write_text(text)
                 jobs.append({"unit": label, "instance": instance, "test": test, "column": column,
@@ -736,9 +737,9 @@ def main():
     timing = {"recording": time.monotonic() - started}
     golden_ports = {}
     for test, seed, _ in TESTS:
-        golden_ports[test] = read_ports(args.build / "record" / f"{test}_s{seed}")
-        if golden_ports[test] is None:
-            fail(f"no port record of {test}")
+        golden_ports[(test, seed)] = read_ports(args.build / "record" / f"{test}_s{seed}")
+        if golden_ports[(test, seed)] is None:
+            fail(f"no port record of {test} seed {seed}")
     null_replay_check(args, names, golden_ports)
     timing["null_replay"] = time.monotonic() - started - timing["recording"]
     log(f"time: recording {timing['recording']:.0f} s, null replays {timing['null_replay']:.0f} s")
@@ -861,7 +862,7 @@ def main():
                 if problem:
                     stop(f"replay of {job['unit']} in {job['test']} from cycle {job['first']}: "
                          f"{problem} ({job['folder']})")
-                golden = golden_ports[job["test"]]
+                golden = golden_ports[(job["test"], job["seed"])]
                 ended_early = len(replay["ports"]["sm_pins"]["out"]) < \
                     len(golden["sm_pins"]["out"])
                 kind_of, effect, detection = classify(golden, replay["ports"], job["first"],
