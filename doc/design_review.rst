@@ -5,8 +5,10 @@ Design review
 The plan was reviewed twice before design work (rows DR and R2), and the finished frame
 was reviewed once more against its code and tests (rows R3). Each row is a case that broke
 the design, with the fix and the test or run that covers it. Rows R3-6 to R3-10 were
-found by the tests that the R3 review asked for. Rows FS were found by the fault
-simulation of the safety units (``make faultsim``). Rows X come from a review of the exit
+found by the tests that the R3 review asked for. Rows FS-1 to FS-11 were found by the fault
+simulation of the safety units (``make faultsim``). Row FS-12 was not found by a run. It
+applies the fix of rows FS-9 to FS-11 to the answer hold of the exit, whose logic lay outside
+the fault-simulated units. Rows X come from a review of the exit
 redesign, in which an error judged in or before the cycle of a SUCCESS answer wins over it.
 That review read the changed specification and the protocol models, worked the cases below
 cycle by cycle in the specification's own cycle numbers, ran ``make model`` and the directed
@@ -444,6 +446,23 @@ specification, row X-7 on the version that settles them.
        ERR_CTRL_COPY on its core one cycle later.
      - unit_port (control parity), unit_sequencer (test_reader_rails), top_seq_port_hold,
        top_seq_port_locked
+   * - FS-12
+     - The hold that keeps a group's local read answer back after an error judged in the
+       decision cycle of a SUCCESS exit answer was formed once in the error unit, from one
+       reaction of the flags of that cycle, and reached each port as one net. A stuck-at-0 on
+       that net, on its branch into a port or on a gate of the reaction let the pair leader or
+       the voted response buffer take SUCCESS after the error was judged, with no error for
+       the stuck net itself.
+     - serious
+     - The answer gate is a unit of its own and forms the hold twice. The complement form
+       reads the unit flags before the error unit registers them, the voter's complement
+       flags, the compare pairs and a complement table that the sequencer sends from copy B,
+       so the two forms share no gate and no input net. Each port holds the answer when
+       either rail asks and raises ERR_CTRL_COPY on its core one cycle after the rails agree.
+       A bound checker asserts that the rails are complementary in every cycle.
+     - unit_error (answer gate rails), unit_port (answer hold rails),
+       top_exit_hold_true_stuck0/1, top_exit_hold_comp_stuck0/1, make faultsim (unit
+       error_gate, null replays only so far)
    * - X-1
      - A pair leader holds RREADY low when the SUCCESS answer of its exit is presented in
        cycle p and raises it in a > p, so the answer is decided in a. The leader drives a

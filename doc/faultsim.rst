@@ -7,7 +7,9 @@ The frame's own safety logic has to catch its own faults. The requirements ask t
 the firewall are detected within the bound, or have no effect at the ports. ``make faultsim``
 measures this on the synthesized netlists of those units under lock-mode traffic, and
 classifies every fault as the fault-injection experiments of "A Reconfigurable Generic
-Dual-Core Architecture" (section V, with the classes of its table I) do. It runs outside CI.
+Dual-Core Architecture" (section V, with the classes of its table I) do. The error unit's
+answer gate, which holds an exit's answer back after a judged error, is simulated as a unit
+of its own as well, under the same target. It runs outside CI.
 
 How a run works
 ===============
@@ -17,8 +19,9 @@ Netlists
 
 Each unit is synthesized on its own with the ASAP7 slow-corner libraries and the frame's
 clock period of 1,667 ps, and written as one flat netlist (``tools/faultsim_synth.sh``).
-Kept modules, such as the sequencer's two table copies and the two decision copies of the
-firewall stage, keep their path in the cell names, so a fault can be told apart by copy.
+Kept modules, such as the sequencer's two table copies, the two decision copies of the
+firewall stage and the answer gate's complement form, keep their path in the cell names, so
+a fault can be told apart by copy.
 
 .. list-table:: Fault-simulated units
    :header-rows: 1
@@ -48,6 +51,11 @@ firewall stage, keep their path in the cell names, so a fault can be told apart 
      - ``pdl_fw_stage``
      - 4, one per port
      - the three-register stage and both decision copies (``pdl_port_fw_decision``)
+   * - answer gate
+     - ``pdl_error_gate``
+     - 1
+     - both forms of the ports' answer hold (the complement form is
+       ``pdl_error_gate_comp``) and the isolation hold to the sequencer
 
 Kyupy reads the netlists. It knows no ASAP7 cell, so ``dv/faultsim/liberty_cells.py`` reads
 the logic function of each cell used from the Liberty files of the flow scripts at run time
@@ -106,6 +114,9 @@ a unit must be added to ``units.txt`` and the generator run again.
      - 3
      - triple
      - 5
+
+The workload runs ``top_triple_join`` in two seeds, so the runner keys every record, good
+port record and null replay by test and seed.
 
 The recorder writes one line per rising clock edge with the unit's inputs and outputs as the
 unit's flops see them at that edge. Cycle k in this document is the period that ends at
@@ -229,14 +240,14 @@ so the voter and the sequencer were run again in two tests per fault on their ow
    * - Step
      - Cost grows with
      - Runs in parallel by
-   * - synthesis of the five units
+   * - synthesis of the six units
      - cells
      - unit, one after another
    * - recording of the seven tests
      - tests
      - test
    * - null replays
-     - unit instances and tests (56 runs)
+     - unit instances and tests (63 runs)
      - unit and test
    * - good-machine check and activation
      - cycles of the test and lines of the netlist
@@ -285,6 +296,12 @@ Each replayed fault ran only in the first test that activates it. The run took 7
 35, and 1,795 distinct replays averaged 5.7 s. Every unit meets the target.
 
 All 56 null replays reproduced the good run's ports and unit inputs in every cycle.
+
+The answer gate became a unit, and the sequencer gained its complement table output for the
+gate, after this run, so the figures below are of the earlier RTL and the answer gate has no
+figure yet. On the RTL with the gate, ``make faultsim FAULTSIM_ARGS="--null-replay-only"``
+synthesized all six units (the answer gate has 503 cells, 39 of them registers) and all 63
+null replays reproduced the good run's ports and unit inputs.
 
 .. list-table:: Faults per unit (``make faultsim``)
    :header-rows: 1
@@ -526,9 +543,9 @@ What this run does not show
   if the test resets the frame again, and a fault that only affects the first reset is not
   seen.
 - Clock faults are not simulated, and neither are faults in the units around these (ports,
-  deskew, error unit, voted path). The checks this run relies on at the readers of the
-  voter's and the sequencer's outputs sit in those units, so their own faults are not
-  counted.
+  deskew, the error unit outside its answer gate, voted path). The checks this run relies on
+  at the readers of the voter's and the sequencer's outputs, and the ports' check of the two
+  answer hold rails, sit in those units, so their own faults are not counted.
 - Detection is read on the pins of any port, not only those of the ports the effect reached,
   and an error of the good run that the faulty run also shows does not count.
 - The bound is counted from the first deviation at the unit's outputs, also where that

@@ -1215,8 +1215,8 @@ dissolves. In the table, members means the members of the group concerned.
      - integrity
      - The two copies of group control state disagree, an output of the sequencer differs
        from the same output formed from the second copy, a window request does not match
-       its parity, or a reader of the sequencer's or the voter's outputs finds them apart
-       from their second rail (see below).
+       its parity, a reader of the sequencer's or the voter's outputs finds them apart
+       from their second rail, or the two rails of a port's answer hold agree (see below).
      - all cores, or the cores a reader's check concerns
      - within 3 cycles
    * - 11
@@ -1329,6 +1329,30 @@ selection copies, the second in complement form. The voted path pushes only when
 rails agree on a push and raises ERR_CTRL_COPY when either pair is not complementary, and
 the error unit raises ERR_CTRL_COPY in the next cycle on every core whose two flag rails are
 not complementary.
+
+Answer hold
+-----------
+
+The hold that keeps a group's local read answer back while an error judged in its decision
+cycle is taken up (see `Errors against the answer`_) is formed twice by the error unit and
+reaches each port as a pair of rails. The true rail is formed from the error unit's own
+registered flags, its decode of the compare pairs, the voter's flags and the group table.
+The complement rail is formed by separate logic from the unit flags before the error unit
+registers them, the voter's complement flags, its own decode of the compare pairs and a
+complement copy of the group table that the sequencer sends from its second copy. In
+fault-free operation the rails are complementary in every cycle, so no port sees a change
+in any cycle.
+
+A port holds its local read answer in a locked mode when either rail asks for it (true
+rail 1 or complement rail 0). When the two rails of a port agree, in any mode and whether or
+not an answer waits, the port raises ERR_CTRL_COPY on its own core in the next cycle. Like
+every ERR_CTRL_COPY it lights the integrity pins of every port and puts every group in the
+safe state, and ERR_FIRST names the port's core unless an earlier error is recorded. For
+example, with the true rail of port 0 stuck at 0 and a pair error judged in the decision
+cycle a, the complement rail alone holds the answer in a, so no member takes SUCCESS, and
+the integrity pins of every port show the error from a+3. A rail stuck at its hold value
+shows once the fault-free hold falls. A rail stuck at its no-hold value shows in the first
+cycle the other rail asks for a hold, which the port then still applies.
 
 Detection bounds
 ----------------

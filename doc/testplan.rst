@@ -270,6 +270,14 @@ majority).
      - every kind at every offset
      - the same
 
+The two rails of the answer hold have no bin. They are complementary in every fault-free
+cycle, which a bound checker asserts, and they disagree only under a forced fault, which
+the cover module cannot sample because it reads no RTL net. The directed tests
+top_exit_hold_true_stuck0/1 and top_exit_hold_comp_stuck0/1 stick each rail where port 0
+reads it from the decision cycle of a pair's exit with a judged code error, and check that
+no member takes SUCCESS and that the integrity pins of every port show ERR_CTRL_COPY. Their
+control copy error counts in ``cg_error.source`` like any other.
+
 Resets and self-tests
 =====================
 
