@@ -90,6 +90,7 @@ module pdl_detect_harness
       .err_port_hold_o       (),
       .err_port_hold_n_o     (),
       .err_seq_o             (),
+      .err_seq_hold_n_o      (),
       .err_cmp_test_active_o (test_active),
       .err_cmp_test_entry_o  (test_entry),
       .err_cmp_test_pattern_o(test_pattern),

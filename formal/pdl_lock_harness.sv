@@ -44,6 +44,7 @@ module pdl_lock_harness
       .regs_seq_cmd_i      (cmd_i),
       .obs_seq_i           (obs_i),
       .err_seq_i           (err_i),
+      .err_seq_hold_n_i    (~err_i.hold),
       .seq_port_ctrl_o     (),
       .seq_core_ctrl_o     (),
       .seq_vote_ctrl_o     (),

@@ -36,6 +36,7 @@ module pdl_error
     output core_mask_t                         err_port_hold_o,
     output core_mask_t                         err_port_hold_n_o,
     output err_seq_t                           err_seq_o,
+    output core_mask_t                         err_seq_hold_n_o,
     output logic                               err_cmp_test_active_o,
     output logic        [            2:0]      err_cmp_test_entry_o,
     output cmp_vec_t                           err_cmp_test_pattern_o,
@@ -478,7 +479,8 @@ module pdl_error
       .table_n_i      (seq_err_table_n_i),
       .hold_o         (err_port_hold_o),
       .hold_n_o       (err_port_hold_n_o),
-      .core_hold_o    (core_hold)
+      .core_hold_o    (core_hold),
+      .core_hold_n_o  (err_seq_hold_n_o)
   );
 
   assign err_seq_o = '{

@@ -1,8 +1,9 @@
 // Answer gate: a second reaction judges the flags of this cycle as the pins will show them, so
 // an error judged in the cycle a group's EXIT answer would leave still holds the answer back.
-// The port hold is formed twice, here from the error unit's own flags and the table of the
+// Both holds are formed twice, here from the error unit's own flags and the table of the
 // sequencer's copy A, and in complement form by pdl_error_gate_comp from independent inputs.
-// Each port reads both rails and holds if either asks for it.
+// Each port reads both port hold rails and holds if either asks for it, and the sequencer's
+// two copies read one rail of the isolation hold each.
 module pdl_error_gate
   import pdl_pkg::*;
 #(
@@ -23,7 +24,8 @@ module pdl_error_gate
     input  group_table_t                        table_n_i,
     output core_mask_t                          hold_o,
     output core_mask_t                          hold_n_o,
-    output core_mask_t                          core_hold_o
+    output core_mask_t                          core_hold_o,
+    output core_mask_t                          core_hold_n_o
 );
 
   // True form
@@ -98,7 +100,8 @@ module pdl_error_gate
       .cmp_enable_i   (cmp_enable_i),
       .cmp_expect_i   (cmp_expect_i),
       .table_n_i      (table_n_i),
-      .hold_n_o       (hold_n_o)
+      .hold_n_o       (hold_n_o),
+      .core_hold_n_o  (core_hold_n_o)
   );
 
 endmodule

@@ -1,5 +1,5 @@
 // Complement form of the answer gate. It judges the same reaction as the true form and drives
-// "no hold" per port where the true form drives "hold". It reads the unit flags before the
+// "no hold" per port and per core where the true form drives "hold". It reads the unit flags before the
 // error unit registers them, the voter's complement flags, the compare pairs and the table
 // of the sequencer's copy B, and every term is a product of complements, so the two forms
 // share no logic and no input net.
@@ -17,7 +17,8 @@ module pdl_error_gate_comp
     input  entry_mask_t                         cmp_enable_i,
     input  logic                                cmp_expect_i,
     input  group_table_t                        table_n_i,
-    output core_mask_t                          hold_n_o
+    output core_mask_t                          hold_n_o,
+    output core_mask_t                          core_hold_n_o
 );
 
   // Table of copy B in true form
@@ -180,15 +181,32 @@ module pdl_error_gate_comp
 
   // Hold until the group's reaction shows in the table
   logic [NUM_GROUPS-1:0] calm_q;
+  core_mask_t free_cores;
+  core_mask_t unowned;
+  core_mask_t isolate_quiet_q;
+
+  always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      free_cores[core] = ~table_b.core[core].member & ~table_b.core[core].isolated;
+      unowned[core] = 1'b1;
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        unowned[core] = unowned[core] & (table_b.group[group].state == GROUP_NONE
+            | table_b.group[group].port != core_idx_t'(core));
+      end
+    end
+    core_hold_n_o = free_cores | (isolate_quiet_q & (isolate_quiet | unowned));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settled_q <= '1;
       calm_q <= '1;
+      isolate_quiet_q <= '1;
     end else begin
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
         settled_q[core] <= isolate_quiet[core] & (settled_q[core] | ~table_b.core[core].member);
       end
+      isolate_quiet_q <= free_cores | (isolate_quiet_q & isolate_quiet);
       for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
         calm_q[group] <= (calm_d[group] & calm_q[group])
             | table_b.group[group].state == GROUP_NONE

@@ -135,6 +135,7 @@ module pdl_frame
   core_mask_t err_port_hold;
   core_mask_t err_port_hold_n;
   err_seq_t err_seq;
+  core_mask_t err_seq_hold_n;
   logic err_cmp_test_active;
   logic [2:0] err_cmp_test_entry;
   cmp_vec_t err_cmp_test_pattern;
@@ -365,6 +366,7 @@ module pdl_frame
       .regs_seq_cmd_i      (regs_cmd),
       .obs_seq_i           (obs_seq),
       .err_seq_i           (err_seq),
+      .err_seq_hold_n_i    (err_seq_hold_n),
       .seq_port_ctrl_o     (seq_port_ctrl),
       .seq_core_ctrl_o     (seq_core_ctrl),
       .seq_vote_ctrl_o     (seq_vote_ctrl),
@@ -436,6 +438,7 @@ module pdl_frame
       .err_port_hold_o       (err_port_hold),
       .err_port_hold_n_o     (err_port_hold_n),
       .err_seq_o             (err_seq),
+      .err_seq_hold_n_o      (err_seq_hold_n),
       .err_cmp_test_active_o (err_cmp_test_active),
       .err_cmp_test_entry_o  (err_cmp_test_entry),
       .err_cmp_test_pattern_o(err_cmp_test_pattern),

@@ -28,6 +28,7 @@ module pdl_sequencer
     input  cmd_t                       regs_seq_cmd_i,
     input  obs_seq_t                   obs_seq_i,
     input  err_seq_t                   err_seq_i,
+    input  core_mask_t                 err_seq_hold_n_i,
 
     output port_ctrl_t  [NUM_CORES-1:0]      seq_port_ctrl_o,
     output core_ctrl_t  [NUM_CORES-1:0]      seq_core_ctrl_o,
@@ -97,6 +98,15 @@ module pdl_sequencer
       .dissolved_o         (dissolved_a)
   );
 
+  // Copy B takes the isolation hold from the error unit's complement rail, so a stuck rail
+  // makes the copies disagree once it matters
+  err_seq_t err_seq_b;
+
+  always_comb begin
+    err_seq_b = err_seq_i;
+    err_seq_b.hold = ~err_seq_hold_n_i;
+  end
+
   (* keep_hierarchy = "yes" *)
   pdl_seq_copy #(
       .COMPLEMENT(1'b1)
@@ -113,7 +123,7 @@ module pdl_sequencer
       .regs_seq_cfg_i      (regs_seq_cfg_i),
       .regs_seq_cmd_i      (regs_seq_cmd_i),
       .obs_seq_i           (obs_seq_i),
-      .err_seq_i           (err_seq_i),
+      .err_seq_i           (err_seq_b),
       .state_o             (state_b),
       .stored_state_o      (stored_b),
       .ctrl_o              (ctrl_b),

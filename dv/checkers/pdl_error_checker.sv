@@ -22,7 +22,9 @@ module pdl_error_checker
     input logic       [    STAMP_W-1:0]      first_stamp,
     input logic                              first_rearm,
     input core_mask_t                        answer_hold,
-    input core_mask_t                        answer_hold_n
+    input core_mask_t                        answer_hold_n,
+    input core_mask_t                        isolation_hold,
+    input core_mask_t                        isolation_hold_n
 );
   timeunit 1ns;
   timeprecision 1ps;
@@ -120,6 +122,10 @@ module pdl_error_checker
   a_answer_hold_rails :
   assert property (@(posedge clk_i) disable iff (!checking_q) answer_hold_n == ~answer_hold);
 
+  a_isolation_hold_rails :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      isolation_hold_n == ~isolation_hold);
+
 endmodule
 
 bind pdl_error pdl_error_checker u_pdl_error_checker (
@@ -143,5 +149,7 @@ bind pdl_error pdl_error_checker u_pdl_error_checker (
     .first_stamp       (first_stamp),
     .first_rearm       (regs_err_cmd_i.first_clear),
     .answer_hold       (err_port_hold_o),
-    .answer_hold_n     (err_port_hold_n_o)
+    .answer_hold_n     (err_port_hold_n_o),
+    .isolation_hold    (err_seq_o.hold),
+    .isolation_hold_n  (err_seq_hold_n_o)
 );

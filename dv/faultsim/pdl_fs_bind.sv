@@ -92,7 +92,8 @@ bind pdl_sequencer pdl_fs_probe #(
           regs_seq_cfg_i,
           regs_seq_cmd_i,
           obs_seq_i,
-          err_seq_i
+          err_seq_i,
+          err_seq_hold_n_i
       })),
     .OUT_W($bits({
           seq_port_win_o,
@@ -123,7 +124,8 @@ bind pdl_sequencer pdl_fs_probe #(
           regs_seq_cfg_i,
           regs_seq_cmd_i,
           obs_seq_i,
-          err_seq_i
+          err_seq_i,
+          err_seq_hold_n_i
       }),
     .out_i({
           seq_port_win_o,
@@ -243,7 +245,8 @@ bind pdl_error_gate pdl_fs_probe #(
     .OUT_W($bits({
           hold_o,
           hold_n_o,
-          core_hold_o
+          core_hold_o,
+          core_hold_n_o
       }))
 ) u_fs_probe (
     .clk_i(clk_i),
@@ -264,6 +267,7 @@ bind pdl_error_gate pdl_fs_probe #(
     .out_i({
           hold_o,
           hold_n_o,
-          core_hold_o
+          core_hold_o,
+          core_hold_n_o
       })
 );

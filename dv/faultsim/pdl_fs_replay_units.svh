@@ -200,13 +200,15 @@ case (unit)
     width = $bits({
         pdl_frame_tb.u_frame.u_error.u_gate.hold_o,
         pdl_frame_tb.u_frame.u_error.u_gate.hold_n_o,
-        pdl_frame_tb.u_frame.u_error.u_gate.core_hold_o
+        pdl_frame_tb.u_frame.u_error.u_gate.core_hold_o,
+        pdl_frame_tb.u_frame.u_error.u_gate.core_hold_n_o
     });
     if (width != file_width) $fatal(1, "replay of error_gate: %0d output bits in the file, %0d in the unit", file_width, width);
     force {
         pdl_frame_tb.u_frame.u_error.u_gate.hold_o,
         pdl_frame_tb.u_frame.u_error.u_gate.hold_n_o,
-        pdl_frame_tb.u_frame.u_error.u_gate.core_hold_o
+        pdl_frame_tb.u_frame.u_error.u_gate.core_hold_o,
+        pdl_frame_tb.u_frame.u_error.u_gate.core_hold_n_o
     } = value;
   end
   default: $fatal(1, "unknown replay unit %s", unit);

@@ -17,6 +17,7 @@
   cmd_t regs_seq_cmd;
   obs_seq_t obs_seq;
   err_seq_t err_seq;
+  core_mask_t hold_n_flip = '0;
   // Outputs these cases do not look at stay unread
   /* verilator lint_off UNUSEDSIGNAL */
   port_ctrl_t [NUM_CORES-1:0] seq_port_ctrl;
@@ -46,6 +47,7 @@
       .regs_seq_cmd_i      (regs_seq_cmd),
       .obs_seq_i           (obs_seq),
       .err_seq_i           (err_seq),
+      .err_seq_hold_n_i    (~err_seq.hold ^ hold_n_flip),
       .seq_port_ctrl_o     (seq_port_ctrl),
       .seq_core_ctrl_o     (seq_core_ctrl),
       .seq_vote_ctrl_o     (seq_vote_ctrl),

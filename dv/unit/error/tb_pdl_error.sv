@@ -59,6 +59,7 @@ module tb_pdl_error;
   err_seq_t seq_req;
   core_mask_t port_hold;
   core_mask_t port_hold_n;
+  core_mask_t seq_hold_n;
   logic test_active;
   logic [2:0] test_entry;
   cmp_vec_t test_pattern;
@@ -98,6 +99,7 @@ module tb_pdl_error;
       .err_port_hold_o       (port_hold),
       .err_port_hold_n_o     (port_hold_n),
       .err_seq_o             (seq_req),
+      .err_seq_hold_n_o      (seq_hold_n),
       .err_cmp_test_active_o (test_active),
       .err_cmp_test_entry_o  (test_entry),
       .err_cmp_test_pattern_o(test_pattern),
@@ -1196,6 +1198,7 @@ module tb_pdl_error;
     // flag from the named slot, which drives no input for this source. The complement form of
     // the answer gate reads the flipped rails too, so its rail check is off meanwhile.
     $assertoff(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+    $assertoff(0, dut.u_pdl_error_checker.a_isolation_hold_rails);
     for (int rail_bit = 0; rail_bit < $bits(voter_rail_t); rail_bit++) begin
       table_kind_e kind;
       kind = rail_bit % 2 == 0 ? KIND_TRIPLE : KIND_DEGRADED;
@@ -1209,6 +1212,7 @@ module tb_pdl_error;
       clear_all();
     end
     $asserton(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+    $asserton(0, dut.u_pdl_error_checker.a_isolation_hold_rails);
 
     // Answer gate rails
     // A pair error holds the group's port in both forms of the gate, in the judgment cycle of
@@ -1244,6 +1248,7 @@ module tb_pdl_error;
       true_holds = variant / 2 != 2;
       complement_holds = variant / 2 != 1;
       if (variant / 2 != 0) $assertoff(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+      if (variant / 2 != 0) $assertoff(0, dut.u_pdl_error_checker.a_isolation_hold_rails);
       if (variant / 2 == 1) table_n_flip.group[group].state = table_value.group[group].state;
       if (variant / 2 == 2) begin
         force dut.u_gate.flags_i = '0;
@@ -1266,6 +1271,7 @@ module tb_pdl_error;
             gate_hold_n_seen, complement_holds ? port_mask : '0));
       check_outcome($sformatf("answer gate variant %0d", variant));
       $asserton(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+      $asserton(0, dut.u_pdl_error_checker.a_isolation_hold_rails);
       clear_all();
     end
 

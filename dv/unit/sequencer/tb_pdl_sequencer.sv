@@ -621,6 +621,33 @@ module tb_pdl_sequencer;
     retest(4'b0010);
   endtask
 
+  // The same triple exit with the error unit's two isolation hold rails apart for member 1,
+  // so that one table copy holds it and the other lets it leave. The copies part at the
+  // member's release, and the copy check raises ERR_CTRL_COPY on every core. A frame reset
+  // joins the copies again.
+  task automatic test_exit_hold_rails(core_mask_t hold);
+    bit flagged;
+    $assertoff(0, dut);
+    frame_reset();
+    tick(12);
+    form_group(4'b0111, 0);
+    err_seq.hold = hold;
+    hold_n_flip = 4'b0010;
+    exit_reads(4'b0111);
+    flagged = 0;
+    for (int unsigned k = 0; k < 12; k++) begin
+      tick();
+      if (seq_err[ERR_CTRL_COPY] == '1) flagged = 1;
+    end
+    check(flagged, $sformatf("ERR_CTRL_COPY with the isolation hold rails apart, hold %b", hold));
+    err_seq = '0;
+    hold_n_flip = '0;
+    frame_reset();
+    tick(FRAME_RESET_CYCLES + 4);
+    check(seq_err[ERR_CTRL_COPY] == '0, "compare clean after the isolation hold rails");
+    $asserton(0, dut);
+  endtask
+
   // Group 0 {0,1} loses core 1 and waits in the safe state, while core 1 comes back and
   // forms pair {1,3} on port 1. Group 0 is released in the cycle after core 1 leaves the pair,
   // which must not hand port 1 back to the pair that is still finishing its exit.
@@ -1017,6 +1044,8 @@ module tb_pdl_sequencer;
     test_busy_retry_rearm();
     test_random(400);
     check(reader_rail_errors == 0, "reader checks clean after the planted faults");
+    test_exit_hold_rails(4'b0010);
+    test_exit_hold_rails(4'b0000);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
