@@ -32,7 +32,9 @@ module pdl_error_gate
   // We keep each request until the group's reaction shows in the table. A safe request holds
   // the group's local read answer at its port. An isolation keeps the member from being
   // released by the exit, from the next cycle on, and a port owner already in the judgment
-  // cycle, because the owner takes the answer first.
+  // cycle, because the owner takes the answer first. A group in the safe state releases no
+  // member, so its members drop their isolation hold, which also ends a disagreement of the
+  // two forms that a fault on one form's inputs left behind.
   logic [NUM_GROUPS-1:0] gate_safe;
   core_mask_t gate_isolate;
   logic [NUM_GROUPS-1:0] gate_safe_q;
@@ -67,7 +69,8 @@ module pdl_error_gate
       end
     end
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      core_kept[core] = table_i.core[core].member || table_i.core[core].isolated;
+      core_kept[core] = table_i.core[core].isolated || (table_i.core[core].member &&
+          table_i.group[table_i.core[core].group_id].state != GROUP_SAFE);
     end
     core_hold_o = core_kept & (gate_isolate_q | (gate_isolate & gate_owner));
   end

@@ -187,7 +187,8 @@ module pdl_error_gate_comp
 
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      free_cores[core] = ~table_b.core[core].member & ~table_b.core[core].isolated;
+      free_cores[core] = ~table_b.core[core].isolated & (~table_b.core[core].member
+          | table_b.group[table_b.core[core].group_id].state == GROUP_SAFE);
       unowned[core] = 1'b1;
       for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
         unowned[core] = unowned[core] & (table_b.group[group].state == GROUP_NONE

@@ -59,9 +59,6 @@
 `define PDL_NET_PORT_HOLD(PORT) u_frame.gen_port[PORT].u_port.err_port_hold_i
 `define PDL_NET_PORT_HOLD_N(PORT) u_frame.gen_port[PORT].u_port.err_port_hold_n_i
 
-// The bound check that the two isolation hold rails of the answer gate are complementary
-`define PDL_CHECK_ISOLATION_HOLD_RAILS u_frame.u_error.u_pdl_error_checker.a_isolation_hold_rails
-
 // A port's controls and STATUS word as it reads them, past the sequencer's output compare
 `define PDL_NET_PORT_CTRL(PORT) u_frame.gen_port[PORT].u_port.seq_port_ctrl_i
 `define PDL_NET_PORT_STATUS(PORT) u_frame.gen_port[PORT].u_port.seq_port_status_i

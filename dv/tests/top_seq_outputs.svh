@@ -122,15 +122,10 @@ task automatic test_voter_rail(voter_rail_e kind);
     VOTER_RAIL_SELECT: release `PDL_NET_PATH_SELECT_N;
     default: release `PDL_NET_ERROR_VOTER_N;
   endcase
-
-  // The answer gate's complement form reads the forced outvote as an isolation of core 1 and
-  // keeps it until core 1 leaves the group, so its isolation hold rail stays apart from the
-  // true one until the recovery
   fork
     begin
       cycles(FAULT_SETTLE_CYCLES);
       $asserton(0, pdl_frame_tb.u_frame);
-      if (kind == VOTER_RAIL_OUTVOTE) $assertoff(0, `PDL_CHECK_ISOLATION_HOLD_RAILS);
     end
   join_none
 
@@ -139,7 +134,6 @@ task automatic test_voter_rail(voter_rail_e kind);
   reg_expect(REG_ERR_PORT, 32'h0000_000F);
   reg_expect(REG_ERR_FIRST, error_record(ERR_CTRL_COPY, first_core));
   recover(0, 4'b0111, PROG_SELFTEST_OK);
-  $asserton(0, `PDL_CHECK_ISOLATION_HOLD_RAILS);
   wait_until_idle();
 endtask
 
