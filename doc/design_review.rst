@@ -459,10 +459,15 @@ specification, row X-7 on the version that settles them.
        flags, the compare pairs and a complement table that the sequencer sends from copy B,
        so the two forms share no gate and no input net. Each port holds the answer when
        either rail asks and raises ERR_CTRL_COPY on its core one cycle after the rails agree.
-       A bound checker asserts that the rails are complementary in every cycle.
-     - unit_error (answer gate rails), unit_port (answer hold rails),
-       top_exit_hold_true_stuck0/1, top_exit_hold_comp_stuck0/1, make faultsim (unit
-       error_gate, null replays only so far)
+       The isolation hold that keeps an outvoted member in the exit tail is formed by both
+       forms as well. The sequencer's two table copies read one rail each, and its copy
+       check compares the rails in every cycle, because a 60-fault sample of the gate
+       (``make faultsim``) found stuck isolation hold nets that were caught only when an exit
+       read them, thousands of cycles later. A bound checker asserts that both pairs of rails
+       are complementary in every cycle.
+     - unit_error (answer gate rails), unit_port (answer hold rails), unit_sequencer
+       (test_exit_hold_rails), top_exit_hold_true_stuck0/1, top_exit_hold_comp_stuck0/1,
+       make faultsim (unit error_gate, null replays and a 60-fault sample so far)
    * - X-1
      - A pair leader holds RREADY low when the SUCCESS answer of its exit is presented in
        cycle p and raises it in a > p, so the answer is decided in a. The leader drives a

@@ -54,8 +54,8 @@ a fault can be told apart by copy.
    * - answer gate
      - ``pdl_error_gate``
      - 1
-     - both forms of the ports' answer hold (the complement form is
-       ``pdl_error_gate_comp``) and the isolation hold to the sequencer
+     - both forms of the ports' answer hold and of the isolation hold to the sequencer
+       (the complement form is ``pdl_error_gate_comp``)
 
 Kyupy reads the netlists. It knows no ASAP7 cell, so ``dv/faultsim/liberty_cells.py`` reads
 the logic function of each cell used from the Liberty files of the flow scripts at run time
@@ -297,11 +297,16 @@ Each replayed fault ran only in the first test that activates it. The run took 7
 
 All 56 null replays reproduced the good run's ports and unit inputs in every cycle.
 
-The answer gate became a unit, and the sequencer gained its complement table output for the
-gate, after this run, so the figures below are of the earlier RTL and the answer gate has no
-figure yet. On the RTL with the gate, ``make faultsim FAULTSIM_ARGS="--null-replay-only"``
-synthesized all six units (the answer gate has 503 cells, 39 of them registers) and all 63
-null replays reproduced the good run's ports and unit inputs.
+The answer gate became a unit, and the sequencer gained its complement table output and
+its check of the isolation hold rails, after this run, so the figures below are of the
+earlier RTL and the answer gate has no figure yet. On the RTL with the gate,
+``make faultsim FAULTSIM_ARGS="--null-replay-only"`` synthesized all six units (the answer
+gate has 549 cells, 43 of them registers) and all 63 null replays reproduced the good run's
+ports and unit inputs. A small sample of the gate alone,
+``make faultsim FAULTSIM_ARGS="--units error_gate --replay-limit error_gate=60 --tests-per-fault 1"``,
+activated 1,280 of its 4,095 simulated faults and replayed 60 of them. All 60 were detected
+in time (49 before an effect, 11 without one), an interval of 94.0 to 100 percent that is
+too wide to stand for the unit's figure.
 
 .. list-table:: Faults per unit (``make faultsim``)
    :header-rows: 1

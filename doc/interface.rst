@@ -1354,6 +1354,14 @@ the integrity pins of every port show the error from a+3. A rail stuck at its ho
 shows once the fault-free hold falls. A rail stuck at its no-hold value shows in the first
 cycle the other rail asks for a hold, which the port then still applies.
 
+The isolation hold, which keeps an outvoted member from being released by the exit tail
+(see `Errors against the answer`_), is formed by the same two forms and sent to the
+sequencer in two rails. The first table copy reads the true rail and the second copy the
+complement rail, and the sequencer copy check compares the two rails in every cycle, so a
+disagreement raises ERR_CTRL_COPY in the next cycle whether or not an exit tail reads the
+hold. A member of a group in the safe state carries no isolation hold, because the tail
+releases no member of such a group.
+
 Detection bounds
 ----------------
 
