@@ -44,6 +44,7 @@ module pdl_lock_harness
       .regs_seq_cmd_i      (cmd_i),
       .obs_seq_i           (obs_i),
       .err_seq_i           (err_i),
+      .err_seq_hold_n_i    (~err_i.hold),
       .seq_port_ctrl_o     (),
       .seq_core_ctrl_o     (),
       .seq_vote_ctrl_o     (),
@@ -53,6 +54,7 @@ module pdl_lock_harness
       .seq_port_lock_o     (lock_o),
       .seq_port_status_o   (),
       .seq_stat_o          (stat_o),
+      .seq_err_table_n_o   (),
       .seq_err_o           ()
   );
 

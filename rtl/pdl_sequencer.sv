@@ -28,6 +28,7 @@ module pdl_sequencer
     input  cmd_t                       regs_seq_cmd_i,
     input  obs_seq_t                   obs_seq_i,
     input  err_seq_t                   err_seq_i,
+    input  core_mask_t                 err_seq_hold_n_i,
 
     output port_ctrl_t  [NUM_CORES-1:0]      seq_port_ctrl_o,
     output core_ctrl_t  [NUM_CORES-1:0]      seq_core_ctrl_o,
@@ -38,6 +39,7 @@ module pdl_sequencer
     output logic        [NUM_CORES-1:0][1:0] seq_port_lock_o,
     output win_status_t [NUM_CORES-1:0]      seq_port_status_o,
     output seq_stat_t                        seq_stat_o,
+    output group_table_t                     seq_err_table_n_o,
     output err_flags_t                       seq_err_o
 );
 
@@ -96,6 +98,15 @@ module pdl_sequencer
       .dissolved_o         (dissolved_a)
   );
 
+  // Copy B takes the isolation hold from the error unit's complement rail, so a stuck rail
+  // makes the copies disagree once it matters
+  err_seq_t err_seq_b;
+
+  always_comb begin
+    err_seq_b = err_seq_i;
+    err_seq_b.hold = ~err_seq_hold_n_i;
+  end
+
   (* keep_hierarchy = "yes" *)
   pdl_seq_copy #(
       .COMPLEMENT(1'b1)
@@ -112,7 +123,7 @@ module pdl_sequencer
       .regs_seq_cfg_i      (regs_seq_cfg_i),
       .regs_seq_cmd_i      (regs_seq_cmd_i),
       .obs_seq_i           (obs_seq_i),
-      .err_seq_i           (err_seq_i),
+      .err_seq_i           (err_seq_b),
       .state_o             (state_b),
       .stored_state_o      (stored_b),
       .ctrl_o              (ctrl_b),
@@ -136,13 +147,14 @@ module pdl_sequencer
   localparam int unsigned DATAPATH_OUT_W = $bits(seq_vote_ctrl_o) + $bits(seq_cmp_enable_o);
   localparam int unsigned STATUS_OUT_W = $bits(seq_port_status_o) + $bits(seq_stat_o);
   localparam int unsigned OUT_W = CONTROL_OUT_W + DATAPATH_OUT_W + STATUS_OUT_W;
-  localparam int unsigned EARLY_W = STATE_W + CTRL_W + HINT_W + ERR_W + NUM_CORES + 1;
+  localparam int unsigned EARLY_W = STATE_W + CTRL_W + HINT_W + ERR_W + 2 * NUM_CORES + 1;
   localparam int unsigned LATE_W = PULSE_W + ANSWER_W;
   localparam int unsigned CTRL_AT = STATE_W;
   localparam int unsigned HINT_AT = CTRL_AT + CTRL_W;
   localparam int unsigned ERR_AT = HINT_AT + HINT_W;
   localparam int unsigned REQUEST_AT = ERR_AT + ERR_W;
   localparam int unsigned DISSOLVED_AT = REQUEST_AT + NUM_CORES;
+  localparam int unsigned HOLD_AT = DISSOLVED_AT + 1;
   localparam int unsigned ANSWER_AT = PULSE_W;
 
   logic [OUT_W-1:0] outputs_a;
@@ -197,6 +209,12 @@ module pdl_sequencer
   for (genvar p = 0; p < NUM_CORES; p++) begin : gen_request_pair
     assign request_parity[p] = win_parity(port_seq_win_i[p]);
     assign copy_early_pairs[REQUEST_AT+p] = {request_parity[p], ~port_seq_win_par_i[p]};
+  end
+
+  // The isolation hold's two rails must be complementary in every cycle, also while no exit
+  // tail reads them
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_hold_pair
+    assign copy_early_pairs[HOLD_AT+c] = {err_seq_i.hold[c], err_seq_hold_n_i[c]};
   end
 
   for (genvar i = 0; i < OUT_W; i++) begin : gen_output_pair
@@ -390,6 +408,9 @@ module pdl_sequencer
   // compares its controls with their complement and each port compares its controls and
   // STATUS word with their parity.
   assign seq_vote_ctrl_n_o = ~ctrl_b.vote;
+
+  // The error unit forms the second rail of its answer gate from this table
+  assign seq_err_table_n_o = ~stat_b.table_q;
 
   for (genvar p = 0; p < NUM_CORES; p++) begin : gen_port_parity
     assign seq_port_ctrl_par_o[p] = port_ctrl_parity(port_ctrl_b[p], ctrl_b.status[p]);

@@ -52,10 +52,14 @@ module tb_pdl_error;
   cmd_t cmd;
   win_req_t [NUM_CORES-1:0] win_req;
   voter_rail_t voter_rail_flip = '0;
+  group_table_t table_n_flip = '0;
 
   // DUT outputs
   win_rsp_t [NUM_CORES-1:0] win_rsp;
   err_seq_t seq_req;
+  core_mask_t port_hold;
+  core_mask_t port_hold_n;
+  core_mask_t seq_hold_n;
   logic test_active;
   logic [2:0] test_entry;
   cmp_vec_t test_pattern;
@@ -87,14 +91,15 @@ module tb_pdl_error;
                                 unit_err[2][ERR_NO_MAJORITY],
                                 voting} ^ voter_rail_flip),
       .seq_err_stat_i        (stat),
+      .seq_err_table_n_i     (~stat.table_q ^ table_n_flip),
       .regs_err_cfg_i        (cfg),
       .regs_err_cmd_i        (cmd),
       .port_err_win_i        (win_req),
       .err_port_win_o        (win_rsp),
-      // verilator lint_off PINCONNECTEMPTY
-      .err_port_hold_o       (),
-      // verilator lint_on PINCONNECTEMPTY
+      .err_port_hold_o       (port_hold),
+      .err_port_hold_n_o     (port_hold_n),
       .err_seq_o             (seq_req),
+      .err_seq_hold_n_o      (seq_hold_n),
       .err_cmp_test_active_o (test_active),
       .err_cmp_test_entry_o  (test_entry),
       .err_cmp_test_pattern_o(test_pattern),
@@ -261,6 +266,18 @@ module tb_pdl_error;
       end
     end
     last_phase_pins = phase_pins;
+  end
+
+  // Answer gate rails in the sampled cycles
+  bit gate_sample = 0;
+  core_mask_t gate_hold_seen;
+  core_mask_t gate_hold_n_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && gate_sample) begin
+      gate_hold_seen |= port_hold;
+      gate_hold_n_seen |= ~port_hold_n;
+    end
   end
 
   // Reaction monitor
@@ -1178,7 +1195,10 @@ module tb_pdl_error;
     // Voter flag rails
     // Each complement bit of the outvote, no-majority and live masks flipped for one cycle
     // must raise ERR_CTRL_COPY on that core, as if a unit had flagged it. The model takes the
-    // flag from the named slot, which drives no input for this source.
+    // flag from the named slot, which drives no input for this source. The complement form of
+    // the answer gate reads the flipped rails too, so its rail check is off meanwhile.
+    $assertoff(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+    $assertoff(0, dut.u_pdl_error_checker.a_isolation_hold_rails);
     for (int rail_bit = 0; rail_bit < $bits(voter_rail_t); rail_bit++) begin
       table_kind_e kind;
       kind = rail_bit % 2 == 0 ? KIND_TRIPLE : KIND_DEGRADED;
@@ -1189,6 +1209,69 @@ module tb_pdl_error;
       fire();
       voter_rail_flip = '0;
       check_outcome($sformatf("voter rail bit %0d", rail_bit));
+      clear_all();
+    end
+    $asserton(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+    $asserton(0, dut.u_pdl_error_checker.a_isolation_hold_rails);
+
+    // Answer gate rails
+    // A pair error holds the group's port in both forms of the gate, in the judgment cycle of
+    // a mismatch and in the cycle after a registered flag. With copy B's table showing no
+    // group only the true form holds, and with the true form's flags and mismatches forced
+    // quiet only the complement form holds, so each form judges from its own inputs.
+    for (int variant = 0; variant < 6; variant++) begin
+      group_table_t table_value;
+      int group;
+      int first;
+      int second;
+      core_mask_t port_mask;
+      bit true_holds;
+      bit complement_holds;
+      table_value = make_table(KIND_PAIR);
+      group = table_value.group[0].state != GROUP_NONE ? 0 : 1;
+      first = -1;
+      second = -1;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (table_value.group[group].members[core]) begin
+          if (first < 0) first = core;
+          else second = core;
+        end
+      end
+      port_mask = core_mask_t'(1) << table_value.group[group].port;
+      set_table(table_value);
+      clear_stage();
+      if (variant % 2 == 0) begin
+        stage_pair(entry_index(first, second), PAIR_ZERO, 1'b1);
+      end else begin
+        stage_flag(0, ERR_PAR_DELAY, core_mask_t'(1) << second);
+      end
+      true_holds = variant / 2 != 2;
+      complement_holds = variant / 2 != 1;
+      if (variant / 2 != 0) $assertoff(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+      if (variant / 2 != 0) $assertoff(0, dut.u_pdl_error_checker.a_isolation_hold_rails);
+      if (variant / 2 == 1) table_n_flip.group[group].state = table_value.group[group].state;
+      if (variant / 2 == 2) begin
+        force dut.u_gate.flags_i = '0;
+        force dut.u_gate.cmp_mismatch_i = '0;
+      end
+      gate_hold_seen = '0;
+      gate_hold_n_seen = '0;
+      gate_sample = 1'b1;
+      fire();
+      @(negedge clk);
+      gate_sample = 1'b0;
+      table_n_flip = '0;
+      release dut.u_gate.flags_i;
+      release dut.u_gate.cmp_mismatch_i;
+      check(gate_hold_seen == (true_holds ? port_mask : '0), $sformatf(
+            "answer gate variant %0d: true rail held ports %b, expected %b", variant,
+            gate_hold_seen, true_holds ? port_mask : '0));
+      check(gate_hold_n_seen == (complement_holds ? port_mask : '0), $sformatf(
+            "answer gate variant %0d: complement rail held ports %b, expected %b", variant,
+            gate_hold_n_seen, complement_holds ? port_mask : '0));
+      check_outcome($sformatf("answer gate variant %0d", variant));
+      $asserton(0, dut.u_pdl_error_checker.a_answer_hold_rails);
+      $asserton(0, dut.u_pdl_error_checker.a_isolation_hold_rails);
       clear_all();
     end
 
