@@ -115,11 +115,19 @@ package pdl_tb_pkg;
   localparam int unsigned SET_BREADY = 1;
   localparam int unsigned SET_ISSUE = 2;
   localparam int unsigned SET_BURST = 3;
+  // RREADY held low on the cycles whose bits are set in {c, b}, bit 0 being the cycle d cycles
+  // after the step's own output cycle. The mask follows the core's own time, so every member of
+  // a group holds RREADY in the same cycle of its view.
+  localparam int unsigned SET_RREADY_MASK = 4;
 
   // OP_EXIT b[3]: after a BUSY answer, read EXIT again in the next cycle if nothing is
-  // outstanding; b[4]: a write presented d cycles after the first EXIT read is issued
+  // outstanding; b[4]: a write presented d cycles after the first EXIT read is issued; b[5]:
+  // after a BUSY answer, present the retry d cycles after the BUSY handshake; b[6], with b[5]:
+  // present a STATUS read in that cycle instead, and the retry once it is answered
   localparam int unsigned EXIT_RETRY_AT_ONCE = 8;
   localparam int unsigned EXIT_LATE_WRITE = 16;
+  localparam int unsigned EXIT_RETRY_AFTER = 32;
+  localparam int unsigned EXIT_STATUS_FIRST = 64;
 
   typedef struct packed {
     op_e kind;
@@ -224,6 +232,11 @@ package pdl_tb_pkg;
     int unsigned bready_percent;
     int unsigned issue_percent;
     logic [1:0] burst_kind;
+    bit [63:0] rready_mask;
+    longint unsigned rready_mask_at;
+    // Cycle of the mask's bit 0 as the tests count cycles, read by them only
+    longint unsigned rready_mask_cycle;
+    int unsigned retry_wait;
 
     // Output registers, payload kept while valid is low
     axi_req_t req;
@@ -483,12 +496,25 @@ package pdl_tb_pkg;
               if (op.b[3] && outstanding() == 0) begin
                 window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
                 phase = 1;
+              end else if (op.b[5]) begin
+                retry_wait = (op.d > 1) ? op.d - 1 : 0;
+                if (retry_wait == 0) retry_after_busy(op);
+                else phase = 4;
               end else phase = 3;
             end else begin
               next_op();
               if (op.b[2] && last_answer.data[63:0] == WIN_CODE_SUCCESS) run_program();
             end
           end else if (phase == 3 && outstanding() == 0) phase = 0;
+
+          // Retry or STATUS read due d cycles after the BUSY handshake, then the retry behind it
+          else if (phase == 4) begin
+            retry_wait--;
+            if (retry_wait == 0) retry_after_busy(op);
+          end else if (phase == 5 && outstanding() == 0) begin
+            window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
+            phase = 1;
+          end
         end
         OP_STATUS: begin
           if (phase == 0) begin
@@ -561,12 +587,28 @@ package pdl_tb_pkg;
             SET_RREADY: rready_percent = op.b;
             SET_BREADY: bready_percent = op.b;
             SET_BURST: burst_kind = op.b[1:0];
+            SET_RREADY_MASK: begin
+              rready_mask = {op.c, op.b};
+              rready_mask_at = local_cycle + 1 + op.d;
+              rready_mask_cycle = cycle + 1 + op.d;
+            end
             default: issue_percent = op.b;
           endcase
           next_op();
         end
         default: next_op();
       endcase
+    endfunction
+
+    // Retry after a BUSY answer, or the STATUS read ahead of it
+    function automatic void retry_after_busy(core_op_t op);
+      if (op.b[6]) begin
+        window_read(WIN_OFS_STATUS, TAG_STATUS, op.c);
+        phase = 5;
+      end else begin
+        window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
+        phase = 1;
+      end
     endfunction
 
     function automatic void random_write_now();
@@ -607,6 +649,8 @@ package pdl_tb_pkg;
         spurious_read = 0;
         inject_kind = INJECT_NONE;
         mail_active = 0;
+        rready_mask = 0;
+        rready_mask_cycle = 0;
         return;
       end
 
@@ -663,6 +707,9 @@ package pdl_tb_pkg;
       present(halt_req);
 
       req.r_ready = chance(rready_percent);
+      if (rready_mask != 0 && local_cycle + 1 >= rready_mask_at &&
+          local_cycle + 1 - rready_mask_at < 64 && rready_mask[local_cycle+1-rready_mask_at])
+        req.r_ready = 0;
       req.b_ready = chance(bready_percent);
       halted = halt_req && !req.ar_valid && !req.aw_valid && !req.w_valid;
       if (program_rom[program_index][pc].kind != OP_WFI &&
