@@ -53,6 +53,8 @@ class pdl_ref_model;
   bit untested[NUM_CORES];
   bit platform_held[NUM_CORES];
   bit released[NUM_CORES];
+  // First cycle a core runs free after taking its EXIT answer
+  longint unsigned released_at[NUM_CORES];
   bit in_group_reset[NUM_CORES];
   bit reaction_pending[NUM_CORES];
   // Judgment cycle of the error behind a pending reaction, 0 where the specification gives none
@@ -1351,6 +1353,7 @@ class pdl_ref_model;
     released[c] = 1;
     exit_released[g][c] = 1;
     exit_release_at[g] = now + 1;
+    released_at[c] = now + 1;
     sb.exit_release(g, c, now + 1);
     if (reaction_pending[c]) begin
       if (group_state[g] != GROUP_SAFE) late_isolation_until[c] = reset_pin[c].latest;
@@ -1599,7 +1602,13 @@ class pdl_ref_model;
     exit_released[g][c] = 0;
     exit_dissolve_due[g] = 0;
     lock_pin[c].set(lock_pin[c].value);
-    lock_pin[group_port[g]].set(lock_pin[group_port[g]].value);
+
+    // The group's port keeps its lock in the safe state, unless its owner already left with the
+    // answer, which frees the port from the cycle after that release
+    if (released[group_port[g]] && exit_released[g][group_port[g]] && group_port[g] != c)
+      lock_pin[group_port[g]].change(0, released_at[group_port[g]] + 1,
+                                     released_at[group_port[g]] + 1);
+    else lock_pin[group_port[g]].set(lock_pin[group_port[g]].value);
     tb_info($sformatf("model: core %0d held after taking its EXIT answer", c));
     settle(now + 4);
   endfunction
