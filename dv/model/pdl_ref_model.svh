@@ -1266,10 +1266,12 @@ class pdl_ref_model;
       timer_kind[g] = TIMER_EXIT;
       timer_running[g] = 1;
 
-      // The group is shown LOCKED in b+2 after a BUSY answer handed over in b, so a retry that
-      // arrives earlier starts the timer afresh in b+3
-      if (exit_busy_at[g] != 0 && now < exit_busy_at[g] + 3) timer_start[g] = exit_busy_at[g] + 3;
-      else timer_start[g] = now;
+      // The timer counts from the first cycle the group is shown in EXIT, the one after the
+      // arrival. After a BUSY answer handed over in b the group is shown LOCKED in b+2, so a
+      // retry that arrives earlier starts the timer in b+3.
+      timer_start[g] = now + 1;
+      if (exit_busy_at[g] != 0 && timer_start[g] < exit_busy_at[g] + 3)
+        timer_start[g] = exit_busy_at[g] + 3;
     end
     exit_arrived[g][c] = 1;
     exit_last_at[g] = now;
