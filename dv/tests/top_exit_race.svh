@@ -10,20 +10,73 @@ typedef enum int {
   RACE_TWO
 } race_mode_e;
 
-// First cycle each pin pair shows an error after the wake-up
+// RREADY of the members around the answer: always high, low on random cycles drawn by the test,
+// or low for a few cycles from the cycle the answer is first shown
+typedef enum int {
+  RACE_READY_HIGH,
+  RACE_READY_RANDOM,
+  RACE_READY_HELD
+} race_ready_e;
+
+race_ready_e race_ready = RACE_READY_HIGH;
+// RREADY mask of the next run, bit 0 falling in the mask step's output cycle, and the cycles
+// the answer is then held from the decision
+bit [63:0] race_mask;
+int unsigned race_hold;
+
+// First cycle each pin pair shows an error after the wake-up, first cycle the EXIT answer is
+// shown to each core, a cycle the shown answer was withdrawn without a warm reset, and the
+// cycles a core saw a request ready high
 bit race_armed;
 longint unsigned race_integrity_low[NUM_CORES];
 longint unsigned race_availability_low[NUM_CORES];
+longint unsigned race_shown[NUM_CORES];
+longint unsigned race_withdrawn[NUM_CORES];
+longint unsigned race_ready_high[NUM_CORES][$];
+core_mask_t race_waiting;
 
 always @(posedge clk) begin
   if (race_armed) begin
     for (int p = 0; p < NUM_CORES; p++) begin
+      axi_rsp_t rsp;
+      rsp = frame_core_rsp[p];
       if (race_integrity_low[p] == 0 && frame_sm_integrity[p] === 2'b00) race_integrity_low[p] = cycle;
       if (race_availability_low[p] == 0 && frame_sm_availability[p] === 2'b00)
         race_availability_low[p] = cycle;
+      if (race_shown[p] == 0 && rsp.r_valid === 1'b1 && rsp.r.id == TAIL_EXIT_ID) race_shown[p] = cycle;
+      if (race_waiting[p] && rsp.r_valid !== 1'b1 && frame_core_reset[p] !== 1'b1 &&
+          race_withdrawn[p] == 0)
+        race_withdrawn[p] = cycle;
+      race_waiting[p] = rsp.r_valid === 1'b1 && rsp.r.id == TAIL_EXIT_ID &&
+          core_frame_req[p].r_ready !== 1'b1;
+      if (rsp.ar_ready === 1'b1 || rsp.aw_ready === 1'b1 || rsp.w_ready === 1'b1)
+        race_ready_high[p].push_back(cycle);
     end
   end
 end
+
+// The tail program with the RREADY mask step after the WFI step. The step and the shorter
+// delay behind it leave the EXIT read in its cycle.
+function automatic void race_program(int unsigned index);
+  tail_program(index);
+  if (race_ready == RACE_READY_HIGH) return;
+  for (int i = PROGRAM_LEN - 1; i > TAIL_WFI_STEP + 1; i--)
+    program_rom[index][i] = program_rom[index][i-1];
+  program_set(index, TAIL_WFI_STEP + 1, OP_SET, SET_RREADY_MASK, race_mask[31:0],
+              race_mask[63:32]);
+  program_set(index, TAIL_WFI_STEP + 2, OP_DELAY, 5);
+endfunction
+
+// Cycles RREADY stays low from bit index on
+function automatic int unsigned race_low_run(bit [63:0] mask, longint signed index);
+  int unsigned run;
+  run = 0;
+  while (index >= 0 && index < 64 && mask[6'(index)]) begin
+    run++;
+    index++;
+  end
+  return run;
+endfunction
 
 // EXIT answers a core took since it last left warm reset
 function automatic int race_exit_answers(int unsigned core, output longint unsigned at,
@@ -91,7 +144,7 @@ task automatic race_wake(core_mask_t members, int outvoted_slot, string label,
   ok = 0;
   wake = 0;
 
-  tail_program(PROG_TEST);
+  race_program(PROG_TEST);
   u_irq.quiet_all();
   if ($countones(members) == 2) form_pair(members, PROG_TEST);
   else form_triple(members, PROG_TEST);
@@ -126,7 +179,11 @@ task automatic race_wake(core_mask_t members, int outvoted_slot, string label,
     tail_reset_rose[c].delete();
     race_integrity_low[c] = 0;
     race_availability_low[c] = 0;
+    race_shown[c] = 0;
+    race_withdrawn[c] = 0;
+    race_ready_high[c].delete();
   end
+  race_waiting = 0;
   race_armed = 1;
   u_irq.drive(0, port, 1, 0.2ns);
   waited = 0;
@@ -143,9 +200,12 @@ task automatic race_wake(core_mask_t members, int outvoted_slot, string label,
   ok = 1;
 endtask
 
+// Bit 0 of the RREADY mask, as measured from the wake-up in slot-0 time
+longint signed race_mask_origin;
+
 // One run. In RACE_MEASURE answer_at is measured (relative to the slot-0 time of the wake-up
-// interrupt). Otherwise the member of slot flips (and in RACE_TWO also the one of second) at
-// offset from the slot-0 answer cycle. With outvoted_slot set, the group is a degraded triple,
+// interrupt), or checked if it is already set. Otherwise the member of slot flips (and in
+// RACE_TWO also the one of second) at offset from the slot-0 answer cycle. With outvoted_slot set, the group is a degraded triple,
 // and a flip of one of its two members is a case of no majority. good is set if every check held.
 task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int second, int offset,
                         inject_e kind, int outvoted_slot, ref longint signed answer_at,
@@ -186,6 +246,7 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
   label = (mode == RACE_MEASURE) ? "measure" :
       (mode == RACE_TWO) ? $sformatf("slots %0d and %0d offset %0d", slot, second, offset) :
       $sformatf("slot %0d offset %0d", slot, offset);
+  if (race_hold != 0) label = $sformatf("%s hold %0d", label, race_hold);
   race_slots(members, core_of, slot_of);
   port = core_of[0];
   live = members;
@@ -239,10 +300,32 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
         tb_error($sformatf("%s: core %0d did not take exactly one EXIT SUCCESS answer", label, c));
         continue;
       end
-      if (c == first) answer_at = longint'(at) - longint'(slot_of[c]) - longint'(wake);
-      else if (at != tail_handshake(first) + slot_of[c] - slot_of[first])
-        tb_error($sformatf("%s: core %0d took the answer in %0d, core %0d in %0d", label, c, at,
-                           first, tail_handshake(first)));
+      if (c == first) begin
+        longint signed shown_at;
+        shown_at = longint'(race_shown[c]) - longint'(slot_of[c]) - longint'(wake);
+        if (answer_at == 0) answer_at = shown_at;
+        else if (shown_at != answer_at)
+          tb_error($sformatf("%s: answer first shown %0d cycles after the wake-up, measured %0d",
+                             label, shown_at, answer_at));
+        if (race_ready != RACE_READY_HIGH)
+          race_mask_origin = longint'(cores[c].rready_mask_cycle) - longint'(slot_of[c]) -
+              longint'(wake);
+      end else if (at != tail_handshake(first) + slot_of[c] - slot_of[first] ||
+                   race_shown[c] != race_shown[first] + slot_of[c] - slot_of[first])
+        tb_error($sformatf("%s: core %0d was shown the answer in %0d and took it in %0d, core %0d in %0d and %0d",
+                           label, c, race_shown[c], at, first, race_shown[first],
+                           tail_handshake(first)));
+
+      // Held by RREADY from the cycle it is shown, with the request readys low until the release
+      if (at != race_shown[c] + race_hold)
+        tb_error($sformatf("%s: core %0d was shown the answer in %0d and took it in %0d, hold %0d",
+                           label, c, race_shown[c], at, race_hold));
+      if (race_withdrawn[c] != 0)
+        tb_error($sformatf("%s: answer withdrawn from core %0d in %0d", label, c, race_withdrawn[c]));
+      foreach (race_ready_high[c][i])
+        if (race_ready_high[c][i] >= race_shown[c] && race_ready_high[c][i] <= at)
+          tb_error($sformatf("%s: core %0d saw a request ready high in %0d, before its release in %0d",
+                             label, c, race_ready_high[c][i], at + 1));
       foreach (core_ar_taken[c][i])
         if (window_offset(core_ar_taken[c][i].addr, WIN_OFS_EXIT) &&
             core_ar_taken[c][i].at - slot_of[c] > last_read)
@@ -282,12 +365,14 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
       u_cover.exit_offset(size == 2 ? slot / 2 : outvoted != 0 ? 3 : 2, offset);
   end
 
-  // What the specification fixes. The answer is decided in the cycle slot 0 is shown it, and an
-  // error judged then or earlier wins over it: no member takes it after a safe-state error, and
-  // an outvoted member is isolated while the others leave. Judged later, a member that takes the
-  // answer before the judgment is released, and one due from the judgment on may be released or
-  // held, except an outvoted one due after its judgment (slot 0 from it), which is isolated.
-  detect = offset <= 0;
+  // What the specification fixes. The answer is decided in the cycle slot 0 is first shown it,
+  // and an error judged then or earlier wins over it: the beat is not shown and no member takes
+  // it after a safe-state error, and an outvoted member is isolated while the others leave.
+  // Judged later, a member that takes the answer before the judgment is released, and one due
+  // from the judgment on may be released or held, except an outvoted one due after its judgment
+  // (slot 0 from it), which is isolated. A member held by its RREADY takes the answer race_hold
+  // cycles late, and its outputs are compared up to that cycle.
+  detect = offset <= int'(race_hold);
   pins_at = flip_at + ((size == 2) ? 4 : 5);
   judged = pins_at - 1;
   if (size == 2) begin
@@ -316,7 +401,7 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
     bit was_reset;
     longint unsigned due;
     if (!live[c]) continue;
-    due = answer + slot_of[c];
+    due = answer + slot_of[c] + race_hold;
     count = race_exit_answers(c, at, code);
     was_reset = race_reset_rose(c, wake, rose);
     if (count > 1) tb_error($sformatf("%s: core %0d took %0d EXIT answers", label, c, count));
@@ -359,6 +444,22 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
         tb_error($sformatf("%s: core %0d took no answer and was not held", label, c));
       held[c] = was_reset;
     end
+
+    // A beat once shown stays until it is taken or the member is put in warm reset, and a
+    // released member's request readys stay low from the decision to its release
+    if (race_withdrawn[c] != 0)
+      tb_error($sformatf("%s: answer withdrawn from core %0d in %0d", label, c, race_withdrawn[c]));
+    if (safe && race_error_wins(judged, answer) && race_shown[c] != 0)
+      tb_error($sformatf("%s: core %0d was shown the answer in %0d, error judged in %0d", label, c,
+                         race_shown[c], judged));
+    else if (race_shown[c] != 0 && race_shown[c] != answer + slot_of[c])
+      tb_error($sformatf("%s: core %0d was first shown the answer in %0d, due in %0d", label, c,
+                         race_shown[c], answer + slot_of[c]));
+    if (count != 0 && !held[c])
+      foreach (race_ready_high[c][i])
+        if (race_ready_high[c][i] >= answer + slot_of[c] && race_ready_high[c][i] <= at)
+          tb_error($sformatf("%s: core %0d saw a request ready high in %0d, before its release in %0d",
+                             label, c, race_ready_high[c][i], at + 1));
   end
 
   // Error record
@@ -376,7 +477,7 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
     if (first_error != want_first)
       tb_error($sformatf("%s: ERR_FIRST %h, expected %h", label, first_error, want_first));
     if ((ports & named_ports) != named_ports || (ports & ~formed_ports) != 0 ||
-        (judged <= answer + 1 && ports != formed_ports))
+        (judged <= answer + race_hold + 1 && ports != formed_ports))
       tb_error($sformatf("%s: ERR_PORT %h, named %h, group %h", label, ports, named_ports,
                          formed_ports));
   end
@@ -405,8 +506,9 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
   for (int c = 0; c < NUM_CORES; c++) begin
     bit locked;
     if (!members[c]) continue;
-    // The port of a safe group stays locked, also when its owner was outvoted before
-    locked = safe && (held[c] || (c == port && held != 0));
+    // The port of a safe group stays locked, also when its owner was outvoted before, but an
+    // owner that left with the answer frees it
+    locked = safe && (held[c] || (c == port && !live[c] && held != 0));
     if (sm_view.locked[c] !== locked)
       tb_error($sformatf("%s: port %0d lock %b, core held %b", label, c, sm_view.locked[c], held[c]));
     if (outvoted[c]) begin
@@ -443,25 +545,51 @@ endfunction
 
 // Sweep the offsets for one flipping member, or for two. One member flips its WFI output (odd
 // seeds) or halt status (even seeds) for a cycle, and in RACE_TWO a second one flips the other
-// output in the same slot-0 cycle. A first run without a flip measures a.
+// output in the same slot-0 cycle. A first run without a flip measures a. With ready not high,
+// the members hold RREADY low on random cycles that the test draws for each run, or for 2*seed+1
+// cycles from a, and a second run without a flip checks the held answer.
 task automatic test_exit_race(core_mask_t members, race_mode_e mode, int slot, int second,
-                              int outvoted_slot = -1);
+                              int outvoted_slot = -1, race_ready_e ready = RACE_READY_HIGH);
   longint signed answer_at;
+  longint signed index;
   string failed;
   bit good;
   int unsigned seed;
+  bit [63:0] rng;
   inject_e kind;
   if (!$value$plusargs("SEED=%d", seed)) seed = 1;
   kind = seed[0] ? INJECT_WFI : INJECT_HALTED;
+  rng = test_seed(64'h7ace_7ead);
   error_limit = 400;
   answer_at = 0;
   failed = "";
+  race_ready = ready;
+  race_mask = 0;
+  race_hold = 0;
   race_run(members, RACE_MEASURE, 0, 0, 0, kind, outvoted_slot, answer_at, good);
   if (!good) return;
+  index = answer_at - race_mask_origin;
+  if (ready != RACE_READY_HIGH) begin
+    if (index < 0 || index + 2 * seed + 1 > 64) begin
+      tb_error($sformatf("answer shown at mask bit %0d", index));
+      return;
+    end
+    race_mask = (ready == RACE_READY_HELD) ? ((64'h1 << (2 * seed + 1)) - 1) << index : rng_next(rng);
+    race_hold = race_low_run(race_mask, index);
+    race_run(members, RACE_MEASURE, 0, 0, 0, kind, outvoted_slot, answer_at, good);
+    tb_info($sformatf("answer held %0d cycles by RREADY mask %h", race_hold, race_mask));
+    if (!good) return;
+  end
   for (int offset = RACE_FIRST; offset <= RACE_LAST; offset++) begin
+    if (ready == RACE_READY_RANDOM) begin
+      race_mask = rng_next(rng);
+      race_hold = race_low_run(race_mask, index);
+    end
     race_run(members, mode, slot, second, offset, kind, outvoted_slot, answer_at, good);
     if (!good) failed = {failed, $sformatf(" %0d", offset)};
   end
+  race_ready = RACE_READY_HIGH;
+  race_hold = 0;
   if (failed != "") tb_info($sformatf("failed offsets:%s", failed));
 endtask
 
@@ -817,6 +945,50 @@ task automatic exit_race_tests(string name, output bit found);
     "top_race_degraded01_slot1": test_exit_race(4'b0111, RACE_ONE, 1, 0, 2);
     "top_race_degraded12_slot1": test_exit_race(4'b0111, RACE_ONE, 1, 0, 0);
     "top_race_degraded12_slot2": test_exit_race(4'b0111, RACE_ONE, 2, 0, 0);
+    "top_race_rready_pair_leader":
+    test_exit_race(4'b0101, RACE_ONE, 0, 0, -1, RACE_READY_RANDOM);
+    "top_race_rready_pair_checker":
+    test_exit_race(4'b0101, RACE_ONE, 2, 0, -1, RACE_READY_RANDOM);
+    "top_race_rready_outvote_slot0":
+    test_exit_race(4'b0111, RACE_ONE, 0, 0, -1, RACE_READY_RANDOM);
+    "top_race_rready_outvote_slot1":
+    test_exit_race(4'b0111, RACE_ONE, 1, 0, -1, RACE_READY_RANDOM);
+    "top_race_rready_outvote_slot2":
+    test_exit_race(4'b0111, RACE_ONE, 2, 0, -1, RACE_READY_RANDOM);
+    "top_race_rready_no_majority_slots01":
+    test_exit_race(4'b0111, RACE_TWO, 0, 1, -1, RACE_READY_RANDOM);
+    "top_race_rready_no_majority_slots12":
+    test_exit_race(4'b1110, RACE_TWO, 1, 2, -1, RACE_READY_RANDOM);
+    "top_race_rready_degraded01_slot0":
+    test_exit_race(4'b0111, RACE_ONE, 0, 0, 2, RACE_READY_RANDOM);
+    "top_race_rready_degraded01_slot1":
+    test_exit_race(4'b0111, RACE_ONE, 1, 0, 2, RACE_READY_RANDOM);
+    "top_race_rready_degraded12_slot1":
+    test_exit_race(4'b0111, RACE_ONE, 1, 0, 0, RACE_READY_RANDOM);
+    "top_race_rready_degraded12_slot2":
+    test_exit_race(4'b0111, RACE_ONE, 2, 0, 0, RACE_READY_RANDOM);
+    "top_race_held_pair_leader":
+    test_exit_race(4'b0101, RACE_ONE, 0, 0, -1, RACE_READY_HELD);
+    "top_race_held_pair_checker":
+    test_exit_race(4'b0101, RACE_ONE, 2, 0, -1, RACE_READY_HELD);
+    "top_race_held_outvote_slot0":
+    test_exit_race(4'b0111, RACE_ONE, 0, 0, -1, RACE_READY_HELD);
+    "top_race_held_outvote_slot1":
+    test_exit_race(4'b0111, RACE_ONE, 1, 0, -1, RACE_READY_HELD);
+    "top_race_held_outvote_slot2":
+    test_exit_race(4'b0111, RACE_ONE, 2, 0, -1, RACE_READY_HELD);
+    "top_race_held_no_majority_slots01":
+    test_exit_race(4'b0111, RACE_TWO, 0, 1, -1, RACE_READY_HELD);
+    "top_race_held_no_majority_slots12":
+    test_exit_race(4'b1110, RACE_TWO, 1, 2, -1, RACE_READY_HELD);
+    "top_race_held_degraded01_slot0":
+    test_exit_race(4'b0111, RACE_ONE, 0, 0, 2, RACE_READY_HELD);
+    "top_race_held_degraded01_slot1":
+    test_exit_race(4'b0111, RACE_ONE, 1, 0, 2, RACE_READY_HELD);
+    "top_race_held_degraded12_slot1":
+    test_exit_race(4'b0111, RACE_ONE, 1, 0, 0, RACE_READY_HELD);
+    "top_race_held_degraded12_slot2":
+    test_exit_race(4'b0111, RACE_ONE, 2, 0, 0, RACE_READY_HELD);
     "top_dissolve_safe_pending": test_dissolve_waiting(ROUTE_SAFE_PENDING);
     "top_dissolve_safe_busy": test_dissolve_waiting(ROUTE_SAFE_BUSY);
     "top_dissolve_timer": test_dissolve_waiting(ROUTE_TIMER);
