@@ -603,6 +603,7 @@ module pdl_frame_tb;
   `include "top_exit_tail.svh"
   `include "top_exit_race.svh"
   `include "top_exit_answer.svh"
+  `include "top_exit_busy.svh"
   `include "top_random.svh"
 `ifndef PDL_NETLIST
   `include "top_fw_protect.svh"
@@ -639,6 +640,7 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(exit_tail_tests)
   `PDL_TEST_GROUP(exit_race_tests)
   `PDL_TEST_GROUP(exit_answer_tests)
+  `PDL_TEST_GROUP(exit_busy_tests)
   `PDL_TEST_GROUP(random_tests)
 `ifndef PDL_NETLIST
   `PDL_TEST_GROUP(fw_protect_tests)
