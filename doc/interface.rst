@@ -815,8 +815,9 @@ Software leaves a group by reading EXIT on all members. An EXIT read from a core
 in no group is answered REJECT at once (behind the port's earlier reads).
 
 Each member's EXIT read sets that member's arrival bit in the cycle of its AR handshake,
-as the member itself sees it. The first arrival starts the exit timer and the group state
-becomes EXIT. When all live members have arrived and the group's EXIT read (the leader's
+as the member itself sees it. The first arrival starts the exit timer. The group is shown
+in EXIT (GROUP0 or GROUP1) from the cycle after that arrival, and the timer counts from
+the same cycle. When all live members have arrived and the group's EXIT read (the leader's
 in a pair, the voted one in a triple) is pending at the group's port, that read is
 answered with one of two codes. The code is chosen in that cycle, which comes at least one
 cycle before the answer's R beat is presented.
@@ -830,11 +831,21 @@ outstanding at the interconnect (see `Order of local answers`_). A BUSY answer c
 arrival bits in the cycle after its code is chosen, before its R beat can reach any member,
 so every EXIT read handed over after the BUSY answer's R handshake is counted, also a retry
 in the very next cycle. The group is shown in EXIT, and its exit timer keeps running, until
-the answer has left. If the port hands the answer's R beat over in cycle b, the group is
-shown as LOCKED in cycle b+2, which stops the timer. From b+3 it is shown in EXIT again if
-a retry has arrived by then, and the timer starts afresh. A BUSY answer held behind a read
-that outlasts the TIMER_EXIT limit therefore ends in ERR_TIMER_EXIT and the safe state,
-and the safe state drops the answer.
+the answer has left. A BUSY answer held behind a read that outlasts the TIMER_EXIT limit
+therefore ends in ERR_TIMER_EXIT and the safe state, and the safe state drops the answer.
+
+Let b be the cycle in which the port hands the BUSY answer's R beat over (to the leader in a
+pair, to member 0 in a triple). The group is shown in EXIT up to b+1 and as LOCKED in b+2,
+whether or not a retry has arrived, and the exit timer stops in b+2. A retry that arrives in
+b+1 or b+2 shows the group in EXIT again from b+3, and a later one from the cycle after its
+arrival, as a first arrival does. The exit timer then counts afresh from the first cycle the
+group is shown in EXIT again. For example, a retry that arrives in b+3 leaves the group
+LOCKED in b+2 and b+3 and shows it in EXIT from b+4. These LOCKED cycles are no regroup,
+because a regroup is a completed join or a completed exit. They do not restart the
+heartbeat and are no group boundary for a pending firewall copy, and the group keeps its
+members, slots and lock pins. A STATUS read answered in these cycles returns the member's
+word of a locked group (``locked`` set, with the group's slot, number and size), as in any
+other cycle of the group, because ``win_status_t`` does not carry the group state.
 
 No request is taken between a SUCCESS code and the answer's beat. While a pair's EXIT read
 waits at the group's port, from the cycle after the leader's EXIT read handshake up to and
@@ -876,7 +887,7 @@ The time from the last member's EXIT read handshake to the last release is limit
    * - Cycle
      - What is seen
    * - t
-     - Core 1 hands over its EXIT read. Group state becomes EXIT.
+     - Core 1 hands over its EXIT read. GROUP0 reads state 2 (exit) from t+1.
    * - t+1
      - The EXIT read is pending at port 1. Core 1's ARREADY and AWREADY are low until its
        release.
@@ -1128,9 +1139,10 @@ the smallest limit of 32. Their timers therefore expire only when the sequencer 
 in the step by a fault, and they are there to catch exactly that.
 
 The safe state is not timed. It lasts until SAFE_RELEASE. The heartbeat counts cycles
-since the last completed join (the group reaching LOCKED), the last completed exit, or
-the last write to HEARTBEAT. When the count reaches the HEARTBEAT value, ERR_HEARTBEAT is
-raised and the count restarts. A HEARTBEAT of 0 turns it off.
+since the last regroup or the last write to HEARTBEAT. A regroup is a completed join (the
+group reaching LOCKED from its release step) or a completed exit (the last release, or the
+dissolve of an exit whose last member is isolated). When the count reaches the HEARTBEAT
+value, ERR_HEARTBEAT is raised and the count restarts. A HEARTBEAT of 0 turns it off.
 
 Errors
 ======
