@@ -250,7 +250,9 @@ The race tests also report the offset of each divergence they drive from the cyc
 exit answer is decided, from 8 cycles before it to 2 after it, once the flipped output has
 been seen at the core's pins in its intended cycle. The kinds are a pair leader, a pair
 checker, one member of a full triple (outvote) and one member of a degraded triple (no
-majority).
+majority). The same sweeps run with the members' RREADY always high (``top_race_*``), low on
+random cycles that the test draws (``top_race_rready_*``), and low for 3 or 5 cycles from
+the cycle the SUCCESS beat is first shown (``top_race_held_*``).
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +271,22 @@ majority).
    * - ``cg_exit_offset.kind_offset``
      - every kind at every offset
      - the same
+
+The members' RREADY against the EXIT answer is sampled at the core side of every group
+member, for the answer to its own EXIT read. The first bin counts a cycle in which the answer
+(SUCCESS or BUSY) is shown with RREADY low, and the second a SUCCESS beat that the member
+holds for at least three cycles and then takes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_exit_ready.ready``
+     - answer shown with RREADY low, SUCCESS beat held three cycles or more and taken
+     - top_race_rready_pair_leader, top_race_held_pair_leader, top_exit_busy_locked_pair
 
 Resets and self-tests
 =====================

@@ -98,6 +98,11 @@ module pdl_cover
   } race_e;
 
   typedef enum int {
+    READY_ANSWER_STALLED,
+    READY_SUCCESS_HELD
+  } exit_ready_e;
+
+  typedef enum int {
     RESET_FRAME_BUSY,
     RESET_FREE_BUSY,
     RESET_GROUP_WARM,
@@ -361,6 +366,15 @@ module pdl_cover
     }
   endgroup
 
+  // A member's RREADY against its EXIT answer: low in a cycle the answer is shown, and a SUCCESS
+  // beat held for at least three cycles before the member takes it
+  covergroup cg_exit_ready with function sample (int ready_value);
+    ready: coverpoint ready_value {
+      bins answer_stalled = {READY_ANSWER_STALLED};
+      bins success_held = {READY_SUCCESS_HELD};
+    }
+  endgroup
+
   // Divergence at an offset from the slot-0 EXIT answer, reported by the race tests once the
   // flip has landed in its cycle
   covergroup cg_exit_offset with function sample (int kind_value, int offset_value);
@@ -405,6 +419,7 @@ module pdl_cover
   cg_corner corner_cover = new();
   cg_exit_race race_cover = new();
   cg_exit_offset offset_cover = new();
+  cg_exit_ready ready_cover = new();
 
   function automatic void exit_offset(int kind, int offset);
     offset_cover.sample(kind, offset);
@@ -471,6 +486,9 @@ module pdl_cover
   longint unsigned release_at[NUM_CORES];
   longint unsigned dissolve_at[NUM_CORES];
   int unsigned sticky_age[NUM_ERR_SRC];
+  bit exit_open[NUM_CORES];
+  axi_id_t exit_id[NUM_CORES];
+  int unsigned success_wait[NUM_CORES];
   bit started;
 
   // Model state is read at the falling edge, after the scoreboard has fed the model the rising
@@ -677,6 +695,35 @@ module pdl_cover
       if (rsp.b_valid && !req.b_ready) stall_cover.sample(CHANNEL_B, 1);
       if (req.aw_valid && rsp.aw_ready) burst_cover.sample(0, int'(req.aw.burst));
       if (req.ar_valid && rsp.ar_ready) burst_cover.sample(1, int'(req.ar.burst));
+    end
+
+    // EXIT answers against the members' RREADY. Every core's EXIT read counts, also one a
+    // member hands over without forwarding it, because each member sees the answer itself.
+    for (int c = 0; c < NUM_CORES; c++) begin
+      axi_req_t req;
+      axi_rsp_t rsp;
+      req = core_req_i[c];
+      rsp = core_rsp_i[c];
+      if (core_reset_i[c]) begin
+        exit_open[c] = 0;
+        continue;
+      end
+      if (exit_open[c] && model.member[c] && rsp.r_valid && rsp.r.id == exit_id[c]) begin
+        if (!req.r_ready) begin
+          ready_cover.sample(READY_ANSWER_STALLED);
+          if (rsp.r.data[63:0] == WIN_CODE_SUCCESS) success_wait[c]++;
+        end else begin
+          if (rsp.r.data[63:0] == WIN_CODE_SUCCESS && success_wait[c] >= 3)
+            ready_cover.sample(READY_SUCCESS_HELD);
+          exit_open[c] = 0;
+        end
+      end
+      if (req.ar_valid && rsp.ar_ready && req.ar.addr[39:12] == model.win_base &&
+          req.ar.addr[11:3] == WIN_OFS_EXIT[11:3]) begin
+        exit_open[c] = 1;
+        exit_id[c] = req.ar.id;
+        success_wait[c] = 0;
+      end
     end
 
     // Window answers as the cores record them
