@@ -70,7 +70,7 @@ README.
 | leader out of reset after the last join read and the drain | 32 cycles | 18 | `make test` |
 | exit of a pair after the last exit read | 8 cycles | 4 | `make test` |
 | exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
-| an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts | `make test` |
+| an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts, with the members' RREADY high, low on random cycles, and holding the SUCCESS beat for 3 or 5 cycles | `make test` |
 | unit and top-level tests, directed and random | all pass | 25 unit runs and 209 top-level runs pass, none listed as known to fail; among them 25 random runs of about 16,500 cycles each (`top_random_*`) | `make test` |
 | planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 99.8 percent of lines (502 of 503), 96.7 percent of branches (790 of 817), Verilator, procedural code only, all 209 runs counted, one exclusion with its reason in `dv/coverage_exclusions.txt` | `make coverage` |
@@ -132,12 +132,10 @@ Each line is a test, target or feature that is not met or not built, with its re
   the two disagree would stall the group's window reads until the exit timer, and only in
   EXIT. The answer hold is formed once, in the error unit, which the fault simulation does
   not count, so a hold stuck at 0 would let a member take SUCCESS after a judged error,
-  although the error is still reported within its bound. After a BUSY answer has left, the group reads LOCKED for one cycle even when a retry
-  has arrived, and that cycle may restart the heartbeat. The exit race sweep runs with
-  RREADY always high. `top_dissolve_open_window` needs the design to release the checker at
-  offset -2, where the specification also allows holding it. The group warm reset test
-  accepts the members' reset anywhere from 2 to 6 cycles after the sampling edge, because
-  the specification gives no exact cycle.
+  although the error is still reported within its bound. `top_dissolve_open_window` needs
+  the design to release the checker at offset -2, where the specification also allows
+  holding it. The group warm reset test accepts the members' reset anywhere from 2 to 6
+  cycles after the sampling edge, because the specification gives no exact cycle.
 - The sequencer's second copy is the same next-state module with complement storage, so a
   design error common to both copies is not caught by the copy check.
 - About 250 sequencer output bits are constants in the unit's netlist (the unused data bits
