@@ -53,6 +53,8 @@ class pdl_ref_model;
   bit untested[NUM_CORES];
   bit platform_held[NUM_CORES];
   bit released[NUM_CORES];
+  // First cycle a core runs free after taking its EXIT answer
+  longint unsigned released_at[NUM_CORES];
   bit in_group_reset[NUM_CORES];
   bit reaction_pending[NUM_CORES];
   // Judgment cycle of the error behind a pending reaction, 0 where the specification gives none
@@ -1264,10 +1266,12 @@ class pdl_ref_model;
       timer_kind[g] = TIMER_EXIT;
       timer_running[g] = 1;
 
-      // The group is shown LOCKED in b+2 after a BUSY answer handed over in b, so a retry that
-      // arrives earlier starts the timer afresh in b+3
-      if (exit_busy_at[g] != 0 && now < exit_busy_at[g] + 3) timer_start[g] = exit_busy_at[g] + 3;
-      else timer_start[g] = now;
+      // The timer counts from the first cycle the group is shown in EXIT, the one after the
+      // arrival. After a BUSY answer handed over in b the group is shown LOCKED in b+2, so a
+      // retry that arrives earlier starts the timer in b+3.
+      timer_start[g] = now + 1;
+      if (exit_busy_at[g] != 0 && timer_start[g] < exit_busy_at[g] + 3)
+        timer_start[g] = exit_busy_at[g] + 3;
     end
     exit_arrived[g][c] = 1;
     exit_last_at[g] = now;
@@ -1351,6 +1355,7 @@ class pdl_ref_model;
     released[c] = 1;
     exit_released[g][c] = 1;
     exit_release_at[g] = now + 1;
+    released_at[c] = now + 1;
     sb.exit_release(g, c, now + 1);
     if (reaction_pending[c]) begin
       if (group_state[g] != GROUP_SAFE) late_isolation_until[c] = reset_pin[c].latest;
@@ -1599,7 +1604,13 @@ class pdl_ref_model;
     exit_released[g][c] = 0;
     exit_dissolve_due[g] = 0;
     lock_pin[c].set(lock_pin[c].value);
-    lock_pin[group_port[g]].set(lock_pin[group_port[g]].value);
+
+    // The group's port keeps its lock in the safe state, unless its owner already left with the
+    // answer, which frees the port from the cycle after that release
+    if (released[group_port[g]] && exit_released[g][group_port[g]] && group_port[g] != c)
+      lock_pin[group_port[g]].change(0, released_at[group_port[g]] + 1,
+                                     released_at[group_port[g]] + 1);
+    else lock_pin[group_port[g]].set(lock_pin[group_port[g]].value);
     tb_info($sformatf("model: core %0d held after taking its EXIT answer", c));
     settle(now + 4);
   endfunction
