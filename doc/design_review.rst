@@ -367,8 +367,8 @@ specification, row X-7 on the version that settles them.
        outputs of every such entry, skips the entry under a comparator self-test while its
        pattern is in the pipeline, and raises ERR_CMP_SELFTEST on the entry's cores, which
        is reported only.
-     - top_cmp_idle, unit_comparator (idle_entries), unit_error, ``detect.idle`` (bounded,
-       depth 8), make mutants (M39, M40)
+     - top_cmp_idle, unit_comparator (idle_entries), unit_error, ``detect.idle`` (k-induction,
+       depth 2), make mutants (M39, M40)
    * - FS-5
      - ``make faultsim`` found a stuck STATUS output bit of the sequencer that changed a
        core's window answer with no error. The window answers, the STATUS words and most

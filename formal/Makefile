@@ -10,7 +10,7 @@ PROOFS := detect vote port lock
 SIM_RUNS := $(addprefix sim-,$(PROOFS))
 
 # Tasks of each proof, as named in its .sby file
-detect_TASKS := detect.prove detect.cover detect.idle
+detect_TASKS := detect.prove detect.cover detect.idle detect.code
 vote_TASKS := vote.prove vote.cover
 port_TASKS := port.prove port.cover
 lock_TASKS := lock.copies lock.join lock.exit lock.cover

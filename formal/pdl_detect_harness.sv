@@ -111,6 +111,24 @@ module pdl_detect_harness
   // divergence.
   always_comb assume (!(test_active && test_entry < 3'(NUM_ENTRIES) && cmp_enable_i[test_entry]));
 
+`ifdef DETECT_IDLE
+  // The healthy code of a comparator that compares a bundle with itself, proved by the code
+  // task on one comparator
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_code
+    pdl_code_props #(
+        .ASSUME(1'b1)
+    ) u_code (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .first_i       (u_matrix.g_entry[e].u_comparator.first_i),
+        .phase_i       (u_matrix.g_entry[e].u_comparator.phase_i),
+        .test_same_i   (u_matrix.g_entry[e].u_comparator.test_same_i),
+        .test_pattern_i(u_matrix.g_entry[e].u_comparator.test_pattern_i),
+        .pair_comb_i   (u_matrix.g_entry[e].u_comparator.pair_comb_o)
+    );
+  end
+`endif
+
   pdl_detect_props u_props (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -122,6 +140,9 @@ module pdl_detect_harness
       .phase_i      (u_matrix.phase_q),
       .expect_comb_i(expect_comb),
       .expect_q_i   (expect_q),
+      .desk_delay1_i(u_deskew.delay1_q),
+      .desk_delay2_i(u_deskew.delay2_q),
+      .idle_bad_i   (u_error.idle_bad),
       .idle_fail_i  (u_error.idle_fail_q),
       .integrity_i  (integrity_o)
   );

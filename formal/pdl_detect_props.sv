@@ -12,6 +12,9 @@ module pdl_detect_props
     input logic                              phase_i,
     input logic                              expect_comb_i,
     input logic                              expect_q_i,
+    input core_cmp_t    [NUM_CORES-1:0]      desk_delay1_i,
+    input core_cmp_t    [NUM_CORES-1:0]      desk_delay2_i,
+    input entry_mask_t                       idle_bad_i,
     input core_mask_t                        idle_fail_i,
     input logic         [NUM_CORES-1:0][1:0] integrity_i
 );
@@ -176,14 +179,31 @@ module pdl_detect_props
   cover property (@(posedge clk_i) rst_ni && core_want != '0);
 `else
   // Entries not in use never report in a healthy matrix, whatever the enables and self-tests
-  // do. This is a bounded task of its own, outside CI, because its induction step had not
-  // finished after 13 minutes, probably on the parity of the 342-bit bundles that a healthy
-  // code rests on. The phase relations are what an induction would need.
+  // do. The induction closes in one step with the assertions before the last (the phase
+  // relations, the parity of the bundles held in the deskew and the check ahead of the error
+  // unit's register) and with the comparators' healthy code taken from the code task. Without
+  // that code the step had not finished after 25 minutes, as the solver then has to follow the
+  // parity through every comparator's two-rail cells.
   expect_comb_against_phase :
   assert property (@(posedge clk_i) !rst_ni || expect_comb_i != phase_i);
 
   expect_q_with_phase :
   assert property (@(posedge clk_i) !rst_ni || expect_q_i == phase_i);
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    delay1_parity_closed :
+    assert property (@(posedge clk_i) !rst_ni || desk_delay1_i[core].par == core_out_parity(
+        desk_delay1_i[core].bundle
+    ));
+
+    delay2_parity_closed :
+    assert property (@(posedge clk_i) !rst_ni || desk_delay2_i[core].par == core_out_parity(
+        desk_delay2_i[core].bundle
+    ));
+  end
+
+  idle_codes_healthy :
+  assert property (@(posedge clk_i) !rst_ni || idle_bad_i == '0);
 
   idle_entries_quiet :
   assert property (@(posedge clk_i) !rst_ni || idle_fail_i == '0);

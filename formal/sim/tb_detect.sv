@@ -6,7 +6,7 @@ module tb;
   localparam int unsigned CYCLES = 6000;
   localparam int unsigned EPISODE = 48;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 100;
-  localparam int unsigned NUM_CHECKS = 2 * NUM_ENTRIES + 1;
+  localparam int unsigned NUM_CHECKS = 2 * NUM_ENTRIES + 4;
 
   logic clk;
   logic rst_n;

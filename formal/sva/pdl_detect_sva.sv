@@ -2,21 +2,31 @@
 module pdl_detect_sva
   import pdl_pkg::*;
 (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input core_out_t    [NUM_CORES-1:0]      core_out_i,
-    input core_ctrl_t   [NUM_CORES-1:0]      core_ctrl_i,
-    input core_cmp_t    [NUM_CORES-1:0]      desk_cmp_i,
-    input entry_mask_t                       enable_i,
-    input group_table_t                      table_i,
-    input logic                              test_active_i,
-    input logic         [          2:0]      test_entry_i,
-    input core_mask_t                        idle_fail_i,
-    input logic         [NUM_CORES-1:0][1:0] integrity_i
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input core_out_t    [  NUM_CORES-1:0]      core_out_i,
+    input core_ctrl_t   [  NUM_CORES-1:0]      core_ctrl_i,
+    input core_cmp_t    [  NUM_CORES-1:0]      desk_cmp_i,
+    input entry_mask_t                         enable_i,
+    input group_table_t                        table_i,
+    input logic                                test_active_i,
+    input logic         [            2:0]      test_entry_i,
+    input core_cmp_t    [  NUM_CORES-1:0]      desk_delay1_i,
+    input core_cmp_t    [  NUM_CORES-1:0]      desk_delay2_i,
+    input logic                                phase_i,
+    input entry_mask_t                         test_same_i,
+    input entry_mask_t                         test_clean_i,
+    input logic         [NUM_ENTRIES-1:0][1:0] pair_comb_i,
+    input entry_mask_t                         idle_bad_i,
+    input core_mask_t                          idle_fail_i,
+    input logic         [  NUM_CORES-1:0][1:0] integrity_i
 );
 
-  localparam int unsigned NUM_CHECKS = 2 * NUM_ENTRIES + 1;
+  localparam int unsigned NUM_CHECKS = 2 * NUM_ENTRIES + 4;
   localparam int unsigned IDLE_CHECK = 2 * NUM_ENTRIES;
+  localparam int unsigned PARITY_CHECK = IDLE_CHECK + 1;
+  localparam int unsigned CODE_CHECK = IDLE_CHECK + 2;
+  localparam int unsigned SELF_CHECK = IDLE_CHECK + 3;
 
   // Per check: cycles it was triggered and cycles it failed, read by the testbench
   int unsigned hits[NUM_CHECKS] = '{default: 0};
@@ -156,6 +166,65 @@ module pdl_detect_sva
     $error("an entry not in use reported a bad code");
   end
 
+  // Invariants of the idle-entry proof: the deskew holds parity-closed bundles, and no entry
+  // that is not in use shows a bad code before the error unit's register
+  logic delay_closed;
+
+  always_comb begin
+    delay_closed = 1'b1;
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if (desk_delay1_i[core].par != core_out_parity(desk_delay1_i[core].bundle)) begin
+        delay_closed = 1'b0;
+      end
+      if (desk_delay2_i[core].par != core_out_parity(desk_delay2_i[core].bundle)) begin
+        delay_closed = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (desk_delay1_i != '0 || desk_delay2_i != '0) hits[PARITY_CHECK]++;
+      if (enable_i != '1) hits[CODE_CHECK]++;
+    end
+  end
+
+  delay_parity_closed :
+  assert property (disable iff (!rst_ni) delay_closed)
+  else begin
+    failures[PARITY_CHECK]++;
+    $error("a deskew register holds a bundle that is not parity-closed");
+  end
+
+  idle_codes_healthy :
+  assert property (disable iff (!rst_ni) idle_bad_i == '0)
+  else begin
+    failures[CODE_CHECK]++;
+    $error("an entry not in use shows a bad code at the error unit's input");
+  end
+
+  // A comparator that compares a parity-closed bundle with itself shows the phase it saw, one
+  // cycle later. The code task proves this on one comparator, and the idle task takes it as
+  // given.
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_code
+    logic compared_self;
+
+    assign compared_self = test_same_i[e] && test_clean_i[e] &&
+        desk_cmp_i[entry_first(e)].par == core_out_parity(desk_cmp_i[entry_first(e)].bundle);
+
+    always @(posedge clk_i) begin
+      if (rst_ni && compared_self) hits[SELF_CHECK]++;
+    end
+
+    self_compare_healthy :
+    assert property (disable iff (!rst_ni) compared_self
+        |=> pair_comb_i[e] == {$past(phase_i), !$past(phase_i)})
+    else begin
+      failures[SELF_CHECK]++;
+      $error("entry %0d: a bundle compared with itself gave a bad code", e);
+    end
+  end
+
   // Environment of the proof
   test_skips_enabled_entries :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -177,6 +246,27 @@ bind pdl_detect_harness pdl_detect_sva u_detect_sva (
     .table_i      (seq_stat_i.table_q),
     .test_active_i(test_active),
     .test_entry_i (test_entry),
+    .desk_delay1_i(u_deskew.delay1_q),
+    .desk_delay2_i(u_deskew.delay2_q),
+    .phase_i      (u_matrix.phase_q),
+    .test_same_i  ({
+      u_matrix.g_entry[5].u_comparator.test_same_i,
+      u_matrix.g_entry[4].u_comparator.test_same_i,
+      u_matrix.g_entry[3].u_comparator.test_same_i,
+      u_matrix.g_entry[2].u_comparator.test_same_i,
+      u_matrix.g_entry[1].u_comparator.test_same_i,
+      u_matrix.g_entry[0].u_comparator.test_same_i
+    }),
+    .test_clean_i ({
+      u_matrix.g_entry[5].u_comparator.test_pattern_i == '0,
+      u_matrix.g_entry[4].u_comparator.test_pattern_i == '0,
+      u_matrix.g_entry[3].u_comparator.test_pattern_i == '0,
+      u_matrix.g_entry[2].u_comparator.test_pattern_i == '0,
+      u_matrix.g_entry[1].u_comparator.test_pattern_i == '0,
+      u_matrix.g_entry[0].u_comparator.test_pattern_i == '0
+    }),
+    .pair_comb_i  (pair_comb),
+    .idle_bad_i   (u_error.idle_bad),
     .idle_fail_i  (u_error.idle_fail_q),
     .integrity_i  (integrity_o)
 );
