@@ -6,11 +6,13 @@ SBY ?= sby
 SIM ?= $(ROOT)/tools/sim.sh
 SEEDS ?= 1 2 3
 
-PROOFS := detect vote port lock
+PROOFS := detect triple vote port lock
 SIM_RUNS := $(addprefix sim-,$(PROOFS))
 
 # Tasks of each proof, as named in its .sby file
 detect_TASKS := detect.prove detect.cover detect.idle detect.code
+# triple.flushed fails on an open finding (README, Findings)
+triple_TASKS := triple.prove triple.cover triple.flushed
 vote_TASKS := vote.prove vote.cover
 port_TASKS := port.prove port.cover
 lock_TASKS := lock.copies lock.join lock.exit lock.cover
@@ -53,6 +55,9 @@ ci: $(CI_TASKS)
 	$(call check_tasks,$^)
 
 detect: $(detect_TASKS)
+	$(call check_tasks,$^)
+
+triple: $(triple_TASKS)
 	$(call check_tasks,$^)
 
 vote: $(vote_TASKS)
