@@ -19,8 +19,8 @@ lock_TASKS := lock.copies lock.join lock.exit lock.cover
 TASKS := $(foreach proof,$(PROOFS),$($(proof)_TASKS))
 
 # Tasks that fit the CI budget
-CI_TASKS := detect.prove detect.cover vote.prove vote.cover port.prove port.cover lock.copies \
-  lock.join lock.exit lock.cover
+CI_TASKS := detect.prove detect.cover detect.idle detect.code triple.prove triple.cover \
+  vote.prove vote.cover port.prove port.cover lock.copies lock.join lock.exit lock.cover
 
 # Wall-clock limit of one task in seconds. A task that reaches it is stopped and fails.
 TASK_LIMIT ?= 1800
