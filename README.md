@@ -75,13 +75,13 @@ README.
 | planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 99.8 percent of lines (502 of 503), 96.7 percent of branches (790 of 817), Verilator, procedural code only, all 209 runs counted, one exclusion with its reason in `dv/coverage_exclusions.txt` | `make coverage` |
 | cover points of the test plan | every bin hit | 219 of 219 bins hit, no listed holes | `make coverage` |
-| every divergence detected within the bound (proof) | t+4 in a pair | proved by k-induction, depth 5 (pair entries; a triple's disagreement goes through the voter) | `make formal-ci` |
+| every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6, except a divergence judged while the voted path is flushed, where a bounded check fails at step 6 (see known issues) | `make formal-ci` (`make formal` for the failing check) |
 | no voted output without a majority (proof) | never | proved by k-induction, depth 6 | `make formal-ci` |
 | no AXI transaction lost or duplicated across a regrouping (port proof) | never | proved by k-induction, depth 2, full environment | `make formal-ci` |
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
 | join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`) | `make model` |
-| CI from a clean clone with an empty HOME | passes | passes in 19 minutes on 8 cores (18 minutes 42 seconds, with no other run on the machine), on the RTL, testbench and checks of this commit | `.ci/run` |
+| CI from a clean clone with an empty HOME | passes | passes in 19 minutes on 8 cores (18 minutes 42 seconds, with no other run on the machine), on the RTL and testbench of this commit, before the idle-entry and triple proofs (about 1,300 s more task time on three jobs) joined `make formal-ci`; not rerun since | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +38.0 ps worst setup slack, 0 ps total negative slack; 128,118 cells (18,996 registers), area 17,303; hold -8.9 ps before repair, reported only (see known issues) | `make synth` |
@@ -152,9 +152,13 @@ Each line is a test, target or feature that is not met or not built, with its re
   compares its first core with itself. An enable stuck at 0 on a pair's entry is caught only
   by the idle-entry check, as ERR_CMP_SELFTEST one cycle after the pair bound and with no
   safe state. The registered code of a pair's entry feeds only the voter, so forcing it to
-  00 or 11 in a pair raises no error and has no effect at the ports. The idle-entry
-  property is proved only to depth 8 (`detect.idle`, `make formal`); its induction did not
-  finish.
+  00 or 11 in a pair raises no error and has no effect at the ports.
+- A divergence in a triple is not reported when the voted path is flushed in its judgment
+  cycle. The sequencer raises the flush and drops the compare enables in the same cycle, as
+  a triple enters the quiesce state of a group warm reset or the safe state, so the outputs
+  of the two cycles before are judged under the flush, and the voter neither votes nor names
+  a member then. A pair reports the same case. `triple.flushed` fails on it (`make formal`,
+  `formal/README.rst`); it was not replayed at the top level.
 - Inputs that both control copies of a firewall stage share (its output ready, input valid,
   flush and reset) are caught only by the port's count of AWs in the stage, so an output
   ready stuck low with AWs queued is flagged only after duplicate AWs have left. A parity
@@ -200,7 +204,7 @@ requirements list, each run at the top level, and the known issues hold no data
 corruption, no hang in operation without a fault, and no case in which a judged error lets
 a group be released instead of reaching its reaction. `.ci/run`, `make synth`, `make pnr`,
 `make gatesim`, `make formal`, `make model` and `make mutants-equiv` ran on the RTL of this
-commit (`make synth`, `make pnr` and `make gatesim` on a commit with the same RTL and, for `make gatesim`, the same testbench; `make formal` as its CI tasks in `.ci/run` and the bounded idle-entry task on its own). One release condition is not met: `make faultsim` ran on an earlier
+commit (`make synth`, `make pnr` and `make gatesim` on a commit with the same RTL and, for `make gatesim`, the same testbench; `make formal` as its CI tasks in `.ci/run` and the tasks outside CI on their own). One release condition is not met: `make faultsim` ran on an earlier
 commit, before the exit answer gate, the sequencer's registered handshakes and the
 compare-code timing fix, and the compare matrix and both firewall units were replayed in
 one workload test per fault only. The checkpoint-and-rollback unit and the cluster cache
@@ -229,7 +233,7 @@ elaborated design for latches, loops and undriven or multiply driven nets, `make
 runs the planted faults of `dv/mutants/mutants.tsv`, `make coverage` measures line, branch
 and cover-point coverage with Verilator, and `make formal-ci` runs the proofs that fit CI's
 budget. CI runs these six through `.ci/run`. Outside CI: `make synth`, `make model`,
-`make formal` (all proofs, adding the bounded idle-entry proof to the CI set), `make
+`make formal` (all proofs, adding the failing flushed-triple check to the CI set), `make
 mutants-equiv`, `make pnr` (the flat layout of the frame, about ten minutes), `make
 gatesim` and `make faultsim` (over an hour with `FAULTSIM_JOBS=4` at the sizes above). The simulator, synthesis,
 layout and equivalence tools are called only through `tools/`, whose README gives their
