@@ -147,14 +147,14 @@ module pdl_sequencer
   localparam int unsigned DATAPATH_OUT_W = $bits(seq_vote_ctrl_o) + $bits(seq_cmp_enable_o);
   localparam int unsigned STATUS_OUT_W = $bits(seq_port_status_o) + $bits(seq_stat_o);
   localparam int unsigned OUT_W = CONTROL_OUT_W + DATAPATH_OUT_W + STATUS_OUT_W;
-  localparam int unsigned EARLY_W = STATE_W + CTRL_W + HINT_W + ERR_W + 2 * NUM_CORES + 1;
-  localparam int unsigned LATE_W = PULSE_W + ANSWER_W;
+  localparam int unsigned EARLY_W = STATE_W + CTRL_W + HINT_W + ERR_W + NUM_CORES + 1;
+  localparam int unsigned LATE_W = PULSE_W + ANSWER_W + NUM_CORES;
   localparam int unsigned CTRL_AT = STATE_W;
   localparam int unsigned HINT_AT = CTRL_AT + CTRL_W;
   localparam int unsigned ERR_AT = HINT_AT + HINT_W;
   localparam int unsigned REQUEST_AT = ERR_AT + ERR_W;
   localparam int unsigned DISSOLVED_AT = REQUEST_AT + NUM_CORES;
-  localparam int unsigned HOLD_AT = DISSOLVED_AT + 1;
+  localparam int unsigned HOLD_AT = PULSE_W + ANSWER_W;
   localparam int unsigned ANSWER_AT = PULSE_W;
 
   logic [OUT_W-1:0] outputs_a;
@@ -212,9 +212,10 @@ module pdl_sequencer
   end
 
   // The isolation hold's two rails must be complementary in every cycle, also while no exit
-  // tail reads them
+  // tail reads them. They come from the error unit's judgment of this cycle, so they join the
+  // small tree at the root with the late decisions.
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_hold_pair
-    assign copy_early_pairs[HOLD_AT+c] = {err_seq_i.hold[c], err_seq_hold_n_i[c]};
+    assign copy_late_pairs[HOLD_AT+c] = {err_seq_i.hold[c], err_seq_hold_n_i[c]};
   end
 
   for (genvar i = 0; i < OUT_W; i++) begin : gen_output_pair
