@@ -10,6 +10,12 @@ class pdl_expect;
   longint unsigned changed_at;
   longint unsigned announced_at;
 
+  // A change announced to follow the pending one, as for a warm reset pulse of one cycle
+  bit queued;
+  logic queued_value;
+  longint unsigned queued_earliest;
+  longint unsigned queued_latest;
+
   function new(string name, logic value);
     this.name = name;
     this.value = value;
@@ -20,9 +26,11 @@ class pdl_expect;
     this.value = value;
     pending = 0;
     loose = 0;
+    queued = 0;
   endfunction
 
   function void change(logic value, longint unsigned earliest, longint unsigned latest);
+    queued = 0;
     if (value === this.value) begin
       pending = 0;
       return;
@@ -40,10 +48,31 @@ class pdl_expect;
     announced_at = cycle;
   endfunction
 
+  // A change after the pending one has landed, or at once if none is pending
+  function void change_next(logic value, longint unsigned earliest, longint unsigned latest);
+    if (pending && value !== target) begin
+      queued = 1;
+      queued_value = value;
+      queued_earliest = earliest;
+      queued_latest = latest;
+      return;
+    end
+    change(value, earliest, latest);
+  endfunction
+
+  // The pin could not be read in this cycle: an announced change counts as landed once it is due
+  function void unread(longint unsigned now);
+    if (!pending || loose || now < latest) return;
+    value = target;
+    pending = 0;
+    if (queued) change(queued_value, queued_earliest, queued_latest);
+  endfunction
+
   // Stop checking until the next set or change, for situations the specification leaves open
   function void free();
     loose = 1;
     pending = 0;
+    queued = 0;
   endfunction
 
   // Returns 1 in the cycle an announced change lands
@@ -60,6 +89,7 @@ class pdl_expect;
         value = target;
         pending = 0;
         changed_at = now;
+        if (queued) change(queued_value, queued_earliest, queued_latest);
         return 1;
       end
       if (now > latest) begin

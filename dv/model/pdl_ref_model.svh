@@ -9,6 +9,40 @@ typedef enum int {
   SRC_TRIGGER
 } join_source_e;
 
+// One way the frame may take join requests that met
+typedef struct packed {
+  int opened;
+  int size;
+  int shift;
+  core_mask_t call;
+  longint unsigned open_request;
+  logic [15:0] refused;
+  logic [15:0] dropped;
+  bit cst_refused;
+  bit cst_ended;
+  bit released_free;
+  bit early;
+} join_case_t;
+
+// Races that the random test draws together, counted where the model meets them
+typedef enum int {
+  RANDOM_RACE_CST_START,
+  RANDOM_RACE_CST_END,
+  RANDOM_RACE_SAFE_FORMING,
+  RANDOM_RACE_TRIGGER_EXIT,
+  RANDOM_RACE_TRIGGER_WARM,
+  RANDOM_RACE_TRIGGER_REQUEST,
+  RANDOM_RACE_WARM_REQUEST,
+  RANDOM_RACE_ISOLATED_OWNER,
+  RANDOM_RACE_SHORT_RESET
+} random_race_e;
+
+localparam int unsigned NUM_RANDOM_RACES = 9;
+
+// Window after a comparator self-test's start in which its end may fall
+localparam int unsigned CST_END_EARLIEST = 670;
+localparam int unsigned CST_END_LATEST = 705;
+
 typedef struct packed {
   logic [31:0] value;
   logic [31:0] mask;
@@ -36,6 +70,13 @@ class pdl_ref_model;
   fw_region_t active[NUM_REGIONS];
   bit fw_pending;
   longint unsigned fw_commit_at;
+  // A copy that may or may not have been made beside a forming group, and the last decision
+  // cycle that may meet either set
+  bit fw_unsure;
+  longint unsigned fw_unsure_from;
+  longint unsigned fw_unsure_late;
+  int fw_unsure_group;
+  longint unsigned fw_either_until;
 
   // Internal faults forced by the tests: the span of a corrupted active set (open until the next
   // copy) and of a stuck firewall decision on one port
@@ -62,9 +103,14 @@ class pdl_ref_model;
   // Last cycle a member of a safe group that took its answer in the open window may still be held
   longint unsigned late_hold_until[NUM_CORES];
   longint unsigned free_since[NUM_CORES];
+  longint unsigned released_at[NUM_CORES];
   longint unsigned held_since[NUM_CORES];
   longint unsigned held_until[NUM_CORES];
   longint unsigned group_free_since[NUM_GROUPS];
+  bit group_free_safe[NUM_GROUPS];
+  // The number of a group formed beside a SAFE_RELEASE, until a register read tells it
+  bit group_number_unsure;
+  int group_number_group;
   core_mask_t selftest_pass;
   core_mask_t selftest_fail;
 
@@ -133,6 +179,18 @@ class pdl_ref_model;
   int request_serial[$];
   int serial_next = 1;
   logic [2:0] request_result[int];
+  bit request_drop[$];
+  join_case_t join_cases[$];
+  bit cases_open;
+  bit cases_plural;
+  longint unsigned cases_first;
+  longint unsigned cases_deadline;
+  core_mask_t call_low_seen;
+  core_mask_t call_rise_seen;
+  longint unsigned join_idle_since;
+  core_mask_t join_call_closed;
+  longint unsigned dissolved_at[$];
+  int dissolved_size[$];
   int late_join_core[$];
   int late_join_serial[$];
   axi_id_t late_join_id[$];
@@ -171,6 +229,13 @@ class pdl_ref_model;
   int cst_first;
   int cst_second;
   longint unsigned cst_start_at;
+  bit cst_known;
+  bit cst_pending;
+  bit cst_unsure;
+  longint unsigned cst_pending_at;
+  logic [2:0] cst_pending_entry;
+  longint unsigned cst_busy_seen;
+  longint unsigned cst_end_seen;
   // Last cycle in which an entry still compares the outputs of a dissolved group
   longint unsigned entry_held_until[NUM_ENTRIES];
 
@@ -182,6 +247,9 @@ class pdl_ref_model;
   logic platform_request[NUM_CORES];
   logic trigger_q;
   logic trigger_sync[3];
+
+  // Races met, kept across rst_ni
+  int unsigned race_count[NUM_RANDOM_RACES];
 
   // Pins
   pdl_expect reset_pin[NUM_CORES];
@@ -221,6 +289,9 @@ class pdl_ref_model;
       fw_previous[n] = '0;
     end
     fw_pending = 0;
+    fw_unsure = 0;
+    fw_either_until = 0;
+    group_number_unsure = 0;
     fw_parity_from = 0;
     fw_parity_until = 0;
     fw_copy_port = -1;
@@ -243,6 +314,7 @@ class pdl_ref_model;
       late_isolation_until[c] = 0;
       late_hold_until[c] = 0;
       free_since[c] = 0;
+      released_at[c] = 0;
       held_since[c] = 0;
       held_until[c] = 0;
       platform_reset_q[c] = 0;
@@ -257,6 +329,7 @@ class pdl_ref_model;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       clear_group(g);
       group_free_since[g] = 0;
+      group_free_safe[g] = 0;
     end
     join_state = JOIN_IDLE;
     join_size = 0;
@@ -278,6 +351,14 @@ class pdl_ref_model;
     request_at.delete();
     request_serial.delete();
     request_result.delete();
+    request_drop.delete();
+    join_cases.delete();
+    cases_open = 0;
+    cases_plural = 0;
+    join_idle_since = 0;
+    join_call_closed = 0;
+    dissolved_at.delete();
+    dissolved_size.delete();
     late_join_core.delete();
     late_join_serial.delete();
     late_join_id.delete();
@@ -301,6 +382,11 @@ class pdl_ref_model;
     cst_pass = 0;
     cst_fail = 0;
     cst_refused = 0;
+    cst_known = 0;
+    cst_pending = 0;
+    cst_unsure = 0;
+    cst_busy_seen = 0;
+    cst_end_seen = 0;
     for (int e = 0; e < NUM_ENTRIES; e++) entry_held_until[e] = 0;
     trigger_q = 0;
     trigger_sync = '{0, 0, 0};
@@ -340,6 +426,11 @@ class pdl_ref_model;
     end
   endfunction
 
+  function void race_seen(random_race_e kind);
+    race_count[kind]++;
+    tb_info($sformatf("model: race %s", kind.name()));
+  endfunction
+
   function void settle(longint unsigned now, int unsigned span = 6);
     if (now + span > settle_until) settle_until = now + span;
   endfunction
@@ -349,6 +440,20 @@ class pdl_ref_model;
 
   function bit group_exists();
     for (int g = 0; g < NUM_GROUPS; g++) if (group_state[g] != GROUP_NONE) return 1;
+    return 0;
+  endfunction
+
+  // A group whose drain the model has seen complete, but whose reset step the pins have not yet
+  // shown, so the frame may not show it yet either
+  function int forming_group();
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (group_state[g] == GROUP_RESET && !group_rewarm[g] && group_reset_seen[g] == 0) return g;
+    return -1;
+  endfunction
+
+  function bit group_shown_other(int forming);
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (g != forming && group_state[g] != GROUP_NONE) return 1;
     return 0;
   endfunction
 
@@ -417,6 +522,8 @@ class pdl_ref_model;
     hit_before = region_hit(fw_previous, addr);
     normal = hit_now ? FW_REFUSE : FW_ALLOW;
     if (fw_changed > hs && fw_changed <= hs + 2 && hit_now != hit_before) normal = FW_EITHER;
+    if ((fw_unsure && hs + 4 >= fw_unsure_from) || hs + 2 <= fw_either_until)
+      if (hit_now != region_hit(shadow, addr) || hit_now != hit_before) normal = FW_EITHER;
     if (normal == FW_REFUSE) return normal;
     // An AW can wait in the firewall stage behind a local answer, so near either end of a fault
     // span both decisions are taken
@@ -441,7 +548,47 @@ class pdl_ref_model;
     return fw_parity_from != 0 && fw_parity_until == '1;
   endfunction
 
+  // A copy is due from cycle from (or late), but a group whose reset step may begin then would
+  // make it wait for that group's release
+  function void fw_maybe(longint unsigned from, longint unsigned late, int g);
+    fw_unsure = 1;
+    fw_unsure_from = from;
+    fw_unsure_late = late;
+    fw_unsure_group = g;
+    tb_info($sformatf("model: firewall copy due from %0d may wait for group %0d", from, g));
+  endfunction
+
+  // The forming group's reset step shows in cycle r
+  function void fw_reset_step(int g, longint unsigned r);
+    if (!fw_unsure || fw_unsure_group != g) return;
+    if (r > fw_unsure_late) fw_settle(1, r);
+    else if (r <= fw_unsure_from) fw_settle(0, r);
+  endfunction
+
+  // The copy was made at the start of the window, or it waits for the group's release
+  function void fw_settle(bit copied, longint unsigned now);
+    if (!fw_unsure) return;
+    fw_unsure = 0;
+    fw_either_until = now + 2;
+    if (copied) begin
+      fw_commit(fw_unsure_from);
+      fw_changed = fw_unsure_late;
+    end
+    tb_info($sformatf("model: firewall copy %s", copied ? "made" : "waits for the release"));
+  endfunction
+
+  // FW_CTRL and FW_STATUS reads tell a copy in doubt
+  function void fw_read(logic pending, longint unsigned now);
+    if (!fw_unsure) return;
+    if (!pending) fw_settle(1, now);
+    else if (now > fw_unsure_late) fw_settle(0, now);
+  endfunction
+
   function void fw_commit(longint unsigned now);
+    if (fw_unsure) begin
+      fw_unsure = 0;
+      fw_either_until = now + 2;
+    end
     if (!fw_pending) return;
     if (fw_parity_error()) fw_parity_until = now;
     for (int n = 0; n < NUM_REGIONS; n++) begin
@@ -700,14 +847,16 @@ class pdl_ref_model;
       12'h0A4: begin
         p.value = {28'h0, cst_refused, cst_fail, cst_pass, cst_busy};
         if (cst_busy && now - cst_start_at > 2 * CMP_W - 8) p.mask[3:0] = 0;
+        if (cst_pending || cst_unsure) p.mask = 0;
         if (!dynamic_settled(now)) p.mask = 0;
       end
       12'h0C0: begin
         p.value = {31'h0, fw_pending};
-        if (!dynamic_settled(now)) p.mask = 0;
+        if (!dynamic_settled(now) || fw_unsure) p.mask = 0;
       end
       12'h0C4: begin
         p.value = {30'h0, fw_parity_error(), fw_pending};
+        if (fw_unsure) p.mask[0] = 0;
         if (!dynamic_settled(now)) p.mask = 0;
       end
       default: begin
@@ -839,6 +988,8 @@ class pdl_ref_model;
           fw_pending = 1;
           fw_commit_at = now;
           if (!group_exists()) fw_commit(now + 1);
+          else if (forming_group() >= 0 && !group_shown_other(forming_group()))
+            fw_maybe(now + 1, now + 1, forming_group());
           settle(now);
         end
       end
@@ -846,6 +997,13 @@ class pdl_ref_model;
         if (addr >= 12'h100 && addr < 12'h200) begin
           int n;
           n = (addr - 12'h100) / 16;
+          // A copy still in doubt is told by the answer
+          if (fw_unsure && !sb.obs.apb_rsp.pslverr) fw_settle(1, now);
+          else if (fw_unsure && now > fw_unsure_late) fw_settle(0, now);
+          if (fw_unsure) begin
+            slverr_free = 1;
+            return 1;
+          end
           if (fw_pending) return 1;
           case (addr[3:2])
             2'b00: begin
@@ -882,88 +1040,377 @@ class pdl_ref_model;
     request_port.push_back(port);
     request_id.push_back(id);
     request_at.push_back(when);
+    tb_info($sformatf("model: join request of %0d from %s for cycle %0d", size, source.name(), when));
+
+    // The specification does not say whether a REQUEST write whose data arrives as the frame
+    // takes its core's warm reset request, or up to two cycles before, still makes its request,
+    // so either is accepted
+    request_drop.push_back(source == SRC_REQUEST && platform_held[port]);
     for (int c = 0; c < NUM_CORES; c++) call_pin[c].free();
     settle(when + 6);
   endfunction
 
-  // Requests are decided two cycles late, so a core whose group dissolved after the request
-  // still counts as a member
-  function core_mask_t eligible_now(longint unsigned when = '1);
+  // Eligibility for a join that opens in a given cycle, from the state of the cycle before, the
+  // request's own. A core released by an exit counts as free from its release when
+  // released_free is set, otherwise from the dissolve. The cores of a comparator self-test
+  // whose end falls in the window the specification allows are taken as free when cst_ended is
+  // set.
+  function core_mask_t eligible_at(longint unsigned when, bit cst_ended, bit released_free);
     core_mask_t mask;
     mask = 0;
     for (int c = 0; c < NUM_CORES; c++)
-      mask[c] = !member[c] && !isolated[c] && !untested[c] && !held_at(c, when) &&
-          !cst_core(c) && eligible[c] && free_since[c] <= when;
+      mask[c] = free_at(c, when, released_free) && !isolated[c] && !untested[c] &&
+          !held_at(c, when) && !cst_holds(c, when, cst_ended) && eligible[c];
     return mask;
   endfunction
 
-  // Platform hold of core c in a given cycle, from the cycles its request was seen to change
+  function core_mask_t eligible_now(longint unsigned when = '1);
+    return eligible_at(when, 0, 0);
+  endfunction
+
+  function bit free_at(int c, longint unsigned when, bit released_free);
+    if (released_free && member[c] && released[c] && released_at[c] < when) return 1;
+    if (released_free && !member[c] && released_at[c] != 0 && released_at[c] < when) return 1;
+    return !member[c] && free_since[c] < when;
+  endfunction
+
+  // Platform hold of core c in a given cycle: its warm reset follows the request one cycle
+  // after the frame sees the request change
   function bit held_at(int c, longint unsigned when);
-    if (platform_held[c]) return held_since[c] <= when;
-    return held_until[c] > when;
+    if (platform_held[c]) return held_since[c] < when;
+    return held_since[c] < when && held_until[c] >= when;
   endfunction
 
-  function bit cst_core(int c);
-    return cst_busy && (c == cst_first || c == cst_second);
+  // Comparator self-test on core c in a given cycle: 0 not running, 1 running, 2 either,
+  // because the specification bounds its end but does not give the cycle
+  function int cst_state(int c, longint unsigned when);
+    if ((cst_pending || cst_unsure) &&
+        (c == entry_first(cst_pending_entry) || c == entry_second(cst_pending_entry))) begin
+      if (when <= cst_pending_at + 1) return 0;
+      return cst_unsure ? 2 : 1;
+    end
+    if (!cst_known || (c != cst_first && c != cst_second) || when <= cst_start_at + 1) return 0;
+    if (cst_end_seen != 0 && when > cst_end_seen) return 0;
+    if (when < cst_busy_seen) return 1;
+    if (when < cst_start_at + CST_END_EARLIEST) return 1;
+    if (when > cst_start_at + CST_END_LATEST) return 0;
+    return 2;
   endfunction
 
-  // JOIN_STATUS turns idle in the first cycle of the new group's reset step
-  function bit join_running(longint unsigned when);
-    if (join_state != JOIN_IDLE) return 1;
+  function bit cst_holds(int c, longint unsigned when, bit cst_ended);
+    int state;
+    state = cst_state(c, when);
+    return state == 1 || (state == 2 && !cst_ended);
+  endfunction
+
+  // JOIN_STATUS turns idle in the first cycle of the new group's reset step, which the
+  // specification leaves open between the cycle the members' warm reset pins rise and the one
+  // before (early)
+  function bit join_running(longint unsigned when, bit early = 0);
+    if (join_state != JOIN_IDLE || join_idle_since > when) return 1;
     return join_group >= 0 &&
-        (group_reset_seen[join_group] == 0 || group_reset_seen[join_group] > when);
+        (group_reset_seen[join_group] == 0 || group_reset_seen[join_group] > when + early);
   endfunction
 
-  function bit refuse_reason(int size, output string reason, input longint unsigned when = cycle);
+  // Groups for a join that opens in a given cycle, counting those dissolved since the cycle
+  // before
+  function int groups_at(longint unsigned when, bit triples_only);
+    int count;
+    count = 0;
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (group_state[g] != GROUP_NONE && (!triples_only || group_size[g] == 3)) count++;
+    foreach (dissolved_at[i])
+      if (dissolved_at[i] >= when && (!triples_only || dissolved_size[i] == 3)) count++;
+    return count;
+  endfunction
+
+  function bit refuse_at(int size, longint unsigned when, bit cst_ended, bit released_free,
+                         output string reason, input bit early = 0);
     core_mask_t snapshot;
-    snapshot = eligible_now(when);
+    snapshot = eligible_at(when, cst_ended, released_free);
     reason = "";
-    if (join_running(when - 1)) reason = "a join is running";
+    if (join_running(when - 1, early)) reason = "a join is running";
     else if (size != 2 && size != 3) reason = "size not 2 or 3";
     else if (size > $countones(snapshot)) reason = "too few eligible cores";
-    else if (size == 3 && group_exists()) reason = "a group exists";
-    else if (size == 2 && (group_count() >= 2 || triple_exists())) reason = "no free group";
+    else if (size == 3 && groups_at(when, 0) != 0) reason = "a group exists";
+    else if (size == 2 && (groups_at(when, 0) >= 2 || groups_at(when, 1) != 0))
+      reason = "no free group";
     return reason != "";
   endfunction
 
-  // Requests that met within a few cycles: the order in which the frame decodes them is not
-  // visible at the pins, so either may open
+  function bit refuse_reason(int size, output string reason, input longint unsigned when = cycle);
+    return refuse_at(size, when, 0, 0, reason);
+  endfunction
+
+  // Queue position order of the requests that met: by request cycle, then APB, REQUEST writes
+  // by port and the trigger. The synchronizer may take a third cycle (shift).
+  function int request_cycle(int i, int shift);
+    return request_at[i] + ((request_source[i] == SRC_TRIGGER) ? shift : 0);
+  endfunction
+
+  function void request_order(ref int order[$], input int shift);
+    order.sort() with (request_cycle(item, shift) * 16 + (request_source[item] == SRC_APB ? 0 :
+                       request_source[item] == SRC_REQUEST ? 1 + request_port[item] : 8));
+  endfunction
+
+  // One way the frame may take the requests that met. The request cycle of a trigger is known
+  // to a cycle (shift), a REQUEST write whose core was warm reset as it was
+  // decoded may be dropped, and the end of a comparator self-test and the freedom of cores
+  // released by an exit before the dissolve are not given to the cycle.
+  function join_case_t plan_case(int order[$], int shift, bit cst_ended, bit released_free,
+                                 bit drop, bit early);
+    join_case_t plan;
+    core_mask_t tested;
+    plan = '0;
+    plan.opened = -1;
+    plan.shift = shift;
+    plan.cst_ended = cst_ended;
+    plan.released_free = released_free;
+    plan.early = early;
+    foreach (order[k]) begin
+      int i;
+      longint unsigned when;
+      string reason;
+      i = order[k];
+      if (drop && request_drop[i]) begin
+        plan.dropped[i] = 1;
+        continue;
+      end
+      when = request_cycle(i, shift) + 1;
+      if (plan.opened >= 0 ||
+          refuse_at(request_size[i], when, cst_ended, released_free, reason, early)) begin
+        plan.refused[i] = 1;
+        continue;
+      end
+      plan.opened = i;
+      plan.size = request_size[i];
+      plan.open_request = request_cycle(i, shift);
+      plan.call = eligible_at(when, cst_ended, released_free);
+    end
+
+    // A START that met the requests is refused only if the join came first, which it does when
+    // the START is written in its request cycle or later, and called a core of its entry
+    if (cst_pending && plan.opened >= 0 && cst_pending_at >= plan.open_request) begin
+      tested = 0;
+      tested[entry_first(cst_pending_entry)] = 1;
+      tested[entry_second(cst_pending_entry)] = 1;
+      plan.cst_refused = (plan.call & tested) != 0;
+    end
+    return plan;
+  endfunction
+
+  function bit same_case(join_case_t a, join_case_t b);
+    return a.opened == b.opened && a.size == b.size && a.call == b.call &&
+        a.refused == b.refused && a.dropped == b.dropped && a.cst_refused == b.cst_refused;
+  endfunction
+
+  // Every case the specification allows for the requests at the head of the queue
+  function void plan_cases(int order[$]);
+    bit timed;
+    bit cst_open;
+    bit released_open;
+    bit drop_open;
+    bit early_open;
+    longint unsigned first;
+    longint unsigned last;
+    join_cases.delete();
+    timed = 0;
+    drop_open = 0;
+    first = '1;
+    last = 0;
+    foreach (order[k]) begin
+      if (request_source[order[k]] == SRC_TRIGGER) timed = 1;
+      if (request_drop[order[k]]) drop_open = 1;
+      if (request_at[order[k]] < first) first = request_at[order[k]];
+      if (request_at[order[k]] > last) last = request_at[order[k]];
+    end
+    cst_open = 0;
+    released_open = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (longint unsigned t = first; t <= last + 3; t++) if (cst_state(c, t) == 2) cst_open = 1;
+      if (member[c] && released[c]) released_open = 1;
+    end
+    early_open = join_group >= 0 && group_reset_seen[join_group] != 0 &&
+        group_reset_seen[join_group] + 2 >= first && group_reset_seen[join_group] <= last + 2;
+    for (int shift = 0; shift <= (timed ? 1 : 0); shift++)
+      for (int cst_ended = 0; cst_ended <= int'(cst_open); cst_ended++)
+        for (int released_free = 0; released_free <= int'(released_open); released_free++)
+          for (int drop = 0; drop <= int'(drop_open); drop++)
+            for (int early = 0; early <= int'(early_open); early++) begin
+              join_case_t plan;
+              bit known;
+              request_order(order, shift);
+              plan = plan_case(order, shift, cst_ended, released_free, drop, early);
+              known = 0;
+              foreach (join_cases[k]) if (same_case(join_cases[k], plan)) known = 1;
+              if (!known) join_cases.push_back(plan);
+            end
+    cases_deadline = last + (timed ? 4 : 2);
+    cases_first = first;
+    foreach (order[k]) if (request_source[order[k]] == SRC_TRIGGER) begin
+      for (int g = 0; g < NUM_GROUPS; g++)
+        if (group_state[g] == GROUP_EXIT || exit_success[g]) race_seen(RANDOM_RACE_TRIGGER_EXIT);
+      foreach (dissolved_at[i])
+        if (dissolved_at[i] + 4 >= cases_first && dissolved_at[i] <= last + 4)
+          race_seen(RANDOM_RACE_TRIGGER_EXIT);
+      for (int c = 0; c < NUM_CORES; c++)
+        if ((held_since[c] + 4 >= cases_first && held_since[c] <= last + 4) ||
+            (held_until[c] + 4 >= cases_first && held_until[c] <= last + 4))
+          race_seen(RANDOM_RACE_TRIGGER_WARM);
+    end
+    if (cst_open) race_seen(RANDOM_RACE_CST_END);
+    if (cst_pending || (cst_busy && cst_start_at + 3 >= cases_first && cst_start_at <= last + 3))
+      race_seen(RANDOM_RACE_CST_START);
+    for (int k = 0; k < order.size(); k++)
+      for (int m = 0; m < order.size(); m++)
+        if (request_source[order[k]] == SRC_TRIGGER && request_source[order[m]] == SRC_REQUEST)
+          race_seen(RANDOM_RACE_TRIGGER_REQUEST);
+  endfunction
+
+  // The join call on the MSIP pins tells the cases apart. A core counts only while its own
+  // platform line, and after a recent group that of every core, has been low.
+  function void watch_call(longint unsigned now);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (sb.obs.msip[c] === 1'b0) call_low_seen[c] = 1;
+      else if (sb.obs.msip[c] === 1'b1 && call_low_seen[c]) call_rise_seen[c] = 1;
+    end
+  endfunction
+
+  function core_mask_t call_readable(longint unsigned now);
+    core_mask_t mask;
+    int quiet;
+    quiet = int'(now - cases_first) + 8;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      mask[c] = call_low_seen[c] && sb.plat_msip_quiet[c] >= quiet;
+      if (sb.member_until[c] + 12 > cases_first)
+        for (int m = 0; m < NUM_CORES; m++) if (sb.plat_msip_quiet[m] < quiet) mask[c] = 0;
+    end
+    return mask;
+  endfunction
+
+  // Keep the cases that agree with what was seen
+  function void filter_cases(core_mask_t readable, core_mask_t called);
+    join_case_t kept[$];
+    foreach (join_cases[k])
+      if (((join_cases[k].call ^ called) & readable) == 0) kept.push_back(join_cases[k]);
+    if (kept.size() == 0) begin
+      tb_error($sformatf("join call %b on the MSIP pins (readable %b) fits no allowed case",
+                         called & readable, readable));
+      return;
+    end
+    join_cases = kept;
+  endfunction
+
+  // A REQUEST write's answer names the case: OKAY when its join opened, SLVERR when refused
+  function void request_answered(int serial, logic [1:0] resp, longint unsigned now);
+    join_case_t kept[$];
+    int position;
+    if (request_result.exists(serial)) return;
+    if (!cases_open) process_requests(now, 1);
+    if (request_result.exists(serial)) return;
+    position = -1;
+    foreach (request_serial[i]) if (request_serial[i] == serial) position = i;
+    if (position < 0) return;
+    if (!cases_open || request_at[position] > request_at[0] + 2) begin
+      request_result[serial] = {1'b1, resp};
+      return;
+    end
+    foreach (join_cases[k])
+      if (!join_cases[k].dropped[position] &&
+          ((resp == AXI_RESP_OKAY) == (join_cases[k].opened == position)))
+        kept.push_back(join_cases[k]);
+    if (kept.size() != 0) join_cases = kept;
+    if (kept.size() == 0 || !cases_differ()) process_requests(now, 1);
+    else request_result[serial] = {1'b1, resp};
+  endfunction
+
+  function bit cases_differ();
+    foreach (join_cases[k]) if (!same_case(join_cases[k], join_cases[0])) return 1;
+    return 0;
+  endfunction
+
+  // Requests are decided two cycles late, and several that met within two cycles are decided
+  // together. Where the specification allows more than one outcome, the decision waits until
+  // the call pins have shown which one the frame took.
   function void process_requests(longint unsigned now, bit at_once = 0);
     int order[$];
-    bit ambiguous;
     if (request_at.size() == 0) return;
     if (now < request_at[0] + 2 && !at_once) return;
     for (int i = 0; i < request_at.size(); i++) if (request_at[i] <= request_at[0] + 2) order.push_back(i);
-    ambiguous = order.size() > 1;
-    // Priority inside a cycle: APB, REQUEST writes by port, trigger
-    order.sort() with (request_at[item] * 16 + (request_source[item] == SRC_APB ? 0 :
-                        request_source[item] == SRC_REQUEST ? 1 + request_port[item] : 8));
+    if (!cases_open) begin
+      plan_cases(order);
+      cases_open = 1;
+      cases_plural = join_cases.size() > 1;
+      call_low_seen = 0;
+      call_rise_seen = 0;
+      for (longint unsigned t = cases_first - 1; t < now; t++) begin
+        if (t + 7 < now) continue;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          logic [3:0] line;
+          line = sb.irq_hist[c][sb.hist_index(t)];
+          if (line[1] === 1'b0) call_low_seen[c] = 1;
+          else if (line[1] === 1'b1 && call_low_seen[c]) call_rise_seen[c] = 1;
+        end
+      end
+      watch_call(now);
+      if (cases_plural)
+        tb_info($sformatf("model: %0d ways to take the join requests, decided by %0d",
+                          join_cases.size(), cases_deadline));
+    end
+    if (cases_differ() && now < cases_deadline) return;
+    if (cases_differ()) filter_cases(call_readable(now), call_rise_seen);
+    take_case(order, now);
+  endfunction
+
+  function void take_case(int order[$], longint unsigned now);
+    join_case_t plan;
+    core_mask_t unsure;
+    bit answer_open[int];
+    plan = join_cases[0];
+    unsure = 0;
+    foreach (join_cases[k]) begin
+      unsure |= join_cases[k].call ^ plan.call;
+      foreach (order[m])
+        if (join_cases[k].refused[order[m]] != plan.refused[order[m]] ||
+            join_cases[k].dropped[order[m]] != plan.dropped[order[m]])
+          answer_open[order[m]] = 1;
+    end
+    request_order(order, plan.shift);
     foreach (order[k]) begin
       int i;
-      string reason;
-      bit refused;
       i = order[k];
-      refused = refuse_reason(request_size[i], reason, request_at[i] + 1);
-      if (ambiguous && k > 0 && join_state == JOIN_BARRIER && !refused) refused = 1;
-      if (refused) begin
-        tb_info($sformatf("model: join request from %s refused (%s)",
-                          request_source[i].name(), reason));
+      if (plan.dropped[i]) begin
+        tb_info($sformatf("model: REQUEST write of core %0d dropped by its warm reset",
+                          request_port[i]));
+      end else if (plan.refused[i]) begin
+        string reason;
+        void'(refuse_at(request_size[i], request_cycle(i, plan.shift) + 1, plan.cst_ended,
+                        plan.released_free, reason, plan.early));
+        tb_info($sformatf("model: join request from %s of cycle %0d refused (%s)",
+                          request_source[i].name(), request_cycle(i, plan.shift), reason));
         if (request_source[i] == SRC_REQUEST)
-          request_result[request_serial[i]] = {ambiguous, AXI_RESP_SLVERR};
+          request_result[request_serial[i]] = {1'(answer_open.exists(i)), AXI_RESP_SLVERR};
         else begin
           join_refused = 1;
           join_opened = 0;
         end
-        if (ambiguous) join_status_loose = 1;
       end else begin
         join_source = request_source[i];
-        open_join(request_size[i], request_at[i], ambiguous,
+        open_join(plan.size, plan.open_request, plan.call, order.size() > 1 || cases_plural,
                   request_source[i] == SRC_APB ? 2 : 4);
         if (request_source[i] == SRC_REQUEST)
-          request_result[request_serial[i]] = {ambiguous, AXI_RESP_OKAY};
+          request_result[request_serial[i]] = {1'(answer_open.exists(i)), AXI_RESP_OKAY};
       end
     end
-    for (int c = 0; c < NUM_CORES; c++) if (call_pin[c].loose) call_pin[c].set(join_call[c]);
+    if (order.size() > 1 || cases_plural) join_status_loose = 1;
+    if (unsure != 0)
+      tb_info($sformatf("model: the call pins could not tell the cases apart on cores %b", unsure));
+    take_cst(plan);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (call_pin[c].loose) call_pin[c].set(join_call[c]);
+      if (unsure[c]) call_pin[c].free();
+    end
+    order.sort();
     for (int k = order.size() - 1; k >= 0; k--) begin
       request_queue_valid.delete(order[k]);
       request_source.delete(order[k]);
@@ -972,11 +1419,40 @@ class pdl_ref_model;
       request_id.delete(order[k]);
       request_at.delete(order[k]);
       request_serial.delete(order[k]);
+      request_drop.delete(order[k]);
     end
+    join_cases.delete();
+    cases_open = 0;
+    cases_plural = 0;
   endfunction
 
-  function void open_join(int size, longint unsigned when, bit ambiguous, int slack);
-    join_snapshot = eligible_now(when + 1);
+  // A START that met the requests, and what the call told of a self-test's end
+  function void take_cst(join_case_t plan);
+    core_mask_t tested;
+    if (cst_pending) begin
+      cst_pending = 0;
+      if (plan.cst_refused) begin
+        cst_refused = 1;
+        tb_info("model: comparator self-test start refused behind the join");
+      end else start_cst(cst_pending_entry, cst_pending_at);
+      settle(cst_pending_at, 3);
+    end
+    if (!cst_known || !cst_busy || plan.opened < 0) return;
+    tested = 0;
+    tested[cst_first] = 1;
+    tested[cst_second] = 1;
+    if (cst_state(cst_first, plan.open_request + 1) != 2) return;
+    if ((plan.call & tested) != 0) begin
+      tb_info("model: the join called the cores of a comparator self-test that had ended");
+      cst_end_seen = plan.open_request + 1;
+      cst_finished(1, 0, plan.open_request + 1);
+    end else if ((eligible_at(plan.open_request + 1, 1, plan.released_free) & tested) != 0)
+      cst_busy_seen = plan.open_request + 2;
+  endfunction
+
+  function void open_join(int size, longint unsigned when, core_mask_t snapshot, bit ambiguous,
+                          int slack);
+    join_snapshot = snapshot;
     join_call = join_snapshot;
     join_size = size;
     join_state = JOIN_BARRIER;
@@ -992,10 +1468,12 @@ class pdl_ref_model;
     settle(when + 4);
   endfunction
 
-  // The call bit of a STATUS read may already show a join request the model has not decided
+  // The call bit of a STATUS read may already show a join request the model has not decided,
+  // and a read held behind earlier reads may be answered after the barrier has decided
   function void status_read(int p, axi_id_t id);
     sb.push_local_r(p, id, {2{status_word(p)}}, AXI_RESP_OKAY, 1, TAG_STATUS);
-    if (request_at.size() != 0) sb.local_r[p][sb.local_r[p].size()-1].either = 1;
+    if (request_at.size() != 0 || join_state == JOIN_BARRIER)
+      sb.local_r[p][sb.local_r[p].size()-1].either = 1;
   endfunction
 
   // A JOIN read that met a queued request: if it counts as an arrival, its rejection is taken
@@ -1116,6 +1594,7 @@ class pdl_ref_model;
       core_group[c] = g;
       core_slot[c] = slot;
       released[c] = 0;
+      released_at[c] = 0;
       in_group_reset[c] = 0;
       reaction_pending[c] = 0;
       reaction_judged_at[c] = 0;
@@ -1199,8 +1678,35 @@ class pdl_ref_model;
     sb.diverged[to] = sb.diverged[from];
     for (int c = 0; c < NUM_CORES; c++) if (group_members[to][c]) core_group[c] = to;
     if (join_group == from) join_group = to;
+    if (fw_unsure_group == from) fw_unsure_group = to;
     clear_group(from);
     tb_info($sformatf("model: group %0d takes number %0d at its reset step", from, to));
+  endfunction
+
+  // A GROUP0, GROUP1 or GROUP_STATUS read tells the number of a group formed beside a
+  // SAFE_RELEASE
+  function void group_number_read(logic [11:0] addr, logic [31:0] data);
+    int g;
+    int c;
+    int shown;
+    if (!group_number_unsure) return;
+    g = group_number_group;
+    if (group_state[g] == GROUP_NONE) begin
+      group_number_unsure = 0;
+      return;
+    end
+    c = group_port[g];
+    case (addr)
+      12'h028: shown = (data[2:0] != 0) ? 0 : 1;
+      12'h02C: shown = (data[2:0] != 0) ? 1 : 0;
+      default: begin
+        if (!data[c*8]) return;
+        shown = data[c*8+1];
+      end
+    endcase
+    group_number_unsure = 0;
+    tb_info($sformatf("model: group %0d reads as number %0d", g, shown));
+    if (shown != g && group_state[shown] == GROUP_NONE) relocate_group(g, shown);
   endfunction
 
   // A change of a core's warm reset pin that the model announced has landed
@@ -1208,11 +1714,22 @@ class pdl_ref_model;
     int g;
     g = core_group[c];
     if (!member[c] || g < 0) return;
+    // The frame ends a group on SAFE_RELEASE in the cycle after the write or the one after that,
+    // so a reset step in the cycle after the write may find group 0 taken or free
     if (level && group_state[g] == GROUP_RESET && !group_rewarm[g] && group_reset_seen[g] == 0 &&
-        g > 0 && group_state[0] == GROUP_NONE && group_free_since[0] <= now) begin
-      relocate_group(g, 0);
-      g = core_group[c];
+        g > 0 && group_state[0] == GROUP_NONE) begin
+      if (group_free_safe[0] && group_free_since[0] + 4 >= now) race_seen(RANDOM_RACE_SAFE_FORMING);
+      if (group_free_since[0] + (group_free_safe[0] ? 1 : 0) <= now) begin
+        relocate_group(g, 0);
+        g = core_group[c];
+      end else if (group_free_since[0] == now) begin
+        group_number_unsure = 1;
+        group_number_group = g;
+        tb_info($sformatf("model: group %0d may take number 0 at its reset step", g));
+      end
     end
+    if (level && group_state[g] == GROUP_RESET && !group_rewarm[g] && group_reset_seen[g] == 0)
+      fw_reset_step(g, now);
     if (level && group_state[g] == GROUP_RESET && !group_rewarm[g]) begin
       if (group_reset_seen[g] == 0) group_reset_seen[g] = now;
       else if (group_reset_seen[g] != now)
@@ -1244,7 +1761,9 @@ class pdl_ref_model;
     end else begin
       if (legal && offset == WIN_OFS_REQUEST) queue_request(SRC_REQUEST, lane[1:0], p, ax.id, now);
       else if (legal && offset == WIN_OFS_SELFTEST) begin
-        selftest_write(p, lane, now);
+        // A group's write is the members', who are never untested, even when the port owner
+        // has been outvoted and isolated
+        if (!port_is_group(p)) selftest_write(p, lane, now);
         sb.push_local_b(p, ax.id, AXI_RESP_OKAY, TAG_SELFTEST);
       end else sb.push_local_b(p, ax.id, AXI_RESP_SLVERR, TAG_WINDOW);
     end
@@ -1349,6 +1868,7 @@ class pdl_ref_model;
     // all the same, so its warm reset of the safe state is called off
     if (group_state[g] == GROUP_SAFE) reset_pin[c].change(0, now, now);
     released[c] = 1;
+    released_at[c] = now + 1;
     exit_released[g][c] = 1;
     exit_release_at[g] = now + 1;
     sb.exit_release(g, c, now + 1);
@@ -1399,6 +1919,16 @@ class pdl_ref_model;
     dissolve(g, now);
   endfunction
 
+  // Dissolves of the last cycles, for requests decided after them
+  function void note_dissolve(int g, longint unsigned now);
+    dissolved_at.push_back(now);
+    dissolved_size.push_back(group_size[g]);
+    while (dissolved_at.size() > 4) begin
+      void'(dissolved_at.pop_front());
+      void'(dissolved_size.pop_front());
+    end
+  endfunction
+
   function void dissolve(int g, longint unsigned now);
     int low;
     int high;
@@ -1424,8 +1954,10 @@ class pdl_ref_model;
         free_since[c] = now;
       end
     end
+    note_dissolve(g, now);
     clear_group(g);
     group_free_since[g] = now;
+    group_free_safe[g] = 0;
     heartbeat_start = now;
     fw_commit(now);
     tb_info($sformatf("model: group %0d dissolved", g));
@@ -1464,6 +1996,14 @@ class pdl_ref_model;
   endfunction
 
   function void dissolve_safe(int g, longint unsigned now);
+    int forming;
+    forming = forming_group();
+    for (int h = 0; h < NUM_GROUPS; h++)
+      if (h != g && group_state[h] == GROUP_RESET && !group_rewarm[h] &&
+          group_reset_seen[h] != 0 && group_reset_seen[h] + 4 >= now)
+        race_seen(RANDOM_RACE_SAFE_FORMING);
+    if (forming >= 0) race_seen(RANDOM_RACE_SAFE_FORMING);
+    note_dissolve(g, now + 1);
     for (int c = 0; c < NUM_CORES; c++) begin
       if (!group_members[g][c]) continue;
       member[c] = 0;
@@ -1477,14 +2017,18 @@ class pdl_ref_model;
     end
     clear_group(g);
     group_free_since[g] = now + 1;
+    group_free_safe[g] = 1;
 
     // A copy that waits for a boundary is made as soon as no group is left. The
     // specification does not give the cycle in which SAFE_RELEASE ends the group, and the
     // frame copies one cycle later than this, so a write handed over then may meet either set.
+    // A group whose drain has completed but whose reset step the pins have not yet shown may
+    // appear in either cycle, and then the copy may wait for its release.
     if (!group_exists()) begin
       fw_commit(now + 1);
       if (fw_changed == now + 1) fw_changed = now + 2;
-    end
+    end else if (forming >= 0 && fw_pending && !group_shown_other(forming))
+      fw_maybe(now + 1, now + 2, forming);
     settle(now + 4);
   endfunction
 
@@ -1596,6 +2140,7 @@ class pdl_ref_model;
     reset_pin[c].set(1);
     if (g < 0) return;
     released[c] = 0;
+    released_at[c] = 0;
     exit_released[g][c] = 0;
     exit_dissolve_due[g] = 0;
     lock_pin[c].set(lock_pin[c].value);
@@ -1648,7 +2193,10 @@ class pdl_ref_model;
 
   // The stamp is the counter value of the cycle before the first error shows on the pins
   function void pin_landed(int p, bit avail, longint unsigned now);
-    if (first_valid && !first_stamp_known && first_pins[p] && first_avail == avail) begin
+    // A pin that still showed an earlier error lands only for a later one, which is not the
+    // recorded error, so its stamp stays unknown
+    if (first_valid && !first_stamp_known && first_pins[p] && first_avail == avail &&
+        now >= first_low && now <= first_high) begin
       first_stamp_known = 1;
       first_stamp = now - 1 - frame_start;
     end
@@ -1657,6 +2205,9 @@ class pdl_ref_model;
   function void cst_start(longint unsigned now);
     int first;
     int second;
+    core_mask_t tested;
+    core_mask_t joined;
+    core_mask_t closing;
     bit refuse;
     if (cst_entry >= NUM_ENTRIES) begin
       cst_refused = 1;
@@ -1664,24 +2215,77 @@ class pdl_ref_model;
     end
     first = entry_first(cst_entry);
     second = entry_second(cst_entry);
+    tested = 0;
+    tested[first] = 1;
+    tested[second] = 1;
+    joined = (join_state != JOIN_IDLE) ? (join_call | join_accepted) : 0;
+
+    // The call drops in the cycle after the barrier decides or times out, and a START in that
+    // cycle may still find its core called
+    closing = 0;
+    if (join_state == JOIN_DRAIN && now <= join_decided_at + 1) closing = join_snapshot;
+    if (join_state == JOIN_IDLE && join_idle_since != 0 && now <= join_idle_since + 1)
+      closing = join_call_closed;
+
+    if ((join_state == JOIN_DRAIN && (tested & join_snapshot & ~join_accepted) != 0) ||
+        (join_group >= 0 && group_reset_seen[join_group] == 0))
+      race_seen(RANDOM_RACE_CST_START);
+
     // An outvoted member has left the member mask, so its entry can be tested
-    refuse = cst_busy || in_member_mask(first) || in_member_mask(second) ||
+    refuse = cst_busy || cst_pending || cst_unsure || in_member_mask(first) ||
+        in_member_mask(second) ||
         (entry_held_until[cst_entry] != 0 && now <= entry_held_until[cst_entry]) ||
-        ((join_state != JOIN_IDLE) && (join_snapshot[first] || join_snapshot[second] ||
-                                       join_accepted[first] || join_accepted[second]));
+        (tested & joined) != 0;
     if (refuse) begin
       cst_refused = 1;
       settle(now, 3);
+      tb_info($sformatf("model: comparator self-test start of entry %0d refused", cst_entry));
       return;
     end
+    settle(now, 3);
+    tb_info($sformatf("model: comparator self-test start of entry %0d", cst_entry));
+    if ((tested & closing) != 0) begin
+      cst_unsure = 1;
+      cst_pending_at = now;
+      cst_pending_entry = cst_entry;
+      tb_info("model: comparator self-test start meets the end of the join's call");
+      race_seen(RANDOM_RACE_CST_START);
+      return;
+    end
+
+    // A join request still to be decided may open its join before or after this start
+    if (request_at.size() != 0) begin
+      cst_pending = 1;
+      cst_pending_at = now;
+      cst_pending_entry = cst_entry;
+      return;
+    end
+    start_cst(cst_entry, now);
+  endfunction
+
+  function void start_cst(logic [2:0] entry, longint unsigned now);
     cst_refused = 0;
     cst_busy = 1;
     cst_pass = 0;
     cst_fail = 0;
-    cst_first = first;
-    cst_second = second;
+    cst_known = 1;
+    cst_first = entry_first(entry);
+    cst_second = entry_second(entry);
     cst_start_at = now;
-    settle(now, 3);
+    cst_busy_seen = 0;
+    cst_end_seen = 0;
+  endfunction
+
+  // A CST_STATUS read tells whether a start that met the end of a call was taken
+  function void cst_read(logic [31:0] data, longint unsigned now);
+    if (cst_unsure) begin
+      cst_unsure = 0;
+      if (data[3]) cst_refused = 1;
+      else start_cst(cst_pending_entry, cst_pending_at);
+      tb_info($sformatf("model: comparator self-test start %s", data[3] ? "refused" : "taken"));
+    end
+    if (cst_busy && data[0] && now > cst_busy_seen) cst_busy_seen = now;
+    if (cst_busy && !data[0] && cst_end_seen == 0) cst_end_seen = now;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1689,6 +2293,7 @@ class pdl_ref_model;
 
   function void platform_reset(int c, logic level, longint unsigned now);
     int g;
+    tb_info($sformatf("model: warm reset request of core %0d seen %b", c, level));
     g = core_group[c];
     if (level && member[c] && g >= 0 && join_group == g && group_state[g] == GROUP_RESET &&
         !group_rewarm[g] && !reset_step_begun(g))
@@ -1699,6 +2304,7 @@ class pdl_ref_model;
         // A request seen from the answer's decision cycle on waits for the owner's release
         if (group_port[g] == c && group_state[g] inside {GROUP_LOCKED, GROUP_EXIT} &&
             !exit_success[g] && !sb.exit_answer_presented(g)) begin
+          if (!group_live[g][c]) race_seen(RANDOM_RACE_ISOLATED_OWNER);
           group_state[g] = GROUP_QUIESCE;
           group_quiesce_wait[g] = 1;
           group_rewarm[g] = 1;
@@ -1720,14 +2326,28 @@ class pdl_ref_model;
       end
       platform_held[c] = 1;
       held_since[c] = now;
+
+      // A REQUEST write of this core still waiting for its answer. One whose data arrived in the
+      // last two cycles may not have reached the sequencer before the flush.
+      begin
+        bit requesting;
+        requesting = 0;
+        foreach (sb.core_writes[c][i]) if (sb.core_writes[c][i].tag == TAG_REQUEST) requesting = 1;
+        foreach (sb.local_b[c][i]) if (sb.local_b[c][i].tag == TAG_REQUEST) requesting = 1;
+        if (requesting) race_seen(RANDOM_RACE_WARM_REQUEST);
+        foreach (request_at[i])
+          if (request_source[i] == SRC_REQUEST && request_port[i] == c && request_at[i] + 2 >= now &&
+              !request_drop[i]) begin
+            request_drop[i] = 1;
+            cases_open = 0;
+          end
+      end
       if (join_accepted[c] && join_state == JOIN_DRAIN) begin
         abandon_join(c, now);
       end else if (join_state == JOIN_BARRIER && join_arrived[c]) begin
         join_arrived[c] = 0;
       end
-      if (!isolated[c]) begin
-        reset_pin[c].change(1, now + 1, now + 1);
-      end
+      if (!isolated[c]) warm_reset_pin(c, 1, now + 1);
       settle(now, 4);
     end else begin
       if (platform_held[c]) begin
@@ -1736,12 +2356,20 @@ class pdl_ref_model;
         if (!isolated[c]) begin
           longint unsigned release_at;
           release_at = frame_start + FRAME_RESET_CYCLES;
-          if (now + 1 > release_at) reset_pin[c].change(0, now + 1, now + 1);
+          if (now + 1 > release_at) warm_reset_pin(c, 0, now + 1);
           else reset_pin[c].change(0, release_at, release_at + 2);
         end
         settle(now, 4);
       end
     end
+  endfunction
+
+  // A free core's warm reset follows its request one cycle later. A change still to come is
+  // called off by the opposite one, and one due by then lands first, as for a pulse of a
+  // single cycle.
+  function void warm_reset_pin(int c, logic level, longint unsigned when);
+    if (reset_pin[c].pending && reset_pin[c].earliest > when) reset_pin[c].change(level, when, when);
+    else reset_pin[c].change_next(level, when, when);
   endfunction
 
   // The model forms a group when the drain completes, but the frame takes it as formed only
@@ -1777,6 +2405,8 @@ class pdl_ref_model;
         sb.push_local_r(m, join_id[m], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
     raise(ERR_JOIN_ABANDON, join_accepted, now, now + 4);
     join_state = JOIN_IDLE;
+    join_idle_since = now;
+    join_call_closed = 0;
     join_accepted = 0;
     join_arrived = 0;
     join_snapshot = 0;
@@ -1786,6 +2416,7 @@ class pdl_ref_model;
   // Every cycle
 
   function void tick(longint unsigned now);
+    if (cases_open) watch_call(now);
     process_requests(now);
     while (request_at.size() == 0 && late_join_core.size() != 0) begin
       late_join_read(late_join_core[0], late_join_id[0], late_join_at[0], late_join_serial[0]);
@@ -1811,6 +2442,8 @@ class pdl_ref_model;
       // A request already queued may call again before the model decides it
       if (request_at.size() != 0) for (int c = 0; c < NUM_CORES; c++) call_pin[c].free();
       join_state = JOIN_IDLE;
+      join_idle_since = now;
+      join_call_closed = join_call;
       join_call = 0;
       join_arrived = 0;
       join_snapshot = 0;
@@ -1832,6 +2465,8 @@ class pdl_ref_model;
             sb.push_local_r(c, join_id[c], {2{WIN_CODE_REJECT}}, AXI_RESP_OKAY, 1, TAG_JOIN);
         raise(ERR_TIMER_DRAIN, join_accepted, now - 1, now + 4);
         join_state = JOIN_IDLE;
+        join_idle_since = now;
+        join_call_closed = 0;
         join_accepted = 0;
         join_arrived = 0;
         join_snapshot = 0;

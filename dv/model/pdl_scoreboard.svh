@@ -166,6 +166,7 @@ class pdl_scoreboard;
   axi_b_t recent_b[NUM_CORES][$];
   bit resync[NUM_CORES];
   axi_r_t recent_local_r[NUM_CORES][$];
+  axi_b_t recent_local_b[NUM_CORES][$];
   voted_aw_t voted_aw[NUM_CORES][$];
   int pending_w_beats[NUM_CORES];
   int w_either[NUM_CORES];
@@ -194,6 +195,8 @@ class pdl_scoreboard;
   longint unsigned member_until[NUM_CORES];
   logic rst_prev;
   bit started;
+  bit started_once;
+  int unsigned reset_edges;
 
   // Groups as seen by the comparison
   longint unsigned running_since[NUM_CORES];
@@ -259,6 +262,8 @@ class pdl_scoreboard;
       either_aw[c].delete();
       resync[c] = 0;
       recent_r[c].delete();
+      recent_local_r[c].delete();
+      recent_local_b[c].delete();
       recent_b[c].delete();
       running_since[c] = 0;
       outvoted_after[c] = '1;
@@ -369,6 +374,9 @@ class pdl_scoreboard;
     end
     if (port_reads[p].size() != 0 || port_writes[p].size() != 0) return 0;
     if (expect_aw[p].size() != 0 || expect_w[p].size() != 0 || expect_ar[p].size() != 0) return 0;
+
+    // A voted request presented at the port and not yet taken is outstanding too
+    if (obs.port_req[p].ar_valid || obs.port_req[p].aw_valid || obs.port_req[p].w_valid) return 0;
     g = model.port_group(p);
     if (g >= 0) begin
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -425,6 +433,24 @@ class pdl_scoreboard;
 
   function bit window(axi_addr_t addr);
     return addr[AXI_ADDR_W-1:12] == model.win_base;
+  endfunction
+
+  // A voted access decodes with the base in force when it was handed over in slot-0 time, which
+  // a WIN_BASE write may have changed before the vote
+  function bit window_at(axi_addr_t addr, longint unsigned handed);
+    if (handed <= win_changed) return addr[AXI_ADDR_W-1:12] == win_base_previous;
+    return addr[AXI_ADDR_W-1:12] == model.win_base;
+  endfunction
+
+  function longint unsigned vote_handed(int p, int ch, int index);
+    vote_entry_t e;
+    longint unsigned handed;
+    e = votes[p][ch][index];
+    handed = '1;
+    if (e.filled[0] && e.hs0 < handed) handed = e.hs0;
+    if (e.filled[1] && e.hs1 < handed) handed = e.hs1;
+    if (e.filled[2] && e.hs2 < handed) handed = e.hs2;
+    return handed;
   endfunction
 
   function tag_e window_tag(axi_ax_t ax, bit write);
@@ -500,7 +526,10 @@ class pdl_scoreboard;
       return;
     end
     if (!started || rst_prev !== 1'b1) begin
+      if (started_once && reset_edges == 1) model.race_seen(RANDOM_RACE_SHORT_RESET);
       started = 1;
+      started_once = 1;
+      reset_edges = 0;
       for (int c = 0; c < NUM_CORES; c++) begin
         model.platform_request[c] = plat_reset_q[c];
         plat_reset_prev[c] = plat_reset_q[c];
@@ -539,6 +568,7 @@ class pdl_scoreboard;
         tb_error($sformatf("core %0d not held in warm reset during rst_ni", c));
     end
     model.power_reset(now);
+    reset_edges++;
     clear_all();
     for (int c = 0; c < NUM_CORES; c++) abandoned[c] = 1;
     rst_prev = 0;
@@ -553,8 +583,10 @@ class pdl_scoreboard;
       if (plat_reset_q[c] !== plat_reset_prev[c]) model.platform_reset(c, plat_reset_q[c], now);
       plat_msip_quiet[c] = obs.plat_msip[c] ? 0 : plat_msip_quiet[c] + 1;
     end
+    // The edge is first sampled high in this cycle, and the second synchronizer flop makes the
+    // request in the next
     if (obs.trigger === 1'b1 && trigger_prev !== 1'b1 && model.trigger_enable)
-      model.queue_request(SRC_TRIGGER, model.trigger_size, -1, 0, now + 2);
+      model.queue_request(SRC_TRIGGER, model.trigger_size, -1, 0, now + 1);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -569,6 +601,11 @@ class pdl_scoreboard;
     addr = {obs.apb_req.paddr[11:2], 2'b00};
     if (!obs.apb_req.pwrite) begin
       register_reads++;
+
+      // Reads that tell the model what the specification leaves open
+      if (addr inside {12'h0C0, 12'h0C4}) model.fw_read(obs.apb_rsp.prdata[0], now);
+      if (addr inside {12'h024, 12'h028, 12'h02C}) model.group_number_read(addr, obs.apb_rsp.prdata);
+      if (addr == 12'h0A4) model.cst_read(obs.apb_rsp.prdata, now);
       p = model.read_register(addr, now);
       if (addr == 12'h0A4) p = cst_status(p, now);
       if (!p.slverr_free && obs.apb_rsp.pslverr !== p.slverr)
@@ -872,7 +909,7 @@ class pdl_scoreboard;
     if (ch == 1) begin
       owner = '0;
       owner.ax = ax;
-      owner.local_only = window(ax.addr);
+      owner.local_only = window_at(ax.addr, vote_handed(p, ch, index));
       vote_aws[p].push_back(owner);
 
       // W beats that were voted before this AW belong to it
@@ -895,7 +932,7 @@ class pdl_scoreboard;
       end
       vote_trim(p, 2);
     end
-    if (!window(ax.addr)) return;
+    if (!window_at(ax.addr, vote_handed(p, ch, index))) return;
     votes[p][ch][index].local_only = 1;
     if (ch == 0) model.window_access(p, ax, 0, 0, now);
     vote_trim(p, ch);
@@ -1413,11 +1450,20 @@ class pdl_scoreboard;
     end
     local_answers++;
     if (local_b[p].size() == 0) begin
+      // A member that became the reference by an outvote may take a local B the old one took
+      if (resync[p])
+        foreach (recent_local_b[p][i])
+          if (recent_local_b[p][i] == b) begin
+            recent_local_b[p].delete(i);
+            return;
+          end
       tb_error($sformatf("core %0d: local B id %0d resp %0d that was not due", c, b.id, b.resp));
       return;
     end
     if (local_b[p][0].serial != 0) begin
       // A REQUEST write: its answer follows the join decision, made now if still queued
+      if (!model.request_result.exists(local_b[p][0].serial))
+        model.request_answered(local_b[p][0].serial, b.resp, now);
       if (!model.request_result.exists(local_b[p][0].serial)) model.process_requests(now, 1);
       local_b[p][0].resp = model.request_result[local_b[p][0].serial][1:0];
       local_b[p][0].either = model.request_result[local_b[p][0].serial][2];
@@ -1433,6 +1479,8 @@ class pdl_scoreboard;
         break;
       end
     void'(local_b[p].pop_front());
+    recent_local_b[p].push_back(b);
+    if (recent_local_b[p].size() > 4) void'(recent_local_b[p].pop_front());
   endfunction
 
   // Free ports and pair leaders pass responses in the cycle they arrive
@@ -1711,6 +1759,7 @@ class pdl_scoreboard;
       if (model.member[c]) member_until[c] = now;
       if (!model.member[c] && plat_msip_quiet[c] > 6 && now > member_until[c] + 4)
         void'(model.call_pin[c].check(obs.msip[c], now));
+      else model.call_pin[c].unread(now);
     end
     for (int p = 0; p < NUM_CORES; p++) begin
       bit landed;
