@@ -27,18 +27,31 @@ typedef enum int {
   EV_WIN_BASE,
   EV_WINDOW_ILLEGAL,
   EV_FRAME_RESET,
-  EV_INTERRUPTS
+  EV_INTERRUPTS,
+  EV_RACE_CST_JOIN,
+  EV_RACE_CST_END,
+  EV_RACE_SAFE_FORMING,
+  EV_RACE_TRIGGER_EXIT,
+  EV_RACE_TRIGGER_WARM,
+  EV_RACE_WARM_REQUEST,
+  EV_RACE_ISOLATED_OWNER,
+  EV_RACE_TRIGGER_REQUEST,
+  EV_RACE_CST_DRAIN,
+  EV_RACE_WIN_BASE
 } random_event_e;
 
-localparam int unsigned NUM_RANDOM_EVENTS = 27;
+localparam int unsigned NUM_RANDOM_EVENTS = 37;
 
 // Event kinds drawn unless +EVENTS gives another mask, one bit per kind. HEARTBEAT writes are
 // drawn only by top_random_heartbeat.
-localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 27'h03D_FFFF;
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_DEFAULT = 37'h7_F83D_FFFF;
 
 // top_random_full adds halt requests, WIN_BASE moves, illegal window accesses, rst_ni and
 // platform interrupt lines on every core
-localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_FULL = 27'h7FD_FFFF;
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_FULL = 37'h7_FFFD_FFFF;
+
+// Races that each event kind sets up on purpose
+localparam logic [NUM_RANDOM_EVENTS-1:0] RANDOM_EVENTS_RACES = 37'h7_F800_0000;
 
 // One event, drawn once per event from the test's own generator, so that both simulators draw
 // the same stream
@@ -52,9 +65,11 @@ class pdl_random_event;
   bit illegal;
   int unsigned variant;
 
-  // Weight of each event kind, in the order of random_event_e
+  // Weight of each event kind, in the order of random_event_e. The race tests raise the weights
+  // of the races they are after.
   static int unsigned kind_weight[NUM_RANDOM_EVENTS] = '{
-      10, 8, 6, 3, 20, 3, 3, 5, 8, 8, 3, 6, 4, 3, 4, 3, 3, 2, 5, 2, 3, 3, 5, 3, 4, 2, 3};
+      10, 8, 6, 3, 20, 3, 3, 5, 8, 8, 3, 6, 4, 3, 4, 3, 3, 2, 5, 2, 3, 3, 5, 3, 4, 2, 3,
+      2, 2, 2, 2, 2, 2, 2, 2, 2, 2};
 
   function automatic int unsigned below(ref bit [63:0] rng, input int unsigned limit);
     return int'(rng_next(rng) % limit);
@@ -160,10 +175,17 @@ class pdl_random_generator;
     return model.request_at.size() != 0 || model.join_state != JOIN_IDLE;
   endfunction
 
-  // The trigger's request lands two or three cycles after its edge, so a trigger is kept apart
-  // from a group that may dissolve and from warm reset pulses
+  // The model tells the ways a join request can be taken apart by the join call on the MSIP
+  // pins, so joins are kept apart from the races only while the interrupt model drives those
+  // lines itself
+  function bit calls_readable();
+    return u_irq.random_msip == 0 && u_irq.msip_o == 0;
+  endfunction
+
+  // Without readable calls, a trigger is kept apart from a group that may dissolve, from warm
+  // reset pulses and from a REQUEST that a halted or called core takes late
   function bit trigger_busy();
-    // A REQUEST that a halted or called core takes late can land beside the trigger's
+    if (calls_readable()) return 0;
     for (int c = 0; c < NUM_CORES; c++) if (mail_pending(c, OP_REQUEST)) return 1;
     for (int g = 0; g < NUM_GROUPS; g++)
       if (model.group_state[g] == GROUP_EXIT || model.exit_success[g]) return 1;
@@ -172,11 +194,44 @@ class pdl_random_generator;
     return cycle < pulse_until + 4;
   endfunction
 
-  // The model learns the end of a comparator self-test only from the next CST_STATUS poll, so
-  // a join is kept apart from a self-test that may have ended by the time the event is done,
-  // after its gap
+  // Without readable calls, a join is kept apart from a comparator self-test that may have
+  // ended by the time the event is done, after its gap
   function bit cst_ending();
+    if (calls_readable()) return 0;
     return model.cst_busy && cycle + event_item.gap + 8 >= model.cst_start_at + 2 * CMP_W - 4;
+  endfunction
+
+  function bit cst_idle();
+    return !model.cst_busy && !model.cst_pending && !model.cst_unsure;
+  endfunction
+
+  function int full_triple();
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (model.group_state[g] == GROUP_LOCKED && model.group_size[g] == 3 &&
+          model.group_live[g][model.group_port[g]])
+        return g;
+    return -1;
+  endfunction
+
+  function int safe_pair();
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (model.group_state[g] == GROUP_SAFE && model.group_size[g] == 2) return g;
+    return -1;
+  endfunction
+
+  function int locked_pair();
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (model.group_state[g] == GROUP_LOCKED && model.group_size[g] == 2) return g;
+    return -1;
+  endfunction
+
+  // A triple that goes on without its outvoted port owner
+  function int ownerless_triple();
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (model.group_state[g] == GROUP_LOCKED && model.group_size[g] == 3 &&
+          !model.group_live[g][model.group_port[g]])
+        return g;
+    return -1;
   endfunction
 
   function bit apart(random_event_e kind);
@@ -184,11 +239,13 @@ class pdl_random_generator;
       return !selftest_busy() && !trigger_busy() && !cst_ending();
     if (kind inside {EV_JOIN_APB, EV_JOIN_REQUEST}) return !selftest_busy() && !cst_ending();
     if (kind inside {EV_ISO_RELEASE, EV_SELFTEST}) return !request_busy() && !selftest_busy();
-    if (kind == EV_CST) return !request_busy() && !model.cst_busy;
+    // A START during a join's drain is drawn by its own run only (see the known issues)
+    if (kind == EV_CST) return cst_idle() && model.join_state != JOIN_DRAIN;
 
-    // The cycle in which a new group takes the lower free number is left open, so a
-    // SAFE_RELEASE is kept apart from a join that may form a group
-    if (kind == EV_SAFE_RELEASE) return model.join_state == JOIN_IDLE && model.join_group < 0;
+    if (kind inside {EV_RACE_CST_JOIN, EV_RACE_CST_END, EV_RACE_SAFE_FORMING, EV_RACE_TRIGGER_EXIT,
+                     EV_RACE_TRIGGER_WARM, EV_RACE_WARM_REQUEST, EV_RACE_ISOLATED_OWNER,
+                     EV_RACE_TRIGGER_REQUEST, EV_RACE_CST_DRAIN})
+      return !selftest_busy() && calls_readable();
     return 1;
   endfunction
 
@@ -207,6 +264,20 @@ class pdl_random_generator;
       EV_SELFTEST: return untested_running() != 0;
       EV_FW_SHADOW: return !model.fw_pending;
       EV_FW_COMMIT: return !model.fw_pending;
+      EV_RACE_CST_JOIN, EV_RACE_CST_DRAIN: return cst_idle() && !request_busy();
+      EV_RACE_WIN_BASE: return !model.group_exists() && !request_busy();
+      EV_RACE_CST_END:
+      return (cst_idle() || (model.cst_busy && cycle + 40 < model.cst_start_at + CST_END_EARLIEST)) &&
+          !request_busy();
+      EV_RACE_SAFE_FORMING:
+      return (safe_pair() >= 0 || locked_pair() >= 0 || !model.group_exists()) && !request_busy();
+      EV_RACE_TRIGGER_EXIT:
+      return (locked_group() >= 0 || !model.group_exists()) && !request_busy();
+      EV_RACE_TRIGGER_WARM, EV_RACE_TRIGGER_REQUEST, EV_RACE_WARM_REQUEST:
+      return free_running() != 0 && !request_busy();
+      EV_RACE_ISOLATED_OWNER:
+      return full_triple() >= 0 || ownerless_triple() >= 0 ||
+          (!model.group_exists() && !request_busy());
       default: return 1;
     endcase
   endfunction
@@ -259,6 +330,14 @@ pdl_random_generator generator;
 longint unsigned pulse_until;
 int unsigned exit_wanted[NUM_CORES];
 int unsigned random_length;
+bit win_base_voted;
+
+function automatic bit voted_group_running();
+  for (int g = 0; g < NUM_GROUPS; g++)
+    if (model.group_size[g] == 3 && !(model.group_state[g] inside {GROUP_NONE, GROUP_SAFE}))
+      return 1;
+  return 0;
+endfunction
 
 function automatic int pick_core(core_mask_t mask, int unsigned pick);
   int found[$];
@@ -339,16 +418,23 @@ endtask
 
 // rst_ni in mid-traffic, asserted anywhere in a cycle, with the interconnect reset alongside.
 // APB transfers wait while it is low, and a read is set up in the first cycle after the
-// release. The reset spans at least two clock edges. Released after one, the bound checkers'
-// disable iff would read rst_ni already high at that edge while their $past still holds the
-// value from before the reset.
+// release. Now and then the reset spans a single clock edge. It is then released a little
+// after that edge rather than at it, because the bound checkers' disable iff reads rst_ni in
+// the edge's own time step, where a release at the edge would already show it high while
+// their $past still holds the values from before the reset.
 task automatic random_frame_reset(pdl_random_event ev);
   pdl_apb_item probe;
   while (apb_queue.size() != 0 || u_apb.busy) @(posedge clk);
   apb_hold = 1;
   frame_reset_assert(0.05ns + 0.8ns * (ev.variant % 8) / 8);
-  cycles(2 + ev.length % 6);
-  rst_ni <= 1;
+  if (ev.variant % 3 == 0) begin
+    @(posedge clk);
+    #0.1ns;
+    rst_ni = 1;
+  end else begin
+    cycles(2 + ev.length % 6);
+    rst_ni <= 1;
+  end
   probe = new(REG_CYCLE_LO, 0, 0, 0);
   apb_queue.push_back(probe);
   apb_hold = 0;
@@ -405,6 +491,482 @@ task automatic random_join(pdl_random_event ev, random_event_e kind);
   endcase
 endtask
 
+function automatic void diverge(int c, inject_e kind);
+  case (c)
+    0: gen_core[0].u_core.schedule(kind, cycle + 3);
+    1: gen_core[1].u_core.schedule(kind, cycle + 3);
+    2: gen_core[2].u_core.schedule(kind, cycle + 3);
+    default: gen_core[3].u_core.schedule(kind, cycle + 3);
+  endcase
+  tb_info($sformatf("random: core %0d diverges (%s)", c, kind.name()));
+endfunction
+
+// Bring isolated and untested cores back until enough are eligible: every core allowed, the
+// expected signature written, isolated cores released and the running untested ones given a
+// good signature
+task automatic recover_cores(int unsigned needed);
+  int unsigned waited;
+  if ($countones(model.eligible_now(cycle)) >= needed) return;
+  reg_write(REG_ELIGIBLE, 32'hF);
+  reg_write(REG_SELFTEST_EXP_LO, SIGNATURE[31:0]);
+  reg_write(REG_SELFTEST_EXP_HI, SIGNATURE[63:32]);
+  if (generator.isolated_free() != 0 && !generator.request_busy())
+    reg_write(REG_ISO_RELEASE, 32'(generator.isolated_free()));
+  for (int c = 0; c < NUM_CORES; c++)
+    if (generator.untested_running()[c] && !generator.mail_pending(c, OP_SELFTEST))
+      post_mail(c, OP_SELFTEST, SIGNATURE);
+  // Released cores leave warm reset a few cycles later and start with their self-test
+  cycles(8);
+  waited = 0;
+  while (waited < 600 && ($countones(model.eligible_now(cycle)) < needed || self_test_due())) begin
+    @(posedge clk);
+    waited++;
+  end
+  cycles(4);
+endtask
+
+// A self-test write in flight, or due from an untested core that has yet to start
+function automatic bit self_test_due();
+  if (generator.selftest_busy()) return 1;
+  for (int c = 0; c < NUM_CORES; c++)
+    if (model.untested[c] && !model.isolated[c] && (cores[c].reset_q || !cores[c].running))
+      return 1;
+  return 0;
+endfunction
+
+// A group of the size through APB, once enough cores are eligible; the group's number or -1
+task automatic form_group_task(int unsigned size, output int group);
+  string reason;
+  int unsigned waited;
+  group = -1;
+  recover_cores(size);
+  if (model.refuse_reason(size, reason)) return;
+  reg_write(REG_JOIN_CMD, 32'(size));
+  waited = 0;
+  while (generator.locked_group() < 0 && waited < 3000) begin
+    @(posedge clk);
+    waited++;
+    if (waited > 8 && model.join_state == JOIN_IDLE && model.request_at.size() == 0 &&
+        model.forming_group() < 0 && !model.group_exists())
+      return;
+  end
+  group = generator.locked_group();
+endtask
+
+// Races set up on purpose. Each one draws two events into the few cycles in which the
+// specification lets their order decide the outcome.
+
+// A self-test entry whose two cores are eligible, so that a join's call depends on the order
+function automatic logic [2:0] race_entry(int unsigned pick);
+  core_mask_t ready;
+  int found[$];
+  ready = model.eligible_now(cycle);
+  for (int e = 0; e < NUM_ENTRIES; e++)
+    if (ready[entry_first(e)] && ready[entry_second(e)]) found.push_back(e);
+  if (found.size() == 0) return 3'(pick % NUM_ENTRIES);
+  return 3'(found[pick % found.size()]);
+endfunction
+
+// Wait until the AW of core c's window write with the tag is taken, the core's warm reset or the
+// limit. The write's data follows a few cycles later.
+task automatic wait_window_write(int c, tag_e tag, int unsigned limit);
+  int unsigned waited;
+  bit taken;
+  waited = 0;
+  taken = 0;
+  while (waited < limit && !cores[c].reset_q && !taken) begin
+    @(posedge clk);
+    waited++;
+    foreach (scoreboard.core_writes[c][i]) if (scoreboard.core_writes[c][i].tag == tag) taken = 1;
+  end
+endtask
+
+// A REQUEST write of core c through an always ready port, so that its AW leaves the firewall
+// stage and its data is taken about three cycles after the AW
+function automatic void request_soon(int c, int unsigned size);
+  port_config[c].set_all(READY_ALWAYS);
+  post_mail(c, OP_REQUEST, 32'(size));
+endfunction
+
+// A join request from APB, a REQUEST write of a free core or the trigger
+task automatic race_request(int unsigned source, int unsigned size, int unsigned pick,
+                            int unsigned phase);
+  int c;
+  case (source % 3)
+    0: reg_write(REG_JOIN_CMD, 32'(size));
+    1: begin
+      c = pick_core(generator.free_running(), pick);
+      if (c >= 0) post_mail(c, OP_REQUEST, 32'(size));
+    end
+    default: begin
+      reg_write(REG_JOIN_CFG, 32'h10 | 32'(size));
+      fork
+        u_irq.pulse_trigger(4, 0.1ns + 1.0ns * (phase % 8) / 8);
+      join_none
+    end
+  endcase
+endtask
+
+task automatic race_trigger(int unsigned phase);
+  fork
+    u_irq.pulse_trigger(4, 0.1ns + 1.0ns * (phase % 8) / 8);
+  join_none
+endtask
+
+// Comparator self-test START a few cycles before or after a join request
+task automatic race_cst_join(pdl_random_event ev);
+  logic [2:0] entry;
+  logic [31:0] data;
+  int c;
+  int unsigned delay;
+  recover_cores(ev.size + 1);
+  if (!generator.cst_idle() || generator.request_busy()) return;
+  entry = race_entry(ev.pick);
+  delay = ev.variant % 6;
+  case (ev.length % 3)
+    0: begin
+      if (ev.variant[0]) begin
+        reg_write(REG_CST_CTRL, 32'h100 | 32'(entry));
+        cycles(delay / 2);
+        reg_write(REG_JOIN_CMD, 32'(ev.size));
+      end else begin
+        reg_write(REG_JOIN_CMD, 32'(ev.size));
+        cycles(delay / 2);
+        reg_write(REG_CST_CTRL, 32'h100 | 32'(entry));
+      end
+    end
+    1: begin
+      c = pick_core(generator.free_running(), ev.pick / 8);
+      if (c < 0) return;
+      request_soon(c, ev.size);
+      wait_window_write(c, TAG_REQUEST, 800);
+      cycles(delay % 4);
+      reg_write(REG_CST_CTRL, 32'h100 | 32'(entry));
+    end
+    default: begin
+      reg_write(REG_JOIN_CFG, 32'h10 | 32'(ev.size));
+      fork
+        begin
+          cycles(delay % 4);
+          race_trigger(ev.value);
+        end
+        begin
+          cycles(delay / 2);
+          reg_write(REG_CST_CTRL, 32'h100 | 32'(entry));
+        end
+      join
+    end
+  endcase
+  cycles(6);
+  reg_read(REG_CST_STATUS, data);
+  if (model.cst_busy) poll_cst();
+endtask
+
+// Comparator self-test START once a join's barrier has decided, on an entry with a core that was
+// called but not accepted
+task automatic race_cst_drain(pdl_random_event ev);
+  string reason;
+  logic [31:0] data;
+  core_mask_t called;
+  core_mask_t joining;
+  int found[$];
+  int unsigned waited;
+  recover_cores(4);
+  if (model.refuse_reason(2, reason)) return;
+
+  // Slow ports keep the write that each joining core hands over beside its JOIN read
+  // outstanding, so the drain lasts
+  for (int p = 0; p < NUM_CORES; p++) begin
+    port_config[p].set_all(READY_SLOW);
+    port_config[p].max_latency = 2 + ev.length;
+  end
+  reg_write(REG_JOIN_CMD, 32'd2);
+
+  // The barrier decides in the cycle after the second JOIN read is taken, so the START is set
+  // up from that handshake, or from the drain that follows
+  waited = 0;
+  called = 0;
+  joining = 0;
+  while ($countones(joining) < 2 && waited < 3000) begin
+    @(posedge clk);
+    waited++;
+    if (model.join_state == JOIN_BARRIER) called = model.join_snapshot;
+    else if (waited > 8 && model.request_at.size() == 0) return;
+    joining = 0;
+    for (int c = 0; c < NUM_CORES; c++)
+      foreach (scoreboard.core_reads[c][i])
+        if (called[c] && scoreboard.core_reads[c][i].tag == TAG_JOIN) joining[c] = 1;
+  end
+  for (int e = 0; e < NUM_ENTRIES; e++)
+    if (!joining[entry_first(e)] && !joining[entry_second(e)] &&
+        (called[entry_first(e)] || called[entry_second(e)]))
+      found.push_back(e);
+  if (found.size() == 0) return;
+  if (ev.variant < 8) cycles(ev.variant % 3);
+  else begin
+    waited = 0;
+    while (model.join_state != JOIN_DRAIN && waited < 8) begin
+      @(posedge clk);
+      waited++;
+    end
+    cycles(ev.variant % 8);
+    if (model.join_state != JOIN_DRAIN) return;
+
+    // The call mask reads clear in the drain
+    reg_read(REG_JOIN_STATUS, data);
+  end
+  reg_write(REG_CST_CTRL, 32'h100 | 32'(found[ev.pick % found.size()]));
+  cycles(6);
+  reg_read(REG_CST_STATUS, data);
+  if (model.cst_busy) poll_cst();
+endtask
+
+// WIN_BASE moved just after slot 0 of a new triple hands over its first window access, the
+// SELFTEST write of the restored program
+task automatic race_win_base(pdl_random_event ev);
+  int g;
+  int owner;
+  int unsigned waited;
+  longint unsigned handed_at;
+  bit handed;
+  form_group_task(3, g);
+  if (g < 0 || model.group_size[g] != 3) return;
+  owner = model.group_port[g];
+  waited = 0;
+  handed = 0;
+  while (!handed && waited < 100) begin
+    @(posedge clk);
+    waited++;
+    foreach (scoreboard.core_writes[owner][i])
+      if (scoreboard.core_writes[owner][i].tag == TAG_SELFTEST) begin
+        handed = 1;
+        handed_at = scoreboard.core_writes[owner][i].hs;
+      end
+  end
+  if (!handed) return;
+  cycles(ev.variant % 4);
+  tb_info($sformatf("random: WIN_BASE write queued, core %0d handed over its SELFTEST write in %0d",
+                    owner, handed_at));
+  reg_write(REG_WIN_BASE, (model.win_base == WIN_BASE_RESET) ? 32'h0060_0000 + 32'(ev.variant) :
+            32'(WIN_BASE_RESET));
+endtask
+
+bit cst_end_planned;
+
+// A join request in the window in which a running comparator self-test may end. Without one
+// running, one is started and the request follows in the background.
+task automatic race_cst_end(pdl_random_event ev);
+  longint unsigned target;
+  int unsigned source;
+  int unsigned size;
+  int unsigned pick;
+  int unsigned phase;
+  if (generator.cst_idle()) begin
+    reg_write(REG_CST_CTRL, 32'h100 | 32'(race_entry(ev.pick)));
+    if (!model.cst_busy) return;
+    poll_cst();
+  end
+  if (cst_end_planned) return;
+  target = model.cst_start_at + CST_END_EARLIEST - 6 + ev.value % 46;
+  source = (ev.length % 4 == 3) ? 1 : ev.length % 4 == 2 ? 2 : 0;
+  size = ev.size;
+  pick = ev.pick;
+  phase = ev.variant;
+  cst_end_planned = 1;
+  fork
+    begin
+      while (cycle < target) @(posedge clk);
+      if (!generator.selftest_busy() && !generator.request_busy() && generator.calls_readable())
+        race_request(source, size, pick, phase);
+      cst_end_planned = 0;
+    end
+  join_none
+endtask
+
+// Once a group formed beside a SAFE_RELEASE shows its reset step, GROUP0 and GROUP1 tell its
+// number
+task automatic settle_group_number();
+  logic [31:0] data;
+  int unsigned waited;
+  waited = 0;
+  while (model.forming_group() >= 0 && waited < 64) begin
+    @(posedge clk);
+    waited++;
+  end
+  cycles(2);
+  reg_read(REG_GROUP0, data);
+  reg_read(REG_GROUP1, data);
+endtask
+
+// SAFE_RELEASE of a group in the safe state while a pair forms beside it, in its drain or in
+// the cycles around its reset step
+task automatic race_safe_forming(pdl_random_event ev);
+  string reason;
+  int safe_group;
+  int unsigned waited;
+  safe_group = generator.safe_pair();
+  if (safe_group < 0 && generator.locked_pair() < 0 && !model.group_exists()) begin
+    recover_cores(4);
+    if (model.refuse_reason(2, reason)) return;
+    reg_write(REG_JOIN_CMD, 32'd2);
+    waited = 0;
+    while (generator.locked_pair() < 0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 8 && model.join_state == JOIN_IDLE && model.request_at.size() == 0 &&
+          model.forming_group() < 0 && !model.group_exists())
+        break;
+    end
+  end
+  if (safe_group < 0) begin
+    safe_group = generator.locked_pair();
+    if (safe_group < 0) return;
+    diverge(model.group_port[safe_group], ev.variant % 2 ? INJECT_PAYLOAD : INJECT_VALID);
+    waited = 0;
+    while (model.group_state[safe_group] != GROUP_SAFE && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    cycles(4);
+  end
+  recover_cores(2);
+  if (model.group_state[safe_group] != GROUP_SAFE || model.refuse_reason(2, reason)) return;
+  reg_write(REG_JOIN_CMD, 32'd2);
+  waited = 0;
+  while (model.join_state != JOIN_DRAIN && model.forming_group() < 0 && waited < 3000) begin
+    @(posedge clk);
+    waited++;
+    if (waited > 8 && model.join_state == JOIN_IDLE && model.request_at.size() == 0 &&
+        model.forming_group() < 0)
+      break;
+  end
+  if (ev.variant >= 12) cycles(ev.variant - 12);
+  else begin
+    waited = 0;
+    while (model.forming_group() < 0 && model.join_state == JOIN_DRAIN && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    cycles(ev.variant % 5);
+  end
+  if (model.group_state[safe_group] == GROUP_SAFE)
+    reg_write(REG_SAFE_RELEASE, 32'(1 << safe_group));
+  settle_group_number();
+endtask
+
+// A trigger edge while a group leaves by its exit
+task automatic race_trigger_exit(pdl_random_event ev);
+  int g;
+  int p;
+  int unsigned waited;
+  g = generator.locked_group();
+  if (g < 0) form_group_task(2, g);
+  if (g < 0) return;
+  p = model.group_port[g];
+  recover_cores(1);
+  reg_write(REG_JOIN_CFG, 32'h10 | 32'(ev.size));
+  exit_wanted[p] = cycle;
+  exit_raised[p] = 1;
+  u_irq.drive(0, p, 1, 0.21ns);
+  waited = 0;
+  while (!model.exit_deciding[g] && !model.exit_success[g] && waited < 3000 &&
+         model.group_state[g] inside {GROUP_LOCKED, GROUP_EXIT}) begin
+    @(posedge clk);
+    waited++;
+  end
+  cycles(ev.variant % 10);
+  race_trigger(ev.value);
+  cycles(8);
+endtask
+
+// A trigger edge beside the start or the end of a free core's warm reset
+task automatic race_trigger_warm(pdl_random_event ev);
+  int c;
+  int unsigned offset;
+  recover_cores(ev.size);
+  c = pick_core(generator.free_running(), ev.pick);
+  if (c < 0) return;
+  reg_write(REG_JOIN_CFG, 32'h10 | 32'(ev.size));
+  offset = ev.variant % 8;
+  if (offset < 2) begin
+    pulse_reset(c, 1 + ev.length % 8);
+    cycles(2 - offset);
+    race_trigger(ev.value);
+  end else begin
+    race_trigger(ev.value);
+    cycles(offset - 2);
+    pulse_reset(c, 1 + ev.length % 8);
+  end
+  cycles(8);
+endtask
+
+// A trigger edge whose request meets a free core's REQUEST write
+task automatic race_trigger_request(pdl_random_event ev);
+  int c;
+  recover_cores(ev.size);
+  c = pick_core(generator.free_running(), ev.pick);
+  if (c < 0) return;
+  reg_write(REG_JOIN_CFG, 32'h10 | 32'(ev.size));
+  request_soon(c, ev.size);
+  wait_window_write(c, TAG_REQUEST, 800);
+  if (cores[c].reset_q) return;
+  cycles(ev.variant % 4);
+  race_trigger(ev.value);
+  cycles(8);
+endtask
+
+// A free core's warm reset as its own REQUEST write reaches the frame
+task automatic race_warm_request(pdl_random_event ev);
+  int c;
+  recover_cores(ev.size);
+  c = pick_core(generator.free_running(), ev.pick);
+  if (c < 0) return;
+  request_soon(c, ev.size);
+  wait_window_write(c, TAG_REQUEST, 800);
+  if (cores[c].reset_q) return;
+  tb_info($sformatf("random: core %0d hands over its REQUEST write", c));
+  cycles(1 + ev.variant % 4);
+  pulse_reset(c, 1 + ev.length % 12);
+  cycles(8);
+endtask
+
+// The port owner's warm reset once the owner has been outvoted out of its triple. Without a
+// triple, one is formed first.
+task automatic race_isolated_owner(pdl_random_event ev);
+  inject_e kinds[3] = '{INJECT_PAYLOAD, INJECT_VALID, INJECT_STATE};
+  int g;
+  int owner;
+  int unsigned waited;
+  if (generator.full_triple() < 0 && generator.ownerless_triple() < 0) begin
+    recover_cores(3);
+    reg_write(REG_JOIN_CMD, 32'd3);
+    waited = 0;
+    while (generator.full_triple() < 0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 8 && model.join_state == JOIN_IDLE && model.request_at.size() == 0 &&
+          model.forming_group() < 0 && !model.group_exists())
+        break;
+    end
+    cycles(ev.value % 64);
+  end
+  g = generator.ownerless_triple();
+  if (g < 0) begin
+    g = generator.full_triple();
+    if (g < 0) return;
+    owner = model.group_port[g];
+    diverge(owner, kinds[ev.variant % 3]);
+    waited = 0;
+    while (!model.isolated[owner] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    cycles(ev.length % 24);
+    if (generator.ownerless_triple() != g) return;
+  end
+  pulse_reset(model.group_port[g], 1 + ev.length % 16);
+endtask
+
 task automatic random_event(pdl_random_event ev);
   int c;
   int g;
@@ -446,6 +1008,7 @@ task automatic random_event(pdl_random_event ev);
       reg_read(REG_ERR_FIRST, data);
       reg_write(REG_SAFE_RELEASE, ev.illegal ? 32'(ev.variant % 4) :
                 32'(1 << generator.group_in(GROUP_SAFE)));
+      if (model.forming_group() >= 0 || model.join_state == JOIN_DRAIN) settle_group_number();
     end
     EV_ISO_RELEASE: begin
       logic [63:0] expect_value;
@@ -477,11 +1040,10 @@ task automatic random_event(pdl_random_event ev);
     EV_WARM_OWNER: begin
       g = generator.locked_group();
       if (g >= 0) begin
-        // Now and then a member that does not own the port, whose request is ignored. The
-        // specification leaves open whether an owner isolated out of its triple can still
-        // warm-reset the group, so such an owner's request is not drawn.
+        // Now and then a member that does not own the port, whose request is ignored. An owner
+        // outvoted out of its triple still resets the group.
         c = (ev.variant < 4) ? pick_core(model.group_live[g], ev.pick) : model.group_port[g];
-        if (model.group_live[g][c]) pulse_reset(c, 1 + ev.length);
+        if (c >= 0) pulse_reset(c, 1 + ev.length);
       end
     end
     EV_FW_SHADOW: begin
@@ -528,9 +1090,12 @@ task automatic random_event(pdl_random_event ev);
     EV_ELIGIBLE: reg_write(REG_ELIGIBLE, (ev.variant < 10) ? 32'hF : 32'(ev.value[3:0]));
     EV_HALT: pulse_halt(ev.pick % NUM_CORES, 1 + ev.length);
     EV_WIN_BASE: begin
-      // Granules that no traffic of the test reaches, or the reset value
-      reg_write(REG_WIN_BASE, (ev.variant < 6) ? 32'(WIN_BASE_RESET) :
-                32'h0060_0000 + 32'(ev.variant));
+      // Granules that no traffic of the test reaches, or the reset value. The window moves only
+      // while no triple runs, except in the run that shows the known issue of a voted window
+      // access decoded after its handover.
+      if (win_base_voted || !voted_group_running())
+        reg_write(REG_WIN_BASE, (ev.variant < 6) ? 32'(WIN_BASE_RESET) :
+                  32'h0060_0000 + 32'(ev.variant));
     end
     EV_WINDOW_ILLEGAL: begin
       c = pick_core(generator.free_running(), ev.pick);
@@ -541,8 +1106,22 @@ task automatic random_event(pdl_random_event ev);
     EV_CST: begin
       // Entries 6 and 7 and entries with a member are refused, the others run to the end
       reg_write(REG_CST_CTRL, 32'h100 | (ev.variant < 2 ? 6 + ev.variant : ev.pick % NUM_ENTRIES));
+      if (model.cst_pending || model.cst_unsure) begin
+        cycles(6);
+        reg_read(REG_CST_STATUS, data);
+      end
       if (model.cst_busy) poll_cst();
     end
+    EV_RACE_CST_JOIN: race_cst_join(ev);
+    EV_RACE_CST_END: race_cst_end(ev);
+    EV_RACE_SAFE_FORMING: race_safe_forming(ev);
+    EV_RACE_TRIGGER_EXIT: race_trigger_exit(ev);
+    EV_RACE_TRIGGER_WARM: race_trigger_warm(ev);
+    EV_RACE_WARM_REQUEST: race_warm_request(ev);
+    EV_RACE_ISOLATED_OWNER: race_isolated_owner(ev);
+    EV_RACE_TRIGGER_REQUEST: race_trigger_request(ev);
+    EV_RACE_CST_DRAIN: race_cst_drain(ev);
+    EV_RACE_WIN_BASE: race_win_base(ev);
     default: begin
       reg_read(REG_JOIN_STATUS, data);
       reg_read(REG_GROUP_STATUS, data);
@@ -555,14 +1134,26 @@ task automatic random_event(pdl_random_event ev);
   generator.done[ev.kind]++;
 endtask
 
-task automatic test_random_regroup(bit heartbeat, bit full = 0);
+// A run of the generator. A race run raises the weight of its race events to race_weight and
+// fails if one of the races in wanted was never met.
+task automatic test_random_regroup(bit heartbeat, bit full = 0,
+                                   bit [NUM_RANDOM_RACES-1:0] wanted = '0,
+                                   logic [NUM_RANDOM_EVENTS-1:0] races = '0,
+                                   int unsigned race_weight = 0, bit drain_start = 0);
   pdl_random_event ev;
   if (!$value$plusargs("CYCLES=%d", random_length)) random_length = 16000;
   generator = new(model);
   if (full) generator.enabled = RANDOM_EVENTS_FULL;
+  generator.enabled[EV_RACE_CST_DRAIN] = drain_start;
+  generator.enabled[EV_RACE_WIN_BASE] = win_base_voted;
   generator.enabled[EV_HEARTBEAT] = heartbeat;
+  for (int k = 0; k < NUM_RANDOM_EVENTS; k++)
+    if (races[k]) pdl_random_event::kind_weight[k] = race_weight;
   void'($value$plusargs("EVENTS=%h", generator.enabled));
   random_program();
+
+  // Each JOIN read is handed over with a write in the drain run
+  if (drain_start) program_set(PROG_RANDOM, 8, OP_JOIN, 0, 1);
   u_irq.set_random('0, '1, '0);
   for (int c = 0; c < NUM_CORES; c++) plat_reset_vector[c] = program_vector(PROG_RANDOM);
   frame_reset();
@@ -587,7 +1178,27 @@ task automatic test_random_regroup(bit heartbeat, bit full = 0);
     $display("INFO: event %s drawn %0d, done %0d, against the rules %0d", kind.name(),
              generator.drawn[k], generator.done[k], generator.forced[k]);
   end
+  for (int k = 0; k < NUM_RANDOM_RACES; k++) begin
+    random_race_e kind;
+    kind = random_race_e'(k);
+    $display("INFO: race %s met %0d", kind.name(), model.race_count[k]);
+    if (wanted[k] && model.race_count[k] == 0) tb_error($sformatf("race %s never met", kind.name()));
+  end
 endtask
+
+// Races of each race run
+localparam bit [NUM_RANDOM_RACES-1:0] RACES_TRIGGER =
+    (1 << RANDOM_RACE_TRIGGER_EXIT) | (1 << RANDOM_RACE_TRIGGER_WARM) |
+    (1 << RANDOM_RACE_TRIGGER_REQUEST);
+localparam bit [NUM_RANDOM_RACES-1:0] RACES_WARM =
+    (1 << RANDOM_RACE_WARM_REQUEST) | (1 << RANDOM_RACE_ISOLATED_OWNER);
+
+localparam logic [NUM_RANDOM_EVENTS-1:0] EVENTS_TRIGGER =
+    (37'h1 << EV_RACE_TRIGGER_EXIT) | (37'h1 << EV_RACE_TRIGGER_WARM) |
+    (37'h1 << EV_RACE_TRIGGER_REQUEST);
+localparam logic [NUM_RANDOM_EVENTS-1:0] EVENTS_WARM =
+    (37'h1 << EV_RACE_WARM_REQUEST) | (37'h1 << EV_RACE_ISOLATED_OWNER) |
+    (37'h1 << EV_WARM_OWNER);
 
 task automatic random_tests(string name, output bit found);
   found = 1;
@@ -596,11 +1207,36 @@ task automatic random_tests(string name, output bit found);
     "top_random_heartbeat": test_random_regroup(1);
     "top_random_full": test_random_regroup(0, 1);
 
+
+
     // Seeds chosen under the former draws to meet faults of the frame, since fixed. The
     // test's own generator gives them new streams.
     "top_random_fw_copy", "top_random_fw_stage", "top_random_no_majority_core",
         "top_random_exit_error":
     test_random_regroup(0);
+
+    // Races drawn together, each run with the weight of its own races raised
+    "top_random_race_cst_start":
+    test_random_regroup(0, 0, 1 << RANDOM_RACE_CST_START, 37'h1 << EV_RACE_CST_JOIN, 16);
+    "top_random_race_cst_end":
+    test_random_regroup(0, 0, 1 << RANDOM_RACE_CST_END, 37'h1 << EV_RACE_CST_END, 16);
+    "top_random_race_safe":
+    test_random_regroup(0, 0, 1 << RANDOM_RACE_SAFE_FORMING,
+                        (37'h1 << EV_RACE_SAFE_FORMING) | (37'h1 << EV_DIVERGE), 16);
+    "top_random_race_trigger": test_random_regroup(0, 0, RACES_TRIGGER, EVENTS_TRIGGER, 16);
+    "top_random_race_warm": test_random_regroup(0, 0, RACES_WARM, EVENTS_WARM, 16);
+    "top_random_race_reset":
+    test_random_regroup(0, 1, 1 << RANDOM_RACE_SHORT_RESET, 37'h1 << EV_FRAME_RESET, 12);
+    "top_random_race_all": test_random_regroup(0, 0, '0, RANDOM_EVENTS_RACES, 8);
+
+    // Runs that show the known issues: a START during a join's drain on a core that was called
+    // but not accepted, and WIN_BASE moved while a triple's window access is voted
+    "top_random_race_cst_drain":
+    test_random_regroup(0, 0, 1 << RANDOM_RACE_CST_START, 37'h1 << EV_RACE_CST_DRAIN, 16, 1);
+    "top_random_race_win_base": begin
+      win_base_voted = 1;
+      test_random_regroup(0, 0, '0, 37'h1 << EV_RACE_WIN_BASE, 16);
+    end
     default: found = 0;
   endcase
 endtask
