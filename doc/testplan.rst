@@ -328,6 +328,60 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
 
 The whole corner point is ``cg_corner.corner``.
 
+Races of the random test
+========================
+
+The random test (``top_random_*``) sets up races on purpose. A race event brings two events
+into the few cycles in which their order decides the outcome, and the reference model accepts
+every outcome that the specification allows. It tells them apart from what follows at the
+pins: the join call on the MSIP pins, a REQUEST write's answer, or a read of CST_STATUS,
+GROUP0, GROUP1, FW_STATUS or a region register. The model counts a race when it meets one, the
+count is sampled in ``cg_random_race.race`` whenever it rises, and each race run fails if one
+of its own races was never met. ``top_random_race_all`` draws every race event at a lower
+weight and requires none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Bin
+     - Counted when
+     - Tests
+   * - ``cst_start``
+     - A comparator self-test START is written while a join request waits to be decided, within
+       three cycles of a request, as the barrier's call drops, or while a join that has decided
+       has not yet shown its reset step.
+     - top_random_race_cst_start
+   * - ``cst_end``
+     - A join request is decided while a running comparator self-test may have ended, from 670
+       to 705 cycles after its start.
+     - top_random_race_cst_end
+   * - ``safe_forming``
+     - SAFE_RELEASE ends a group while another group's drain has completed and its reset step
+       has not yet shown, or within four cycles of that reset step.
+     - top_random_race_safe
+   * - ``trigger_exit``
+     - A trigger request is decided while a group is in EXIT or has its SUCCESS answer, or
+       within four cycles of a group's dissolve.
+     - top_random_race_trigger
+   * - ``trigger_warm``
+     - A trigger request is decided within four cycles of the frame taking a platform warm
+       reset request or its end.
+     - top_random_race_trigger
+   * - ``trigger_request``
+     - A trigger request and a REQUEST write are decided together.
+     - top_random_race_trigger
+   * - ``warm_request``
+     - The frame takes a free core's platform warm reset request while the core's REQUEST
+       write waits for its answer.
+     - top_random_race_warm
+   * - ``isolated_owner``
+     - A port owner outvoted out of its triple starts a group warm reset.
+     - top_random_race_warm
+   * - ``short_reset``
+     - ``rst_ni`` is low at a single rising clock edge.
+     - top_random_race_reset
+
 Holes
 =====
 

@@ -386,6 +386,21 @@ module pdl_cover
     kind_offset: cross kind, offset;
   endgroup
 
+  // Races that the random test draws together, as the model meets them
+  covergroup cg_random_race with function sample (int race_value);
+    race: coverpoint race_value {
+      bins cst_start = {RANDOM_RACE_CST_START};
+      bins cst_end = {RANDOM_RACE_CST_END};
+      bins safe_forming = {RANDOM_RACE_SAFE_FORMING};
+      bins trigger_exit = {RANDOM_RACE_TRIGGER_EXIT};
+      bins trigger_warm = {RANDOM_RACE_TRIGGER_WARM};
+      bins trigger_request = {RANDOM_RACE_TRIGGER_REQUEST};
+      bins warm_request = {RANDOM_RACE_WARM_REQUEST};
+      bins isolated_owner = {RANDOM_RACE_ISOLATED_OWNER};
+      bins short_reset = {RANDOM_RACE_SHORT_RESET};
+    }
+  endgroup
+
   cg_join join_cover = new();
   cg_group group_cover = new();
   cg_barrier barrier_cover = new();
@@ -405,6 +420,7 @@ module pdl_cover
   cg_corner corner_cover = new();
   cg_exit_race race_cover = new();
   cg_exit_offset offset_cover = new();
+  cg_random_race random_race_cover = new();
 
   function automatic void exit_offset(int kind, int offset);
     offset_cover.sample(kind, offset);
@@ -471,6 +487,7 @@ module pdl_cover
   longint unsigned release_at[NUM_CORES];
   longint unsigned dissolve_at[NUM_CORES];
   int unsigned sticky_age[NUM_ERR_SRC];
+  int unsigned race_count_q[NUM_RANDOM_RACES];
   bit started;
 
   // Model state is read at the falling edge, after the scoreboard has fed the model the rising
@@ -497,6 +514,11 @@ module pdl_cover
     bit locked[NUM_CORES];
     core_mask_t integrity_now;
     core_mask_t availability_now;
+
+    for (int k = 0; k < NUM_RANDOM_RACES; k++) begin
+      if (model.race_count[k] != race_count_q[k]) random_race_cover.sample(k);
+      race_count_q[k] = model.race_count[k];
+    end
 
     raised = model.sticky & ~sticky_q;
     for (int s = 1; s < NUM_ERR_SRC; s++) begin
