@@ -57,7 +57,8 @@ The specification is `doc/interface.rst` and the design-review record is
 
 Each figure names the make target that measured it. The limits are the requirements' own.
 Unless a row says otherwise, the figures were measured on the commit that carries this
-README.
+README. The rows of `make mutants`, `make coverage` and `.ci/run` were measured before the
+random race runs and their cover point were added.
 
 | figure | limit | measured | make target |
 |---|---|---|---|
@@ -71,7 +72,7 @@ README.
 | exit of a pair after the last exit read | 8 cycles | 4 | `make test` |
 | exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
 | an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts | `make test` |
-| unit and top-level tests, directed and random | all pass | 25 unit runs and 209 top-level runs pass, none listed as known to fail; among them 25 random runs of about 16,500 cycles each (`top_random_*`) | `make test` |
+| unit and top-level tests, directed and random | all pass | 25 unit runs and 224 top-level runs pass; 4 more runs of 2 tests are listed as known to fail (`top_random_race_cst_drain`, `top_random_race_win_base`, design faults); among all of them 44 random runs of about 16,500 cycles each (`top_random_*`) | `make test` |
 | planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 99.8 percent of lines (502 of 503), 96.7 percent of branches (790 of 817), Verilator, procedural code only, all 209 runs counted, one exclusion with its reason in `dv/coverage_exclusions.txt` | `make coverage` |
 | cover points of the test plan | every bin hit | 219 of 219 bins hit, no listed holes | `make coverage` |
@@ -170,14 +171,38 @@ Each line is a test, target or feature that is not met or not built, with its re
   core's reaction to delay-line parity and rail errors is tested only by forcing the
   detector's output. The reset and release timers cannot expire from the pins, and their
   tests force the observer's expiry pulse.
-- The random test (`top_random_*`) still keeps some races apart: self-test writes against
-  join requests, SAFE_RELEASE against a forming group, triggers against exits, warm resets
-  and a pending REQUEST, and joins against the possible end of a comparator self-test. It
-  does not draw the warm reset of an owner isolated out of its triple, holds `rst_ni` for
-  at least two edges, and resets the interconnect model with `rst_ni`. The seeds of
-  `top_random_fw_copy`, `_fw_stage`, `_no_majority_core` and `_exit_error` were chosen for
-  an earlier random stream and are now plain extra seeds. The unit testbenches still draw
-  with `$urandom` and run in the simulator only.
+- The random test (`top_random_*`) draws the races it used to keep apart through race events,
+  and its race runs (`top_random_race_*`) raise their weight: comparator self-test STARTs
+  against join requests, joins against the end of a comparator self-test, SAFE_RELEASE against
+  a forming group, triggers against exits, warm resets and REQUEST writes, warm resets against
+  a core's own pending REQUEST write, the warm reset of an owner outvoted out of its triple, and
+  `rst_ni` held for a single edge. That reset is released a little after the edge rather than
+  at it, because the bound checkers' `disable iff` reads `rst_ni` in the edge's own time step.
+  Where the specification lets the order decide, the reference model accepts each outcome and
+  tells them apart from the join call on the MSIP pins, a REQUEST write's answer or a register
+  read, so the races are drawn only while no platform MSIP line toggles on its own. Still kept
+  apart: a join and a SELFTEST write in flight (the specification does not say in which cycle
+  the write ends the untested state), ISO_RELEASE and SELFTEST writes and a join request, and,
+  outside the two runs that show them, a START during a join's drain and a WIN_BASE move while
+  a triple runs (the design faults below). The interconnect model is still reset with
+  `rst_ni`. The seeds of `top_random_fw_copy`, `_fw_stage`, `_no_majority_core` and
+  `_exit_error` were chosen for an earlier random stream and are now plain extra seeds. The
+  unit testbenches still draw with `$urandom` and run in the simulator only.
+- A comparator self-test START during a join's drain is refused when a core of its entry was
+  called but not accepted, although the specification refuses only cores in the call mask,
+  which reads clear in the drain, or accepted (`top_random_race_cst_drain`, listed as known to
+  fail). A START after the drain, before the reset step, is taken.
+- A triple's window access is decoded with a WIN_BASE written four cycles after its slot-0
+  handover, so a SELFTEST write handed over at the old base leaves the voted port as a normal
+  write. The specification decodes accesses by the cycle they are handed over in
+  (`top_random_race_win_base`, listed as known to fail).
+- The specification leaves these open, and the reference model accepts either outcome: whether
+  a REQUEST write whose data arrives in the two cycles before the frame takes its core's warm
+  reset request still makes its request; whether JOIN_STATUS returns to idle in the cycle the
+  members' warm reset pins rise or the one before; whether a core released by an exit counts
+  as free before its group dissolves; and the number of a group whose reset step meets the end
+  of a SAFE_RELEASE, and whether a firewall copy then waits for that group's release, which a
+  later register read tells.
 - The specification does not say in which cycle SAFE_RELEASE ends a group, so a pending
   firewall copy may land a cycle later than a reader expects; the reference model accepts
   either cycle.
