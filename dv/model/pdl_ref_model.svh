@@ -105,7 +105,6 @@ class pdl_ref_model;
   // Last cycle a member of a safe group that took its answer in the open window may still be held
   longint unsigned late_hold_until[NUM_CORES];
   longint unsigned free_since[NUM_CORES];
-  longint unsigned released_at[NUM_CORES];
   longint unsigned held_since[NUM_CORES];
   longint unsigned held_until[NUM_CORES];
   longint unsigned group_free_since[NUM_GROUPS];
@@ -1875,7 +1874,6 @@ class pdl_ref_model;
     released_at[c] = now + 1;
     exit_released[g][c] = 1;
     exit_release_at[g] = now + 1;
-    released_at[c] = now + 1;
     sb.exit_release(g, c, now + 1);
     if (reaction_pending[c]) begin
       if (group_state[g] != GROUP_SAFE) late_isolation_until[c] = reset_pin[c].latest;
