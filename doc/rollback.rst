@@ -1,0 +1,1355 @@
+===========================================
+Porpoise-DCLS checkpoint and rollback unit
+===========================================
+
+The design
+==========
+
+The rollback unit (top module ``pdl_rollback``) sits on one AXI4 port between a lockstep
+checker and the interconnect. It lets a lockstep pair that diverges through a transient
+fault return to its last checkpoint and run on, without a frame reset or a safe state. The
+cores are black boxes, so the unit cannot save their registers. It keeps memory
+recoverable instead and leaves the registers to software.
+
+While the port is locked, the pair's writes to modifiable memory are held in the unit's
+epoch buffer and reach memory only when software commits a checkpoint. Reads pass to the
+interconnect and leave with the buffered bytes merged in. On an error event of the group
+the buffer is discarded, so memory still equals the last checkpoint. If the unit was armed,
+the checker restarts the members at the unit's rollback vector, and the restore code
+reloads the registers that software stored in its checkpoint area. A write of a group that
+diverges never reaches memory, with or without recovery. This containment is what the unit
+guarantees.
+
+The price is that the pair's own writes become visible to other managers only at a commit.
+Other managers' writes are visible to the pair at once.
+
+A free port passes through the unit with no added cycle. The unit's window, its buffer and
+its merge are used only while the port is locked.
+
+This document specifies what is seen at the ports and registers, so that a reference model
+and the tests can be built without reading the RTL. The second part, `Design`_, gives the
+pipeline of each unit. Where the RTL and this document disagree, this document decides
+which one is fixed.
+
+.. code-block:: text
+
+                                      pdl_rollback
+               +-------------------------------------------------------------+
+   checker     |                                                             |  interconnect
+   requests ---+-> pdl_rb_front ------------------------------------------+--+-> requests
+               |   (pass-through select, sort, window, W routing,         |  |
+               |    confirmation delay line, local answers)               |  |
+               |      |  stores          ^ merged R      ^ drain AW, W    |  |
+               |      v                  |               |                |  |
+               |   pdl_rb_buffer <--- pdl_rb_merge    pdl_rb_drain        |  |
+               |   (tags, masks,      (read tracker,  (commit, forced,    |  |
+               |    16 x pdl_rb_ram)   generations)    unlock drains)     |  |
+               |                         ^ R                              |  |
+   checker     |                         +--------------------------------+--+-- responses
+   responses <-+-- pdl_rb_front                                              |
+               |                                                             |
+               |   pdl_rb_epoch (states, arm, empty, pins)   pdl_rb_regs     |
+               +-----^--------------------------^--------------------^-------+
+                     |                          |                    |
+         lock, phase, error event,        safety manager           APB
+         arm, empty, rollback vector      pins, interrupt
+
+Clock and reset
+===============
+
+The unit has one clock, ``clk_i`` (600 MHz, 1,667 ps, the frame's clock), and one reset,
+``rst_ni`` (active low, asserted asynchronously, released synchronously). The APB slave
+runs on the same clock and reset. All inputs are synchronous and sampled at the rising
+edge of ``clk_i``.
+
+Ports
+=====
+
+A dual-rail pin is ``logic [1:0]`` with rail [1] the true rail and rail [0] the complement
+rail, as in the frame. The AXI and APB types come from ``pdl_pkg`` and are the frame's.
+
+.. list-table:: Ports of pdl_rollback
+   :header-rows: 1
+   :widths: 24 6 18 8 44
+
+   * - Port
+     - Dir
+     - Type
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - 1
+     - Clock.
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - 1
+     - Unit reset, see `Reset`_.
+   * - ``frame_rb_req_i``
+     - in
+     - ``axi_req_t``
+     - 300
+     - AXI4 manager signals of the group side (the frame's port output): AW, W, AR,
+       RREADY, BREADY.
+   * - ``rb_frame_rsp_o``
+     - out
+     - ``axi_rsp_t``
+     - 150
+     - AXI4 subordinate signals toward the group side: AWREADY, WREADY, ARREADY, R, B.
+   * - ``rb_port_req_o``
+     - out
+     - ``axi_req_t``
+     - 300
+     - AXI4 manager signals toward the interconnect.
+   * - ``port_rb_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - 150
+     - Interconnect responses.
+   * - ``frame_rb_lock_i``
+     - in
+     - ``logic [1:0]``
+     - 2
+     - Lock pair of the port, as the frame's lock pins give it. See `Pin encodings`_.
+   * - ``frame_rb_phase_i``
+     - in
+     - ``logic [1:0]``
+     - 2
+     - The frame's phase reference pair, used to decode the lock and event pairs.
+   * - ``frame_rb_event_i``
+     - in
+     - ``logic [1:0]``
+     - 2
+     - Error-event pair of the port's group. Alternating, not sticky: one cycle of event
+       code per error.
+   * - ``rb_frame_arm_o``
+     - out
+     - ``logic [1:0]``
+     - 2
+     - Arm pair. Flop outputs.
+   * - ``rb_frame_empty_o``
+     - out
+     - ``logic [1:0]``
+     - 2
+     - Empty pair. Flop outputs.
+   * - ``rb_frame_vector_o``
+     - out
+     - ``axi_addr_t``
+     - 40
+     - Rollback vector, from VECTOR_LO and VECTOR_HI. Quasi-static flop outputs.
+   * - ``rb_plat_irq_o``
+     - out
+     - ``logic``
+     - 1
+     - Interrupt, active high, level. Flop output.
+   * - ``rb_sm_integrity_o``
+     - out
+     - ``logic [1:0]``
+     - 2
+     - The unit's integrity pair to the safety manager. Flop outputs.
+   * - ``rb_sm_phase_o``
+     - out
+     - ``logic [1:0]``
+     - 2
+     - The unit's phase reference pair. Flop outputs.
+   * - ``apb_rb_req_i``
+     - in
+     - ``apb_req_t``
+     - 54
+     - APB4 requester signals.
+   * - ``rb_apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - 34
+     - PRDATA, PREADY and PSLVERR. Combinational from the request and register state.
+
+Pin encodings
+-------------
+
+The unit keeps a phase bit of its own. It is 0 during reset and toggles in every cycle
+after ``rst_ni`` is released, and ``rb_sm_phase_o`` is {phase, ~phase}. The integrity pair
+equals the unit's phase pair while the unit is healthy and is 00 while any bit of
+ERR_STATUS is set. During reset both pairs are 01.
+
+The lock and error-event inputs are alternating pairs decoded against the frame's phase
+pair of the same cycle, so the unit samples all three pairs together.
+
+.. list-table:: Input pairs
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Pair
+     - Value
+     - Meaning
+   * - ``frame_rb_phase_i``
+     - 01 or 10, the other one in the next cycle
+     - Healthy. Anything else (00, 11, or the same value in two cycles in a row) is a
+       phase error: RB_ERR_PHASE, the decoded lock keeps its last value and the cycle
+       counts as an error event.
+   * - ``frame_rb_lock_i``
+     - equal to the phase pair
+     - Free.
+   * -
+     - inverted phase pair
+     - Locked.
+   * -
+     - 00 or 11
+     - RB_ERR_LOCK_CODE. The decoded lock keeps its last value.
+   * - ``frame_rb_event_i``
+     - equal to the phase pair
+     - No event.
+   * -
+     - inverted phase pair
+     - Error event of the group.
+   * -
+     - 00 or 11
+     - RB_ERR_EVENT_CODE, and the cycle counts as an error event.
+
+A bad event code counts as an event because discarding keeps containment: a lost epoch is
+reported by the integrity pair, while a diverged write that reaches memory is not.
+
+The arm and empty outputs are static dual-rail pairs, driven from the two control copies of
+the epoch controller (rail [1] from the true copy, rail [0] from the complement copy).
+
+.. list-table:: Output pairs
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Pair
+     - Value
+     - Meaning
+   * - ``rb_frame_arm_o``
+     - 10
+     - Armed (see `Arming`_).
+   * -
+     - 01
+     - Not armed. Also the value during reset.
+   * - ``rb_frame_empty_o``
+     - 10
+     - Empty: no dirty line, no drain running, no buffered write taken and not yet
+       stored. Also the value during reset.
+   * -
+     - 01
+     - Not empty.
+
+A reader treats 00 or 11 on either pair as not armed or not empty, and as a fault of the
+unit.
+
+Parameters
+==========
+
+.. list-table:: Parameters of pdl_rollback
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CONFIRM_CYCLES``
+     - 5
+     - The checker's detection bound in cycles, 1 to 15. With the frame's pairs a
+       divergence in cycle t shows on the event pair in t+4, so a request whose handshake
+       at the unit is in cycle h can be revoked by an event up to h+4.
+   * - ``BUFFER_LINES``
+     - 512
+     - Lines of the epoch buffer. A line holds 16 bytes, the data width.
+   * - ``BUFFER_WAYS``
+     - 4
+     - Ways. BUFFER_LINES / BUFFER_WAYS (the number of sets) must be a multiple of 128, the
+       depth of one data macro.
+
+The package ``pdl_rb_pkg`` also fixes ``RB_ARM_SETTLE_CYCLES`` (4), ``RB_QUIET_CYCLES``
+(8), the read tracker depth ``RB_TRACK_DEPTH`` (16) and the drain ID ``RB_DRAIN_ID``
+(0x3F). With the defaults the buffer holds 8 KiB in 128 sets. A line address is address
+bits 39:4, the set is bits 10:4 and the tag bits 39:11 (29 bits).
+
+Free port
+=========
+
+While the port is free, every signal passes through the unit through one 2:1 select whose
+select is a register, and the readys toward the group and the valids toward the
+interconnect are gated by one registered hold bit. No added cycle, no sorting, no window
+decode, no parity. The unit counts the transactions outstanding on the pass-through (reads
+until the last R beat, writes until the B, and W bursts partly passed), only to know when it
+may switch paths.
+
+When the decoded lock turns to locked, the hold bit is set. Hold takes effect on a channel
+once a transfer already presented there has been accepted, so no valid toward the
+interconnect is ever withdrawn. When nothing is outstanding on the pass-through, the unit
+selects its locked path and the epoch becomes FIXED. The held requests then enter the
+locked path. With the frame nothing is outstanding at a join, because the join's drain
+emptied the port, so the switch takes two cycles after the lock pins change.
+
+Locked port
+===========
+
+Sorting
+-------
+
+From the cycle the locked path is selected until the port is free again, the unit takes
+every request into its own registers and sorts it in the next cycle. AxCACHE[1] set means
+modifiable, AxLOCK set means exclusive.
+
+.. list-table:: Request sorting on a locked port
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Handling
+   * - Any access whose address lies in the unit's window
+     - Answered by the unit (see `Window`_). Checked first, whatever its attributes.
+   * - Write, modifiable, not exclusive
+     - Buffered: each W beat is stored in the epoch buffer, the bytes its strobes select.
+       The unit answers B OKAY once the last beat is stored.
+   * - Read, modifiable, not exclusive
+     - Passed to the interconnect and tracked. Each returned R beat leaves with the bytes
+       that the epoch buffer holds for its line in place of the returned ones (read
+       merge).
+   * - Any non-modifiable (device) access, any exclusive access
+     - Irrevocable: the unit disarms, drains the buffer (see `Forced drain`_), holds the
+       access until it is confirmed and then passes it. The epoch is no longer
+       revocable.
+
+The request reaches the interconnect in the cycle after its handshake at the earliest (one
+added cycle). A passed read that the interconnect does not accept stays presented.
+
+Each W beat of a burst belongs to exactly one line, because a beat never spans more than
+the 16-byte data width. The beat address follows AxBURST, AxSIZE and AxLEN, and a burst
+never crosses 4 KiB.
+
+W routing
+---------
+
+AXI lets a W beat arrive before its AW. The unit takes a W beat only once its AW is known,
+that is, taken in an earlier cycle or in the same cycle, and WREADY is low until then. The
+unit keeps the destination of each taken AW in order (buffer, irrevocable, window, sink) and
+routes each beat by it. At most 8 AWs wait for their W beats (``RB_ROUTE_DEPTH``) and at
+most 8 writes wait for their B (``RB_BQUEUE_DEPTH``). AWREADY is low when either is full.
+
+Confirmation
+------------
+
+A request whose handshake at the unit is in cycle h is confirmed if no error event shows on
+the event pair in cycles h to h + CONFIRM_CYCLES - 1 (h to h+4 with the default). Nothing
+of the group leaves the unit's manager port before it is confirmed, except reads of
+modifiable memory, which have no effect.
+
+- An irrevocable access taken in cycle h is presented at the manager port in cycle
+  h + CONFIRM_CYCLES + 1 at the earliest. Each of its W beats, taken in cycle w, is
+  presented in w + CONFIRM_CYCLES + 1 at the earliest.
+- A drain presents its first beat in cycle c + CONFIRM_CYCLES + 3 at the earliest, where c
+  is the cycle of the last handshake of a write it contains (for a commit, the COMMIT
+  write's).
+
+Order of answers
+----------------
+
+The unit keeps the frame's rule for local answers. A local answer carries the ID of its
+request. A local read answer (STATUS, an illegal window read, or a SLVERR read while
+discarding) is given only when no read is outstanding at the manager port, and a local
+window write answer only when no write is outstanding there. While a window access or an
+irrevocable access of one kind is pending, the unit takes no further request of that kind
+(ARREADY or AWREADY low) until its response has been handed over to the group.
+
+Buffered writes are answered locally too, but they do not hold later requests. Their B
+responses leave in AW order together with the other write answers, so a buffered write's B
+waits only behind an older irrevocable or window write. A passed read is outstanding from
+its handshake at the manager port until its last R beat is handed over. This keeps AXI's
+order per ID for one shared ID as well as for many IDs, without tracking IDs. For example,
+with one ID for all traffic, an irrevocable UART store followed by two buffered stack
+stores returns its B first, because the stack stores' AWs are not taken until the UART's B
+has been handed over.
+
+The drain writes of the unit carry AWID ``RB_DRAIN_ID`` (0x3F). While a drain runs no write
+of the group is outstanding at the manager port, because writes are held during drains and
+a drain starts only once an irrevocable write has its B. Every B that arrives during a
+drain is therefore the drain's, and none reaches the group.
+
+Window
+======
+
+On a locked port the unit decodes a 4 KiB window at the address ``WIN_BASE << 12`` (after
+reset 0xFF_FFFF_E000, one granule below the frame's window). An access to it does not
+reach the interconnect. The defined accesses are single beats (AxLEN 0) of at most 8 bytes
+(AxSIZE up to 3) at the offsets below. Address bits 2:0 are ignored, and AxBURST, AxLOCK,
+AxCACHE, AxPROT, AxQOS and AxREGION are not checked. A window read returns its 64-bit value
+in both halves of RDATA. On a free port the window is not decoded, so such an access goes
+to the interconnect.
+
+.. list-table:: Window offsets
+   :header-rows: 1
+   :widths: 12 12 10 66
+
+   * - Offset
+     - Name
+     - Access
+     - Answer
+   * - 0x000
+     - COMMIT
+     - write
+     - Commits the epoch (see `Commit`_). WDATA and WSTRB are ignored. BRESP OKAY once
+       every drained line has its B, SLVERR if a drain write was answered SLVERR or
+       DECERR, if the drain met an uncorrectable byte, or if an error event came before
+       the COMMIT write was confirmed.
+   * - 0x008
+     - STATUS
+     - read
+     - ``rb_status_t``, RRESP OKAY. Answered only in FIXED or REVOCABLE, so a STATUS read
+       during a commit or a forced drain waits for its end.
+
+Any other access to the window gets SLVERR. This covers a burst, a size above 8 bytes, an
+unknown offset, a read of COMMIT and a write of STATUS. A read gets AxLEN+1 beats with
+RRESP SLVERR, RDATA 0 and RLAST on the last beat. A write has all its W beats consumed and
+gets one B with BRESP SLVERR.
+
+.. list-table:: rb_status_t (STATUS read data, 64 bits; bits 31:0 also read as EPOCH)
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``reserved_high``
+     - [63:32]
+     - Zero.
+   * - ``commits``
+     - [31:16]
+     - Completed commits, bits 15:0 of COMMITS. The restore code uses it to pick its
+       checkpoint area.
+   * - ``bus_error``
+     - [15]
+     - IRQ_STATUS.BUS_ERROR.
+   * - ``own_error``
+     - [14]
+     - ERR_STATUS is not zero.
+   * - ``irrevocable_seen``
+     - [13]
+     - An irrevocable access was taken since the last commit.
+   * - ``overflow_seen``
+     - [12]
+     - An overflow occurred since the last commit.
+   * - ``count``
+     - [11:8]
+     - Rollbacks since the last commit. Not zero in the restore code after a rollback.
+   * - ``reserved_low``
+     - [7:6]
+     - Zero.
+   * - ``empty``
+     - [5]
+     - The empty pair's value.
+   * - ``revocable``
+     - [4]
+     - Memory equals the last checkpoint (REVOCABLE).
+   * - ``armed``
+     - [3]
+     - The arm pair's value.
+   * - ``state``
+     - [2:0]
+     - ``rb_epoch_state_e``.
+
+Epochs
+======
+
+States
+------
+
+.. list-table:: Epoch states (``rb_epoch_state_e``)
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - FREE
+     - Port free, pass-through.
+   * - 1
+     - FIXED
+     - Locked, not revocable: memory does not equal a checkpoint. From the lock until the
+       first commit, and after an irrevocable access, an overflow or a failed commit.
+   * - 2
+     - REVOCABLE
+     - Locked, memory equals the last checkpoint and the buffer holds everything since.
+   * - 3
+     - COMMIT
+     - A COMMIT write was taken. Waiting for its confirmation, then draining.
+   * - 4
+     - FORCE
+     - A forced drain for an irrevocable access or an overflow: disarmed, waiting for the
+       arm settle and the confirmation, then draining.
+   * - 5
+     - DISCARD
+     - The buffer was discarded on an error event. The group's requests are sunk until
+       the group is quiet.
+   * - 6
+     - UNLOCK
+     - The lock dropped. Draining what remains, then back to FREE.
+
+Arming
+------
+
+The unit is armed in a cycle when all of these hold: ARM_EN is set, ERR_STATUS is zero, the
+rollback count is below ROLLBACK_LIMIT, no irrevocable access and no overflow is waiting,
+and either the state is REVOCABLE or the state is COMMIT and either the commit's drain has
+started or the state before the commit was REVOCABLE. The arm pair shows the value one
+cycle later.
+
+During a commit's drain the rollback goes to the new checkpoint: its lines were confirmed,
+and the COMMIT write's B, which the frame's flush waits for, is given only when the drain
+is complete. The rollback count restarts at 0 when the drain starts.
+
+Arming is exact in time. Let d be the last cycle in which the arm pair shows armed. The
+unit presents no forced-drain beat and no irrevocable beat at the manager port before cycle
+d + 1 + ``RB_ARM_SETTLE_CYCLES`` (d+5). A frame that reads the arm pair through one
+register judges an error for the last time with armed in d+1, shows the event in d+2, and
+the unit sees it in d+3, so it discards with nothing of the drain presented, and one cycle
+is spare. An error event that answers a judgment made while armed therefore always finds
+the buffer revocable.
+
+Commit
+------
+
+A commit is taken when the COMMIT write's handshake completes in cycle h (the later of its
+AW and W handshakes). New writes are held from the COMMIT AW on, by the local-answer rule.
+Reads keep flowing.
+
+.. list-table:: Commit of L lines, interconnect always ready, B one cycle after the beat
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Event
+   * - h
+     - COMMIT write handshake.
+   * - h+2
+     - State COMMIT.
+   * - h to h+4
+     - An error event here abandons the commit (see below).
+   * - h+6
+     - Confirmed. The drain starts, the rollback count restarts at 0.
+   * - h+8 to h+7+L
+     - One drain write per line: AW and W (one 16-byte beat, strobes = the line's byte
+       mask) in the same cycle.
+   * - h+8+L
+     - Last B.
+   * - h+10+L
+     - COMMIT B presented to the group. State REVOCABLE (or FIXED on failure).
+
+The bound of the specification is h + CONFIRM_CYCLES + L + 16. A read beat merged in the
+same cycle as a drain read of the same way delays the drain by one cycle. With L = 0 the
+COMMIT B is presented in h+8.
+
+Each drained line stays in the buffer as a clean copy, used only for read merges, until
+every read issued before its drain write's B has returned (see `Drain generations`_). A
+successful commit increments COMMITS and clears the overflow and irrevocable flags of
+STATUS.
+
+Forced drain
+------------
+
+An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an overflow
+move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
+hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
+confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
+are held from the cycle FORCE is entered, reads keep flowing. When the last B has
+returned, the state becomes FIXED. Then the overflowing beat is stored in the empty
+buffer, or the irrevocable access is passed once it is itself confirmed. An irrevocable
+access sorted in FIXED with no dirty line only waits for its confirmation.
+
+Overflow
+--------
+
+A W beat whose line is not in the buffer and whose set has all ways dirty overflows. It
+stays in the unit (WREADY low for later beats) while a forced drain runs, and OVERFLOWS and
+IRQ_STATUS.OVERFLOW are set. An interrupt tells software to checkpoint more often. A beat
+whose set has no free way but holds a clean copy not yet retired is not an overflow. It
+waits for the clean copy to retire.
+
+Discard
+-------
+
+An error event sampled in cycle e discards the buffer: the state is DISCARD from e+2, every
+line is invalid from e+3, and every store still in flight is dropped. Nothing goes to
+memory. From e+2 the unit takes everything the group presents and answers it: writes with B
+OKAY (data dropped, window writes included), reads with SLVERR, and held irrevocable
+accesses that were not yet presented with SLVERR. Reads already at the interconnect
+complete, and their answers go to the group side, where the frame sinks them.
+
+DISCARD ends after ``RB_QUIET_CYCLES`` (8) consecutive cycles in which the group presents no
+AW, W or AR, no W burst is open, nothing of the group is outstanding at the manager port
+and no local answer is pending. The frame holds a restarting group in warm reset for
+RESET_CYCLES (16) after its flush, so DISCARD ends before the members run again. The state
+becomes REVOCABLE if the event found the epoch revocable, otherwise FIXED.
+
+Drain generations
+-----------------
+
+AXI orders no read against a write, so a read issued before a drain write's B can be
+served from memory before or after that write. The unit keeps every drained line as a clean
+copy until all such reads have returned, and merges it into their beats. That is right in
+both cases.
+
+The merge unit keeps a 2-bit drain generation. Every read issued at the manager port
+records the current generation. A drain pass marks each line it drains clean with the
+current generation, and the generation advances when the pass's last B has returned, so
+every read issued before that B carries the pass's generation or an older one. A clean
+copy is merged only into reads of its own generation or older ones. A generation retires
+when its pass has ended and no read of it or of an older generation is outstanding, and
+its clean copies become invalid in the next cycle. A pass whose end would reuse a
+generation that still has outstanding reads or clean copies waits to start.
+
+A write that hits a clean copy, or needs its way, waits until it retires and then allocates
+the line afresh, so the clean bytes are never written to memory again. Only such a write
+waits. The COMMIT answer does not.
+
+Unlock
+------
+
+When the decoded lock turns to free, the unit holds every new request (all request readys
+low). A commit or forced drain that has started finishes first. Dirty lines left are
+drained once confirmed and the arm settle has passed. When nothing is outstanding and no
+local answer is pending, the pass-through is selected and the state is FREE. The rollback
+count and the STATUS flags clear. With the frame the buffer is always empty at an unlock,
+because the frame answers EXIT with SUCCESS only while the empty pair shows empty, and a
+safe state discarded the buffer at its error.
+
+Events in each state
+--------------------
+
+The table gives every event in every state. Events that cannot occur in a state are marked
+so. "Revocable" in the count column means the count increments and ROLLBACKS counts.
+
+.. list-table:: Epoch events
+   :header-rows: 1
+   :widths: 12 22 46 20
+
+   * - State
+     - Event
+     - Action
+     - Next state
+   * - FREE
+     - lock
+     - Hold, wait until the pass-through is idle, select the locked path.
+     - FIXED
+   * - FREE
+     - error event
+     - Ignored (no own error unless the code is bad).
+     - FREE
+   * - FREE
+     - any other
+     - Cannot occur: nothing is sorted.
+     -
+   * - FIXED
+     - COMMIT
+     - Hold writes, confirm, drain.
+     - COMMIT
+   * - FIXED
+     - irrevocable access
+     - With dirty lines: forced drain. Without: wait for the access's confirmation and
+       pass it.
+     - FORCE or FIXED
+   * - FIXED
+     - overflow
+     - Forced drain.
+     - FORCE
+   * - FIXED
+     - error event
+     - Discard. Not revocable, so no count.
+     - DISCARD
+   * - FIXED
+     - unlock
+     - Drain what remains.
+     - UNLOCK
+   * - REVOCABLE
+     - COMMIT
+     - Hold writes, confirm, drain. Armed throughout.
+     - COMMIT
+   * - REVOCABLE
+     - irrevocable access, overflow
+     - Disarm, arm settle, forced drain (also when empty).
+     - FORCE
+   * - REVOCABLE
+     - error event
+     - Discard, count.
+     - DISCARD
+   * - REVOCABLE
+     - unlock
+     - Disarm, drain what remains.
+     - UNLOCK
+   * - COMMIT
+     - error event before confirmation (h to h+4)
+     - Discard. COMMIT answered SLVERR. Count if the state before was REVOCABLE.
+     - DISCARD
+   * - COMMIT
+     - error event after the drain started
+     - The drain finishes and the COMMIT write is answered, then the buffer (clean copies
+       only) is discarded. Count (the count restarted at 0, so it becomes 1). The rollback
+       goes to the new checkpoint.
+     - DISCARD
+   * - COMMIT
+     - drain write answered SLVERR or DECERR
+     - The drain goes on. Bus error recorded, IRQ_STATUS.BUS_ERROR. COMMIT answered
+       SLVERR, COMMITS unchanged.
+     - FIXED
+   * - COMMIT
+     - uncorrectable byte in a drained line
+     - The drain stops before that line. RB_ERR_DRAIN_ECC. COMMIT answered SLVERR once the
+       issued writes have their B. Memory may hold part of the epoch.
+     - FIXED
+   * - COMMIT
+     - irrevocable access
+     - Held until the commit ends, then handled as in REVOCABLE.
+     - COMMIT
+   * - COMMIT
+     - overflow, COMMIT
+     - Cannot occur: writes are held.
+     -
+   * - COMMIT
+     - unlock
+     - The commit finishes first.
+     - UNLOCK
+   * - FORCE
+     - error event before the first drain beat is presented
+     - Discard. Held irrevocable access answered SLVERR, overflowing beat sunk (B OKAY).
+       Count if the state before was REVOCABLE.
+     - DISCARD
+   * - FORCE
+     - error event after the first drain beat
+     - The drain finishes (its lines were confirmed), then discard. No count: the frame
+       saw the unit disarmed.
+     - DISCARD
+   * - FORCE
+     - bus error, uncorrectable byte
+     - As in COMMIT, without a COMMIT answer. An uncorrectable byte leaves the waiting
+       access held until reset.
+     - FIXED
+   * - FORCE
+     - COMMIT, overflow, further irrevocable access
+     - Cannot occur or held: writes and the next request of the kind are held.
+     -
+   * - FORCE
+     - unlock
+     - The drain finishes.
+     - UNLOCK
+   * - DISCARD
+     - error event
+     - Quiet count restarts. No count.
+     - DISCARD
+   * - DISCARD
+     - requests
+     - Sunk as above.
+     - DISCARD
+   * - DISCARD
+     - quiet for 8 cycles
+     - 
+     - REVOCABLE or FIXED
+   * - DISCARD
+     - unlock
+     - 
+     - UNLOCK
+   * - UNLOCK
+     - error event
+     - Dirty lines not yet drained are discarded.
+     - UNLOCK
+   * - UNLOCK
+     - lock
+     - The unit first reaches FREE, then locks as from FREE.
+     - FREE
+   * - any
+     - own error
+     - Disarm. An uncorrectable byte in a drain stops it (above). Otherwise no change.
+     - unchanged
+
+Rollback count and limit
+------------------------
+
+The rollback count counts the error events that found the epoch revocable since the last
+commit's drain started. While it equals ROLLBACK_LIMIT (default 2) the unit is not armed,
+and the next error takes the frame's safe state, so a permanent fault cannot loop. A limit
+of 0 never arms the unit. The count clears in FREE.
+
+Requests in each state
+----------------------
+
+.. list-table:: Handling of new requests by state
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - State
+     - Reads
+     - Writes
+   * - FREE
+     - Passed through.
+     - Passed through.
+   * - FIXED, REVOCABLE
+     - Sorted.
+     - Sorted.
+   * - COMMIT
+     - Modifiable reads pass. Irrevocable reads and STATUS wait for the commit's end and
+       hold later reads.
+     - Not taken (the COMMIT's answer is pending).
+   * - FORCE
+     - As in COMMIT.
+     - Not taken. The overflowing beat waits.
+   * - DISCARD
+     - Answered SLVERR.
+     - Answered B OKAY, data dropped.
+   * - UNLOCK
+     - Not taken.
+     - Not taken.
+
+Software protocol
+=================
+
+Checkpoint. Software writes back its dirty cache lines, stores its registers to a
+checkpoint area of its choice (ordinary stores, buffered like any other), executes a full
+fence (``fence iorw, iorw``), and writes COMMIT with one store. When the store completes,
+memory holds the checkpoint and everything before it. A double-buffered checkpoint area
+indexed by STATUS.commits bit 0 avoids overwriting the last good checkpoint.
+
+Rollback. The members restart at the rollback vector. The restore code reads STATUS with an
+8-byte load, finds a non-zero count, reloads the registers from the checkpoint area that
+STATUS.commits names and continues. Memory equals the checkpoint, so a second rollback to
+the same checkpoint works as the first.
+
+Recoverability ends at an irrevocable access or an overflow and returns at the next
+commit. Software that needs recovery keeps device and exclusive accesses just after a
+commit, or commits right after them. An overflow interrupt asks software to commit more
+often.
+
+Exit. The frame answers EXIT with SUCCESS only while the empty pair shows empty. On BUSY,
+software commits and retries.
+
+Visibility. The pair's writes become visible to other managers at a commit. A byte that the
+pair and another manager both write between two commits ends with the pair's value.
+
+Buffered writes reach memory with the attributes of the drain (AWID 0x3F, AxCACHE 0011,
+AxPROT from CTRL.DRAIN_PROT, AxQOS 0), not with those of the original stores.
+
+Register map
+============
+
+The APB4 slave follows the frame's conventions. It has a 12-bit address and 32-bit data and
+inserts no wait states. PADDR[1:0] and PPROT are ignored. A write takes effect at the end of
+its access phase. PSTRB selects bytes for RW fields, and W1C fields ignore PSTRB. Unused
+bits read 0 and ignore writes. A read or write of an unmapped offset gets PSLVERR with
+PRDATA 0, and a write to an RO register gets PSLVERR and changes nothing.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 18 12 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x50445242
+     - Block identifier.
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Version.
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x20
+     - [0] ARM_EN, [6:4] DRAIN_PROT (AxPROT of drain writes).
+   * - 0x00C
+     - WIN_BASE
+     - RW
+     - 0x0FFFFFFE
+     - [27:0] window granule (address bits 39:12).
+   * - 0x010
+     - VECTOR_LO
+     - RW
+     - 0
+     - [31:0] rollback vector bits 31:0.
+   * - 0x014
+     - VECTOR_HI
+     - RW
+     - 0
+     - [7:0] rollback vector bits 39:32.
+   * - 0x018
+     - ROLLBACK_LIMIT
+     - RW
+     - 2
+     - [3:0] rollbacks allowed per checkpoint.
+   * - 0x01C
+     - EPOCH
+     - RO
+     - 0
+     - STATUS bits 31:0.
+   * - 0x020
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [0] OVERFLOW, [1] BUS_ERROR, [2] OWN_ERROR.
+   * - 0x024
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Same bits. Set by each occurrence.
+   * - 0x030
+     - COMMITS
+     - RO
+     - 0
+     - Successful commits, wraps.
+   * - 0x034
+     - ROLLBACKS
+     - RO
+     - 0
+     - Error events that found the epoch revocable, wraps.
+   * - 0x038
+     - OVERFLOWS
+     - RO
+     - 0
+     - Overflows, wraps.
+   * - 0x040
+     - BUS_ERR_LO
+     - RO
+     - 0
+     - Address bits 31:0 of the recorded drain write.
+   * - 0x044
+     - BUS_ERR_HI
+     - RO
+     - 0
+     - [7:0] address bits 39:32.
+   * - 0x048
+     - BUS_ERR_INFO
+     - RO, [31] W1C
+     - 0
+     - [1:0] BRESP, [31] valid.
+   * - 0x050
+     - ERR_STATUS
+     - W1C
+     - 0
+     - [11:1] sticky bit per own error source. Bit 0 reads 0.
+   * - 0x054
+     - ERR_FIRST
+     - RO, [31] W1C
+     - 0
+     - [3:0] source, [31] valid.
+   * - 0x058
+     - ERR_STAMP_LO
+     - RO
+     - 0
+     - First error stamp bits 31:0.
+   * - 0x05C
+     - ERR_STAMP_HI
+     - RO
+     - 0
+     - [15:0] first error stamp bits 47:32.
+   * - 0x060
+     - CYCLE_LO
+     - RO
+     - 0
+     - Cycle counter bits 31:0. A read latches bits 47:32 for CYCLE_HI.
+   * - 0x064
+     - CYCLE_HI
+     - RO
+     - 0
+     - [15:0] counter bits 47:32 latched by the last CYCLE_LO read.
+
+All other offsets are unmapped.
+
+.. list-table:: Register side effects
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - Effect
+   * - CTRL, ROLLBACK_LIMIT
+     - Used for the arm value from the next cycle, so the arm pair follows two cycles after
+       the access phase.
+   * - WIN_BASE
+     - Decodes requests sorted from the next cycle. Pending window accesses are not
+       affected.
+   * - VECTOR_LO, VECTOR_HI
+     - Drive ``rb_frame_vector_o`` from the next cycle. Software must not change them
+       while a rollback may be in progress.
+   * - IRQ_STATUS
+     - Writing 1 clears a bit. A bit cleared in the same cycle as a new occurrence stays
+       set.
+   * - BUS_ERR_INFO
+     - The record holds the first drain bus error while valid is clear. Writing 1 to bit
+       31 clears valid and re-arms it.
+   * - ERR_STATUS
+     - Writing 1 clears a bit. While any bit is set the integrity pair is 00 and the unit is
+       not armed, so clearing all bits returns the pair to healthy within two cycles.
+   * - ERR_FIRST
+     - Holds the first own error while valid is clear. Writing 1 to bit 31 re-arms it. When
+       several errors occur in one cycle the lowest source is recorded.
+   * - CYCLE_LO
+     - The counter is 0 in the first cycle after ``rst_ni`` is released and wraps after
+       2^48 cycles.
+
+The interrupt ``rb_plat_irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit,
+registered.
+
+Protection
+==========
+
+The unit sits in the pair's input path: a wrong merged byte reaches both cores alike, and
+no comparator sees it. Every check below raises an own error, which sets its ERR_STATUS
+bit, lights the integrity pair, sets IRQ_STATUS.OWN_ERROR and disarms the unit. The pins
+show an error within 3 cycles after the faulty value reaches its check.
+
+- Data array. Each byte is stored as a SECDED(13,8) code. A single-bit error is corrected
+  on read without report. A double-bit error is uncorrectable: RB_ERR_ECC on a merge, and
+  on a drain RB_ERR_DRAIN_ECC and the drain stops.
+- Tags, masks and line states carry one parity bit per entry, checked on every read of the
+  entry (lookup, drain pick, flash).
+- Byte parity. Each data byte gets even parity where it enters the unit (W from the group,
+  R from the interconnect) and carries it through the buffer and the merge to where it
+  leaves (W toward the interconnect, R toward the group), where it is checked against the
+  byte on every valid beat. Parity is also checked where a byte enters the ECC encoder, and
+  the decoder forms the parity of a corrected byte from the stored check bits and the
+  syndrome, not from the corrected byte.
+- Control. The epoch controller, the front's sorting and holds, the merge tracker and the
+  drain counters are each held twice, the second copy in complement form, and compared in
+  every cycle.
+
+.. list-table:: Own error sources (``rb_err_src_e``), the bit numbers of ERR_STATUS
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - Check
+   * - 1
+     - RB_ERR_ECC
+     - Uncorrectable byte in a merge lookup.
+   * - 2
+     - RB_ERR_DRAIN_ECC
+     - Uncorrectable byte in a drained line. The drain stops.
+   * - 3
+     - RB_ERR_TAG_PARITY
+     - Parity of a tag, byte mask or line state.
+   * - 4
+     - RB_ERR_DATA_PARITY
+     - Byte parity at an exit or at the encoder.
+   * - 5
+     - RB_ERR_CTRL_FRONT
+     - Front control copies disagree.
+   * - 6
+     - RB_ERR_CTRL_MERGE
+     - Merge tracker copies disagree.
+   * - 7
+     - RB_ERR_CTRL_DRAIN
+     - Drain counter copies disagree.
+   * - 8
+     - RB_ERR_CTRL_EPOCH
+     - Epoch controller copies disagree.
+   * - 9
+     - RB_ERR_LOCK_CODE
+     - Lock pair 00 or 11.
+   * - 10
+     - RB_ERR_EVENT_CODE
+     - Event pair 00 or 11.
+   * - 11
+     - RB_ERR_PHASE
+     - The frame's phase pair is not complementary or does not alternate.
+
+Reporting
+=========
+
+The unit reports through three channels. The integrity pair tells the safety manager that
+the unit itself failed. The interrupt tells software of overflows, drain bus errors and own
+errors. The registers give the counts, the bus-error record, the first own error with its
+cycle stamp, and the epoch state. An error of the group is the checker's to report, and the
+unit only acts on it.
+
+Reset
+=====
+
+``rst_ni`` resets the whole unit. All control state is reset, every line is invalid, and
+the data array is not cleared. While ``rst_ni`` is low, every valid and ready that the unit
+drives is low on both sides (AWREADY, WREADY, ARREADY, RVALID and BVALID toward the group,
+AWVALID, WVALID, ARVALID, RREADY and BREADY toward the interconnect), the arm pair is 01,
+the empty pair 10, the integrity and phase pairs 01 and the interrupt low.
+
+In the first cycle after release the unit takes nothing and decodes the lock pair. From the
+second cycle it is free (pass-through) or, if the lock decoded as locked, in FIXED on the
+locked path. The reset is meant to be applied together with the frame's and the
+interconnect's. Applied alone while the port is locked, it loses the buffered writes of the
+epoch and any transaction in flight in the unit. The safety manager must then treat the
+group as failed.
+
+Contention
+==========
+
+.. list-table:: Requests that meet on one address or resource
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Case
+     - Outcome
+   * - A read of a line while a buffered write of that line is stored
+     - Each beat sees the store whole or not at all. A read whose AR is taken after the
+       write's B was handed over sees it.
+   * - A read of a line being drained
+     - Merged with the line, dirty or clean. Whether memory served the read before or after
+       the drain write does not change the data.
+   * - A write hitting a clean copy
+     - Waits until the copy retires, then allocates the line afresh.
+   * - A merge read and a drain read of the same way in one cycle
+     - The merge first, the drain one cycle later.
+   * - An error event in cycle h+4 after the COMMIT handshake in h, or in h+5
+     - h+4 abandons the commit (SLVERR, discard), h+5 does not.
+   * - An error event in the cycle an irrevocable access would be presented
+     - The access is presented only if confirmed (no event from h to h+4). Once presented
+       it completes.
+   * - Lock drop and error event in one cycle
+     - The discard is taken, then UNLOCK.
+   * - APB write to WIN_BASE and a window access in one cycle
+     - The access is decoded with the old base.
+   * - IRQ_STATUS or ERR_STATUS cleared in the cycle of a new occurrence
+     - The bit stays set.
+   * - Two own errors in one cycle
+     - Both sticky bits are set. ERR_FIRST takes the lower source number.
+   * - A drain B and a group write B
+     - Cannot occur: no group write is outstanding during a drain.
+   * - A byte written by the pair and by another manager between two commits
+     - Memory ends with the pair's byte after the commit.
+
+Targets
+=======
+
+These are the specification's limits.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - Limit
+   * - Free port
+     - 0 added cycles on every channel.
+   * - Locked port, requests
+     - At most 1 added cycle from the handshake at the group side to the manager port.
+   * - Locked port, read data
+     - At most 3 added cycles per beat, merged or not.
+   * - Buffered write
+     - B presented within 4 cycles of the last W beat's handshake.
+   * - Throughput
+     - One beat per cycle on W and on R.
+   * - Commit
+     - COMMIT answered within CONFIRM_CYCLES + L + 16 cycles of its handshake for L
+       buffered lines, with the interconnect always ready and B in the next cycle.
+   * - Rollback
+     - With the frame, the pair's slot-0 core leaves warm reset at the rollback vector
+       within 48 cycles of the error event when nothing is outstanding at the port, and a
+       single transient divergence injected anywhere in an armed epoch leaves memory equal
+       to a fault-free run at the next commit.
+   * - Containment
+     - No write of a group leaves the unit before it is confirmed, and none of a discarded
+       epoch ever leaves (proved).
+   * - Fault coverage
+     - At least 99 percent of activated stuck-at faults in the unit detected within the
+       detection bound or without effect at its ports.
+   * - Clock
+     - 600 MHz on ASAP7, laid out alone with its macros.
+
+Design
+======
+
+This part describes the pipeline of each unit. Cycle numbers count from a handshake at a
+port in cycle t. A register loaded at the end of cycle t is seen in t+1.
+
+Data array
+----------
+
+The data live in ASAP7 ``fakeregfile_128x64`` macros: 128 words of 64 bits, one read port
+(``rclk``, ``ren_in``, ``raddr_in[6:0]``, ``rdata_out[63:0]``) and one write port (``wclk``,
+``wen_in``, ``waddr_in[6:0]``, ``wdata_in[63:0]``, ``wmask_in[63:0]`` with one mask bit per
+data bit). Both clocks are ``clk_i``. The read is synchronous: the address is registered at
+the rising edge of ``rclk`` and the data appear 0.218 ns later (the library's time unit is
+ns, setup 0.050 ns on every input), and they stay until the next read. The bit mask lets a
+W beat write only the bytes its strobes select, so no read-modify-write is needed, and the
+separate read port serves merges and drains while W beats are written.
+
+A byte is a 13-bit code word: code bits 11:0 are the Hamming word positions 1 to 12 (check
+bits at positions 1, 2, 4 and 8, data at the others) and bit 12 the overall parity
+(``rb_ecc_encode`` in the package). A line of 16 bytes is 208 code bits, spread over four
+column banks of four bytes each (52 of 64 bits used). One row bank per way holds that way's
+128 sets, so the array is 4 row banks by 4 column banks, 16 macros, and the macro address
+is the set. ``pdl_rb_ram`` wraps one macro: it instantiates ``fakeregfile_128x64`` in
+synthesis and holds a behavioural model written from the library for simulation, because
+the platform's Verilog model has other pins and no mask.
+
+Tags (29 bits and parity), byte-valid masks (16 bits and parity) and line states (state,
+generation and parity) are flops, one array per way, each under 4,096 bits (128 x 30,
+128 x 17 and 128 x 5).
+
+.. list-table:: Line state
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - invalid
+     - Free.
+   * - dirty
+     - Holds bytes of the epoch (mask bits set) not yet drained.
+   * - clean
+     - Drained, kept for merges of reads of its generation or older ones, then invalid.
+
+Front (``pdl_rb_front``)
+------------------------
+
+Free path: the output mux and ready gate only, from the registered select and hold bits.
+Pass-through counters count the outstanding transactions from the handshakes, off the path.
+
+Locked path, per channel:
+
+.. list-table:: Front pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - t
+     - AW, W or AR handshake into a two-entry input register per channel, so the readys
+       come from registered occupancy. Byte parity of W data is generated here.
+   * - t+1
+     - Sort from the registered request: window hit (address bits 39:12 against
+       WIN_BASE), AxCACHE[1], AxLOCK, then the window offset. A passed read is presented
+       at the manager port from this register and sent to the merge tracker at its
+       handshake there. A buffered or sunk AW enters the route queue, an irrevocable one
+       the confirmation delay line, a window access the local-answer slot of its kind. W
+       beats are routed by the route queue head, or by a bypass from the sort when the AW
+       was taken in the same cycle, and the beat's line address is formed from the head's
+       running address. A buffered beat goes to the buffer as a store request.
+   * - t+2, t+3
+     - The buffer stores the beat (see below). The store completion of a write's last beat
+       marks its B queue entry ready.
+   * - t+3
+     - B presented from the B queue's head register (3 cycles after the last W beat).
+
+The confirmation delay line holds the irrevocable AW or AR (one per kind, because the next
+request of the kind is held) and up to 8 W beats (``RB_HOLD_W_DEPTH``), each with an age
+counter that saturates at CONFIRM_CYCLES + 1. The head leaves when its age is reached, the
+epoch controller has released the kind, and for W when its AW has been presented. An error
+event before that turns the access into a local SLVERR answer. The B queue holds one entry
+per taken AW in order, with its ID, its kind and its response once known. The R output to
+the group is the merge unit's output or a local read answer, the latter only when no read is
+outstanding.
+
+The front's sort results, hold bits, route queue pointers and B queue pointers are its
+control copy, held twice and compared.
+
+Buffer (``pdl_rb_buffer``)
+--------------------------
+
+.. list-table:: Store pipeline (one W beat per cycle)
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - S1 (t+1)
+     - Store request from the front. Tag compare over the set's ways, line state and
+       parity check. Hit on a dirty line: that way. Miss: the first invalid way, written
+       with the tag and the state dirty with an empty mask at the end of S1, so the next
+       beat of the same line hits. A hit on a clean copy, or a miss with no free way but a
+       clean copy, stalls the request. A miss with every way dirty reports an overflow and
+       stalls.
+   * - S2 (t+2)
+     - Encode the 16 bytes, check the byte parity, write the row bank of the way with
+       ``wmask_in`` set on the 13 code bits of each strobed byte. The mask flops OR in the
+       strobes at the end of S2. Store done.
+
+Because a read issued at the edge that ends S2 returns the old word, the buffer keeps the
+last written beat for one cycle and merges it over the RAM data of a lookup of the same set
+and way (store-to-merge bypass).
+
+Merge lookups read all four row banks at the set in R1, so the lookup does not wait for a
+tag compare, and compare tags in R2 in parallel with the RAM access. Drain reads pick the
+next dirty line by a find-first over the dirty bits in set order and read its row bank. A
+merge read and a drain read meet only on the same row bank, where the merge wins. The
+discard clears every line state at once, and a retire pulse clears the clean states of its
+generation. Both cancel stores in S1 and S2.
+
+Merge (``pdl_rb_merge``)
+------------------------
+
+The tracker holds ``RB_TRACK_DEPTH`` (16) reads, each with its ID, next beat address, beats
+left, size, burst, generation and a no-merge flag for irrevocable reads. When it is full the
+front takes no further AR. An age matrix gives the oldest entry per ID, so each R beat is
+matched to the oldest read of its ID, which keeps AXI's per-ID order.
+
+.. list-table:: Merge pipeline (one R beat per cycle)
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - r
+     - R beat at the manager port.
+   * - R1 (r+1)
+     - Registered beat with byte parity generated. ID match, oldest entry, its registered
+       beat address. Lookup request (line, generation) drives the RAM read address of all
+       row banks. The entry's address and count advance.
+   * - R2 (r+2)
+     - Tag compare, mask and generation rule, way select, ECC decode, byte parity, merge
+       of the buffered bytes over the beat. Result into the output queue.
+   * - r+3
+     - Beat presented to the group from the output queue head.
+
+The output queue has ``RB_ROUT_DEPTH`` (4) entries, and RREADY toward the interconnect is
+high only while its free entries exceed the beats in R1 and R2, so the pipeline never
+stalls. The merge also keeps the generation counter and a read count per generation, and
+it sends the retire pulses. Its entry valid bits, counts, age matrix and generation
+counts are its control copy.
+
+Drain (``pdl_rb_drain``)
+------------------------
+
+A pass is started by the epoch controller and reads one line per cycle while its output
+queue (``RB_DRAIN_DEPTH``, 4) has room.
+
+.. list-table:: Drain pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - D0 (c)
+     - Pick the next dirty line, mark it clean with the pass's generation, drive the read
+       address of its row bank.
+   * - D1 (c+1)
+     - ECC decode, byte parity, into the output queue. An uncorrectable byte stops the
+       pass here.
+   * - D2 (c+2)
+     - AW (AWID 0x3F, AxLEN 0, AxSIZE 4, INCR, AxCACHE 0011, AxPROT DRAIN_PROT) and W
+       (strobes = mask, WLAST) presented together, the W parity checked.
+
+The drain counts writes issued and B responses, and the pass ends when no dirty line is
+left, none is in flight and every B has returned. The first SLVERR or DECERR is recorded
+with its address. The counters are its control copy.
+
+Epoch controller (``pdl_rb_epoch``)
+-----------------------------------
+
+The pins are registered on entry: lock, phase and event pairs are decoded in the cycle after
+they are sampled. The controller keeps the state, the confirmation count (cycles since the
+last write handshake without an event, saturating at CONFIRM_CYCLES), the arm-settle count
+(cycles since the arm pair fell, saturating at ``RB_ARM_SETTLE_CYCLES``), the quiet count,
+the rollback count and the flags of STATUS. It drives the controls of the front, the
+discard pulse, the drain commands and the arm, empty, integrity and phase pins, all from
+registers. The whole state is held twice, the second copy in complement form, and the arm
+and empty rails come one from each copy.
+
+Registers (``pdl_rb_regs``)
+---------------------------
+
+The register block holds the configuration, the counters, the records and the cycle
+counter, forms the STATUS word for the front, and ORs the own-error vectors of the units
+into ERR_STATUS and ERR_FIRST.
