@@ -544,3 +544,81 @@ specification, row X-7 on the version that settles them.
        behind a triple's must complete at every member, and must not be taken from the
        cycle after the pair's last EXIT read, or from the cycle before a triple member's
        answer, up to that answer)
+
+Rollback unit
+=============
+
+The plan of the checkpoint and rollback unit was reviewed before design work, as the frame's
+was. Each row is a case that broke the plan, with the fix now in the rollback unit's
+specification and the test or run that will cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - RB-1
+     - An armed epoch buffers X=1 over memory's 0. A read of X goes to memory, then a store
+       overflows its set and the forced drain writes X and frees the line. Memory serves
+       the older read first, because AXI orders no read against a write, and returns 0.
+       The merge finds no line, and both cores load 0 with no error. A commit with a
+       prefetch outstanding fails the same way.
+     - serious
+     - A drained line stays as a clean copy for merges until every read issued before its
+       drain write's B has returned. Each tracked read carries a drain generation, a clean
+       copy is merged only into reads of its generation or older, and a write that needs
+       its way waits for it to retire.
+     - unit_rb_merge_generation (a long-latency read across a commit and across a forced
+       drain, memory serving the read before the drain write), formal_rb_merge_rule
+   * - RB-2
+     - One ID for all traffic. An irrevocable UART store goes out, a later buffered stack
+       store gets the unit's B first, and the core takes it for the UART's. A held device
+       read is overtaken by a later memory read of the same ID, and a STATUS read is
+       answered before an older read of the same ID. Both cores see the same swap, so no
+       comparator catches it.
+     - serious
+     - The frame's local-answer rule. A local answer of a kind is given only with nothing
+       of that kind outstanding at the manager port, and requests of a kind are held while
+       an irrevocable access or a window access of that kind is pending. Buffered writes'
+       B responses leave in AW order behind older irrevocable and window writes.
+     - unit_rb_single_id (irrevocable write then buffered writes, held device read then
+       memory reads, STATUS behind an outstanding read), top_rb_single_id,
+       formal_rb_axi_order (each request answered once, same-ID order kept)
+   * - RB-3
+     - Pair {1,3} on port 1 exits with X buffered. The frame answers SUCCESS, because
+       nothing is outstanding at its port, core 3 is released onto port 3, and it reads X
+       from memory before unit 1 has drained it.
+     - serious
+     - A dual-rail empty pair per port from the unit. The frame answers SUCCESS only while
+       it shows empty, otherwise BUSY, and software commits and retries.
+     - top_rb_exit_busy (exit with a non-empty buffer gets BUSY, then commit, retry,
+       SUCCESS, and the member's first read after the exit sees its own store)
+   * - RB-4
+     - A full triple on port 0. Member 2 is outvoted and isolated and the group runs on,
+       but the error event (the group's integrity error) discards Y and Z whose B was
+       already given, so the voted pair reads stale memory and the next commit loses
+       them. An error that is only reported does the same.
+     - serious
+     - The error event fires only for an error whose reaction for the port's group is the
+       safe state or recovery, decoded from the registered group table as the reaction
+       is.
+     - top_rb_outvote_kept (outvote in a full triple with buffered lines, kept and
+       committed), top_rb_reported_kept (a reported-only error on a locked port, buffer
+       kept), top_rb_pair_recover (a pair mismatch, discarded and recovered)
+   * - RB-5
+     - With the unit behind the frame, a 0-cycle read bypass needs a tracker select, a
+       beat-address add, tag selects and compares (about 1.8 ns) on top of the frame's
+       660 ps feed-through, and the unit's window and sort decode sit in series on AR and
+       AW. Each block closes alone, the port does not.
+     - serious
+     - Timing is budgeted per port for the frame and the unit together. On a free port the
+       unit's same-cycle logic is a registered-select mux and a ready gate. On a locked
+       port requests and R beats are registered in the unit (at most 1 added cycle on
+       requests, at most 3 on read data).
+     - make synth of the frame with four units under the frame's SDC at 600 MHz, slow
+       corner, no negative slack; unit_rb_latency and top_rb_latency (added cycles
+       measured)
