@@ -979,13 +979,15 @@ All other offsets are unmapped.
        set.
    * - BUS_ERR_INFO
      - The record holds the first drain bus error while valid is clear. Writing 1 to bit
-       31 clears valid and re-arms it.
+       31 clears valid and re-arms it. A bus error in the cycle of that write is recorded.
    * - ERR_STATUS
      - Writing 1 clears a bit. While any bit is set the integrity pair is 00 and the unit is
        not armed, so clearing all bits returns the pair to healthy within two cycles.
    * - ERR_FIRST
-     - Holds the first own error while valid is clear. Writing 1 to bit 31 re-arms it. When
-       several errors occur in one cycle the lowest source is recorded.
+     - Holds the first own error while valid is clear. Writing 1 to bit 31 re-arms it, and
+       an error in the cycle of that write is recorded. When several errors occur in one
+       cycle the lowest source is recorded. The stamp is the cycle in which the register
+       block receives the error.
    * - CYCLE_LO
      - The counter is 0 in the first cycle after ``rst_ni`` is released and wraps after
        2^48 cycles.
