@@ -553,10 +553,18 @@ An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an 
 move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
 confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
-are held from the cycle FORCE is entered, reads keep flowing. When the last B has
+are held from the cycle FORCE is entered (no AW and no W beat bound for the buffer is
+taken), reads keep flowing. When the last B has
 returned, the state becomes FIXED. Then the overflowing beat is stored in the empty
 buffer, or the irrevocable access is passed once it is itself confirmed. An irrevocable
-access sorted in FIXED with no dirty line only waits for its confirmation.
+access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
+waiting for a clean copy only waits for its confirmation.
+
+A started pass cannot be recalled, so "before the first drain beat" in the table below
+means before the drain's start command. The drain starts no earlier than d+5, so an event
+that answers a judgment made while armed still comes before it. An uncorrectable byte in a
+forced drain keeps the unit from starting another forced drain until reset, so the
+waiting access or the overflowing beat stays held.
 
 Overflow
 --------
@@ -704,19 +712,21 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - COMMIT
    * - COMMIT
      - overflow, COMMIT
-     - Cannot occur: writes are held.
+     - Cannot occur with the software protocol: writes are held, and the fence before
+       COMMIT waits for every earlier store. A beat of an earlier write that overflows all
+       the same does not hold the commit's drain back and is stored after it.
      -
    * - COMMIT
      - unlock
      - The commit finishes first.
      - UNLOCK
    * - FORCE
-     - error event before the first drain beat is presented
+     - error event before the drain starts
      - Discard. Held irrevocable access answered SLVERR, overflowing beat sunk (B OKAY).
        Count if the state before was REVOCABLE.
      - DISCARD
    * - FORCE
-     - error event after the first drain beat
+     - error event after the drain started
      - The drain finishes (its lines were confirmed), then discard. No count: the frame
        saw the unit disarmed.
      - DISCARD
@@ -726,7 +736,12 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
        access held until reset.
      - FIXED
    * - FORCE
-     - COMMIT, overflow, further irrevocable access
+     - COMMIT
+     - A COMMIT whose AW was taken as FORCE was entered waits until the forced drain
+       ends, and is then taken as in FIXED (or answered SLVERR on a discard or unlock).
+     - FORCE
+   * - FORCE
+     - overflow, further irrevocable access
      - Cannot occur or held: writes and the next request of the kind are held.
      -
    * - FORCE
@@ -751,7 +766,18 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - UNLOCK
    * - UNLOCK
      - error event
-     - Dirty lines not yet drained are discarded.
+     - Dirty lines not yet drained are discarded, at once or when a running pass ends.
+       W beats the group still hands over are sunk.
+     - UNLOCK
+   * - UNLOCK
+     - uncorrectable byte
+     - The drain stops, RB_ERR_DRAIN_ECC. The lines it left are discarded, so the port can
+       be freed.
+     - UNLOCK
+   * - UNLOCK
+     - COMMIT
+     - A COMMIT taken as the lock dropped is answered SLVERR. The unlock drains the
+       buffer.
      - UNLOCK
    * - UNLOCK
      - lock
@@ -1072,7 +1098,8 @@ Reset
 =====
 
 ``rst_ni`` resets the whole unit. All control state is reset, every line is invalid, and
-the data array is not cleared. While ``rst_ni`` is low, every valid and ready that the unit
+the data array is not cleared. The pin registers of the epoch controller sample during
+reset, so ``rst_ni`` must be low for at least one rising edge of ``clk_i``. While ``rst_ni`` is low, every valid and ready that the unit
 drives is low on both sides (AWREADY, WREADY, ARREADY, RVALID and BVALID toward the group,
 AWVALID, WVALID, ARVALID, RREADY and BREADY toward the interconnect), the arm pair is 01,
 the empty pair 10, the integrity and phase pairs 01 and the interrupt low.
@@ -1348,6 +1375,112 @@ the rollback count and the flags of STATUS. It drives the controls of the front,
 discard pulse, the drain commands and the arm, empty, integrity and phase pins, all from
 registers. The whole state is held twice, the second copy in complement form, and the arm
 and empty rails come one from each copy.
+
+Each copy (``pdl_rb_epoch_copy``) samples the pins itself and forms its next state from its
+own flops only. A two-rail tree compares every flop of the two copies, the sampled pins
+included, and a mismatch is registered as RB_ERR_CTRL_EPOCH in the next cycle. The
+integrity pair is a pair of flops loaded from the phase bit of each copy and from
+ERR_STATUS. The pin registers take no reset and sample during reset as well, so the first
+cycle after release decodes the pins of the last reset cycle (see `Reset`_). The phase
+pair is checked for alternation from the third cycle after release, because the frame's
+phase pair is 01 in reset and in the first cycle after it.
+
+The confirmation count restarts at 0 in a cycle with a write handshake or a decoded event.
+For a write handshake in cycle h it reaches CONFIRM_CYCLES at the end of h+5 (the decode of
+the pins of h+4), and the drain command registered then is seen in h+6. The arm-settle
+count restarts while the arm pair shows armed. With d the last armed cycle it reaches
+``RB_ARM_SETTLE_CYCLES`` at the end of d+4, so a release or a drain command registered then
+takes effect in d+5.
+
+The controller reads these signals of the other units. A pulse is high for one cycle.
+
+.. list-table:: Inputs of the epoch controller
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``front.write_seen``
+     - An AW or W handshake at the group side on the locked path, in the cycle of the
+       handshake.
+   * - ``front.request_seen``
+     - The group presents an AW, W or AR on the locked path.
+   * - ``front.commit``
+     - Pulse in the cycle after the COMMIT write's handshake (h+1), for every COMMIT
+       sorted while ``sink`` is low.
+   * - ``front.irrevocable_read``, ``front.irrevocable_write``
+     - An irrevocable access of the kind is sorted and not yet presented at the manager
+       port.
+   * - ``front.irrevocable_passed``
+     - Pulse when an irrevocable access is presented. Read by the checkers only.
+   * - ``front.pass_idle``
+     - Nothing is outstanding on the pass-through and no handshake takes place there in
+       this cycle.
+   * - ``front.locked_idle``
+     - Nothing of the locked path is outstanding at the manager port or waits in the
+       front, and no local answer is pending.
+   * - ``front.quiet``
+     - No W burst is open, nothing of the group is outstanding at the manager port and no
+       local answer is pending.
+   * - ``front.store_pending``
+     - A W beat taken for the buffer is not yet stored.
+   * - ``buffer.dirty``
+     - A line is dirty.
+   * - ``buffer.overflow``
+     - A beat waits because its set has every way dirty. Each rise counts one overflow.
+   * - ``buffer.wait_clean``
+     - A beat waits for a clean copy to retire.
+   * - ``drain.busy``
+     - A pass runs.
+   * - ``drain.presented``
+     - The pass has presented its first beat. Read by the checkers only.
+   * - ``drain.finish``
+     - Pulse in the cycle after the pass's last B, or after the start command when no
+       line is dirty.
+   * - ``drain.bus_error``
+     - Pulse with each drain B answered SLVERR or DECERR. The bus-error record to the
+       registers carries the same pulse as its valid.
+   * - ``drain.ecc_stop``
+     - The pass stopped at an uncorrectable byte (a pulse or a level until it ends).
+
+.. list-table:: Controls of the front (``rb_epoch_ctrl_t``), all flop outputs
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Control
+     - Meaning
+   * - ``state``
+     - The epoch state.
+   * - ``locked_path``
+     - The locked path is selected. It changes in the same cycle as the state leaves or
+       enters FREE.
+   * - ``hold``
+     - No AW or AR is taken. W beats of AWs already taken still are, unless
+       ``hold_write`` is high. Set in the cycle after reset, in FREE while the lock is
+       decoded and in UNLOCK.
+   * - ``hold_write``
+     - No AW and no W beat bound for the buffer is taken. Set in COMMIT, in FORCE and while
+       a pass of UNLOCK runs, so no beat reaches the buffer while a pass reads it.
+   * - ``release_read``, ``release_write``
+     - The waiting irrevocable access of the kind may be presented once its own age is
+       reached. Dropped on an event, in REVOCABLE and in DISCARD.
+   * - ``discard``
+     - Pulse together with the buffer's discard. Stores in flight are dropped, and
+       irrevocable accesses not yet presented are answered SLVERR.
+   * - ``sink``
+     - Every request taken is answered locally, writes with B OKAY and their data dropped,
+       reads with SLVERR. Set in DISCARD, and in UNLOCK after an event.
+   * - ``commit_answer``, ``commit_error``
+     - Pulse: the pending COMMIT's B is given, with SLVERR when ``commit_error`` is set.
+   * - ``stable``
+     - The STATUS word is consistent: the state is FIXED or REVOCABLE, and COMMITS does not
+       change in this cycle. A STATUS read is answered only while it is high.
+
+A drain command (``rb_drain_cmd_t``) is a one-cycle ``start`` with the kind of the pass.
+The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
+stored, except a beat held by an overflow. The STATUS bit ``revocable`` is set in
+REVOCABLE only. An irrevocable access counts as sorted "with dirty lines" in FIXED also
+while a W beat of the buffer is on its way or waits for a clean copy.
 
 Registers (``pdl_rb_regs``)
 ---------------------------

@@ -285,6 +285,51 @@ package pdl_rb_pkg;
     logic overflow;
   } rb_epoch_stat_t;
 
+  // Epoch controller counts
+  localparam int unsigned RB_SETTLE_W = $clog2(RB_ARM_SETTLE_CYCLES + 1);
+  localparam int unsigned RB_QUIET_W = $clog2(RB_QUIET_CYCLES + 1);
+
+  // One copy of the epoch controller's state, in true form. The controls, the drain command
+  // and the pins are flops of this record.
+  typedef struct packed {
+    logic [1:0] since_reset;
+    logic phase_last;
+    logic locked;
+    rb_epoch_ctrl_t ctrl;
+    rb_drain_cmd_t drain;
+    logic before_revocable;
+    logic target_revocable;
+    logic pass;
+    logic pass_bus_error;
+    logic pass_ecc;
+    logic discard_after;
+    logic commit_pending;
+    logic blocked;
+    logic overflow_last;
+    logic [RB_CONFIRM_W-1:0] confirm;
+    logic [RB_SETTLE_W-1:0] settle;
+    logic [RB_QUIET_W-1:0] quiet;
+    logic [RB_COUNT_W-1:0] count;
+    logic overflow_seen;
+    logic irrevocable_seen;
+    logic commit_done;
+    logic rollback;
+    logic overflow;
+    logic arm;
+    logic empty;
+    logic phase;
+    logic lock_code_error;
+    logic event_code_error;
+    logic phase_error;
+  } rb_epoch_copy_t;
+
+  // Lock, phase and event pairs as sampled
+  typedef struct packed {
+    logic [1:0] lock;
+    logic [1:0] phase;
+    logic [1:0] event_code;
+  } rb_epoch_pins_t;
+
   // STATUS window word and the EPOCH register (bits 31:0)
   typedef struct packed {
     logic [31:0] reserved_high;

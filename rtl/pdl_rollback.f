@@ -1,10 +1,13 @@
 rtl/pdl_pkg.sv
 rtl/pdl_rb_pkg.sv
+rtl/pdl_two_rail_cell.sv
+rtl/pdl_two_rail_tree.sv
 rtl/pdl_rb_ram.sv
 rtl/pdl_rb_front.sv
 rtl/pdl_rb_buffer.sv
 rtl/pdl_rb_merge.sv
 rtl/pdl_rb_drain.sv
+rtl/pdl_rb_epoch_copy.sv
 rtl/pdl_rb_epoch.sv
 rtl/pdl_rb_regs.sv
 rtl/pdl_rollback.sv
