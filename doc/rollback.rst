@@ -1180,9 +1180,12 @@ bits at positions 1, 2, 4 and 8, data at the others) and bit 12 the overall pari
 (``rb_ecc_encode`` in the package). A line of 16 bytes is 208 code bits, spread over four
 column banks of four bytes each (52 of 64 bits used). One row bank per way holds that way's
 128 sets, so the array is 4 row banks by 4 column banks, 16 macros, and the macro address
-is the set. ``pdl_rb_ram`` wraps one macro: it instantiates ``fakeregfile_128x64`` in
-synthesis and holds a behavioural model written from the library for simulation, because
-the platform's Verilog model has other pins and no mask.
+is the set. ``pdl_rb_ram`` wraps one macro and instantiates ``fakeregfile_128x64``.
+Simulation and lint use a behavioural model of the macro written from the library, kept
+with the testbench and never in the synthesis file list, because the platform's Verilog
+model has other pins and no mask. The library does not give the polarity of ``ren_in``,
+``wen_in`` and ``wmask_in``. We take all three as active high, so a mask bit of 1 writes
+its data bit.
 
 Tags (29 bits and parity), byte-valid masks (16 bits and parity) and line states (state,
 generation and parity) are flops, one array per way, each under 4,096 bits (128 x 30,

@@ -1,0 +1,1 @@
+dv/macros/fakeregfile_128x64.sv
