@@ -1,7 +1,12 @@
 rtl/pdl_pkg.sv
 rtl/pdl_rb_pkg.sv
+rtl/pdl_rb_buffer_pkg.sv
 rtl/pdl_rb_ram.sv
 rtl/pdl_rb_front.sv
+rtl/pdl_rb_buffer_first.sv
+rtl/pdl_rb_buffer_pick.sv
+rtl/pdl_rb_buffer_way.sv
+rtl/pdl_rb_buffer_data.sv
 rtl/pdl_rb_buffer.sv
 rtl/pdl_rb_merge.sv
 rtl/pdl_rb_drain.sv
