@@ -257,8 +257,10 @@ Parameters
      - Lines of the epoch buffer. A line holds 16 bytes, the data width.
    * - ``BUFFER_WAYS``
      - 4
-     - Ways. BUFFER_LINES / BUFFER_WAYS (the number of sets) must be a multiple of 128, the
-       depth of one data macro.
+     - Ways. BUFFER_LINES / BUFFER_WAYS (the number of sets) must be a power of two and a
+       multiple of 128, the depth of one data macro, because the set is taken from address
+       bits. With more than 128 sets each way has one macro row and one flop array per 128
+       sets.
 
 The package ``pdl_rb_pkg`` also fixes ``RB_ARM_SETTLE_CYCLES`` (4), ``RB_QUIET_CYCLES``
 (8), the read tracker depth ``RB_TRACK_DEPTH`` (16) and the drain ID ``RB_DRAIN_ID``
@@ -1273,12 +1275,40 @@ Because a read issued at the edge that ends S2 returns the old word, the buffer 
 last written beat for one cycle and merges it over the RAM data of a lookup of the same set
 and way (store-to-merge bypass).
 
+A store and a drain pick never meet on one line. A beat waits in S1 while the drain asks
+for a line, and the drain gets no line while a beat is in S2. With the epoch controller's
+holds, the only beat that can wait in S1 during a drain is an overflowing one.
+
 Merge lookups read all four row banks at the set in R1, so the lookup does not wait for a
-tag compare, and compare tags in R2 in parallel with the RAM access. Drain reads pick the
-next dirty line by a find-first over the dirty bits in set order and read its row bank. A
-merge read and a drain read meet only on the same row bank, where the merge wins. The
-discard clears every line state at once, and a retire pulse clears the clean states of its
-generation. Both cancel stores in S1 and S2.
+tag compare, and compare tags in R2 in parallel with the RAM access. Because a lookup reads
+every row bank, a drain pick waits in every cycle that has a lookup and takes the next free
+cycle. A clean copy is merged into a read whose generation is the copy's or older, both
+counted back from the current generation. The response carries zero with zero parity in the
+bytes outside the line's mask, and only a byte inside the mask that did not come from the
+bypass can be uncorrectable.
+
+Drain reads pick the next dirty line by a find-first over the dirty bits in set order and
+read its row bank. The sets are cut into groups of eight. A register holds the first group
+that has a dirty line, and the pick searches only that group's 32 lines. In the same cycle
+the register takes the next group from the live dirty bits with the picked line left out,
+so the drain keeps one line per cycle across group boundaries and no cycle holds a
+512-input priority chain. The pick is exact in set order because no line turns dirty while
+the drain takes lines.
+
+The discard clears every line state at once and cancels the stores in S1 and S2: the beat
+in S1 is taken and dropped, and the write of the beat in S2 is not made. Both still report
+their completion, so the front sees one completion for every beat it sent. A retire pulse
+clears the clean states of its generation. It touches no dirty or invalid line, so it
+cancels no store.
+
+The buffer tells the epoch controller three levels, each registered from the last cycle:
+``dirty`` (a dirty line, or a beat in S2), ``overflow`` (the beat in S1 waits with every way
+of its set dirty and no line of its own) and ``wait_clean`` (the beat in S1 waits for a
+clean copy to retire). A beat raises ``overflow`` once, because no other beat enters its set
+while it waits, and the controller counts the rising edges. The own-error outputs are
+registered as well. Tags and masks are checked for valid lines only, because those of an
+invalid line are never written. Every line state is checked in every cycle, because the
+find-first reads them all.
 
 Merge (``pdl_rb_merge``)
 ------------------------

@@ -5,6 +5,7 @@
 module pdl_rb_buffer
   import pdl_pkg::*;
   import pdl_rb_pkg::*;
+  import pdl_rb_buffer_pkg::*;
 #(
     parameter int unsigned BUFFER_LINES = RB_BUFFER_LINES,
     parameter int unsigned BUFFER_WAYS  = RB_BUFFER_WAYS
@@ -18,7 +19,10 @@ module pdl_rb_buffer
     // Merge lookups
     input  rb_lookup_req_t  merge_buffer_lookup_i,
     output rb_lookup_rsp_t  buffer_merge_lookup_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // The drain reads whether the next generation is free
     input  rb_gen_stat_t    merge_buffer_gen_i,
+    // verilator lint_on UNUSEDSIGNAL
     // Drain reads
     input  rb_drain_req_t   drain_buffer_req_i,
     output logic            buffer_drain_ready_o,
@@ -29,5 +33,454 @@ module pdl_rb_buffer
     // Own errors
     output rb_err_vec_t     buffer_regs_err_o
 );
+
+  localparam int unsigned SETS = BUFFER_LINES / BUFFER_WAYS;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned TAG_W = RB_LINE_ADDR_W - SET_W;
+  localparam int unsigned WAY_W = (BUFFER_WAYS > 1) ? $clog2(BUFFER_WAYS) : 1;
+  localparam int unsigned BLOCKS = SETS / RB_RAM_DEPTH;
+  localparam int unsigned BLOCK_W = (BLOCKS > 1) ? $clog2(BLOCKS) : 1;
+  localparam int unsigned TAG_P_W = TAG_W + 1;
+  localparam int unsigned MASK_P_W = RB_LINE_BYTES + 1;
+
+  if (SETS < RB_RAM_DEPTH || SETS % RB_RAM_DEPTH != 0 || (1 << SET_W) != SETS) begin : gen_bad_sets
+    $error("pdl_rb_buffer: the number of sets must be a power of two and a multiple of 128");
+  end
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [BUFFER_WAYS-1:0] way_mask_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [TAG_P_W-1:0] tag_entry_t;
+  typedef logic [MASK_P_W-1:0] mask_entry_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // A set splits into the block of 128 sets and the row, and either part can be all of it
+  function automatic block_t block_of(set_t set);
+    return block_t'({BLOCK_W'(0), set} >> RB_RAM_ADDR_W);
+  endfunction
+
+  function automatic rb_ram_addr_t row_of(set_t set);
+    return set[RB_RAM_ADDR_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Generations before the current one, to order a read against a clean copy
+  function automatic rb_gen_t gen_age(rb_gen_t gen);
+    return merge_buffer_gen_i.current - gen;
+  endfunction
+
+  rb_store_req_t  store;
+  rb_lookup_req_t lookup;
+  logic           discard;
+
+  assign store   = front_buffer_store_i;
+  assign lookup  = merge_buffer_lookup_i;
+  assign discard = epoch_buffer_discard_i;
+
+  // Store stage S2 and the beat written last, kept for the lookup bypass
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic last;
+  } store_ctrl_t;
+
+  typedef struct packed {
+    set_t set;
+    way_t way;
+    axi_data_t data;
+    axi_strb_t strb;
+    rb_byte_par_t parity;
+  } store_beat_t;
+
+  store_ctrl_t s2_ctrl_q;
+  store_beat_t s2_beat_q;
+  logic        s3_valid_q;
+  store_beat_t s3_beat_q;
+
+  // Lookup stage R2 and drain stage D1 share the tag, mask and state read port
+  logic  r2_valid_q;
+  tag_t  r2_tag_q;
+  rb_gen_t r2_gen_q;
+  logic  d1_valid_q;
+  way_t  d1_way_q;
+  set_t  read_set_q;
+
+  // Per-way arrays, one instance per way and block of 128 sets
+  tag_entry_t    [BUFFER_WAYS-1:0][BLOCKS-1:0] way_store_tag;
+  rb_line_stat_t [BUFFER_WAYS-1:0][BLOCKS-1:0] way_store_stat;
+  logic          [BUFFER_WAYS-1:0][BLOCKS-1:0] way_fill_error;
+  tag_entry_t    [BUFFER_WAYS-1:0][BLOCKS-1:0] way_read_tag;
+  mask_entry_t   [BUFFER_WAYS-1:0][BLOCKS-1:0] way_read_mask;
+  rb_line_stat_t [BUFFER_WAYS-1:0][BLOCKS-1:0] way_read_stat;
+  logic          [BUFFER_WAYS-1:0][BLOCKS-1:0][RB_RAM_DEPTH-1:0] way_dirty;
+  logic          [BUFFER_WAYS-1:0][BLOCKS-1:0] way_stat_error;
+
+  // S1: tag compare over the set's ways
+  set_t          s1_set;
+  tag_t          s1_tag;
+  block_t        s1_block;
+  tag_entry_t    [BUFFER_WAYS-1:0] s1_tag_entry;
+  rb_line_stat_t [BUFFER_WAYS-1:0] s1_stat;
+  way_mask_t     s1_used;
+  way_mask_t     s1_match;
+  way_mask_t     s1_dirty;
+  way_mask_t     s1_tag_bad;
+
+  assign {s1_tag, s1_set} = store.line;
+  assign s1_block = block_of(s1_set);
+
+  for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_s1_way
+    assign s1_tag_entry[way] = way_store_tag[way][s1_block];
+    assign s1_stat[way]      = way_store_stat[way][s1_block];
+    assign s1_used[way]      = s1_stat[way].state != RB_LINE_INVALID;
+    assign s1_dirty[way]     = s1_stat[way].state == RB_LINE_DIRTY;
+    assign s1_match[way]     = s1_used[way] && s1_tag_entry[way][TAG_W-1:0] == s1_tag;
+    assign s1_tag_bad[way]   = s1_used[way] && ^s1_tag_entry[way];
+  end
+
+  logic s1_hit;
+  logic s1_hit_dirty;
+  logic s1_hit_found;
+  way_t s1_hit_way;
+  logic s1_free_found;
+  way_t s1_free_way;
+
+  pdl_rb_buffer_first #(
+      .WIDTH(BUFFER_WAYS)
+  ) u_hit_first (
+      .bits_i (s1_match & s1_dirty),
+      .found_o(s1_hit_found),
+      .index_o(s1_hit_way)
+  );
+
+  pdl_rb_buffer_first #(
+      .WIDTH(BUFFER_WAYS)
+  ) u_free_first (
+      .bits_i (~s1_used),
+      .found_o(s1_free_found),
+      .index_o(s1_free_way)
+  );
+
+  assign s1_hit       = |s1_match;
+  assign s1_hit_dirty = s1_hit_found;
+
+  // A hit on a dirty line or a miss with a free way goes on. A store never meets a drain
+  // pick: it waits while the drain asks for lines, and the drain waits while a store is in S2.
+  logic s1_fits;
+  logic store_accept;
+  logic store_alloc;
+  way_t s1_way;
+
+  assign s1_fits      = s1_hit_dirty || (!s1_hit && s1_free_found);
+  assign buffer_front_store_ready_o = discard || (!drain_buffer_req_i.valid && s1_fits);
+  assign store_accept = store.valid && buffer_front_store_ready_o;
+  assign store_alloc  = store_accept && !discard && !s1_hit_dirty;
+  assign s1_way       = s1_hit_dirty ? s1_hit_way : s1_free_way;
+
+  // S2 registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_ctrl_q <= '0;
+    end else if (store_accept || s2_ctrl_q.valid) begin
+      s2_ctrl_q.valid <= store_accept;
+      s2_ctrl_q.write <= store_accept && !discard;
+      s2_ctrl_q.last  <= store_accept && store.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_accept) begin
+      s2_beat_q.set    <= s1_set;
+      s2_beat_q.way    <= s1_way;
+      s2_beat_q.data   <= store.data;
+      s2_beat_q.strb   <= store.strb;
+      s2_beat_q.parity <= store.parity;
+    end
+  end
+
+  // S2: encode, check the byte parity, write the row bank and fill the mask
+  logic                         s2_write;
+  rb_code_t [RB_LINE_BYTES-1:0] s2_code;
+  logic                         s2_parity_bad;
+
+  assign s2_write = s2_ctrl_q.valid && s2_ctrl_q.write && !discard;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RB_LINE_BYTES; i++) begin
+      s2_code[i] = rb_ecc_encode(s2_beat_q.data[i*8+:8]);
+    end
+  end
+
+  assign s2_parity_bad = s2_write
+      && |((rb_data_parity(s2_beat_q.data) ^ s2_beat_q.parity) & s2_beat_q.strb);
+
+  assign buffer_front_store_done_o.valid = s2_ctrl_q.valid;
+  assign buffer_front_store_done_o.last  = s2_ctrl_q.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else if (s2_write || s3_valid_q) begin
+      s3_valid_q <= s2_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_write) s3_beat_q <= s2_beat_q;
+  end
+
+  // R1 and D0: a lookup reads all row banks at its set, a drain pick reads its way's bank
+  logic                       pick_found;
+  set_t                       pick_set;
+  way_t                       pick_way;
+  logic                       drain_take;
+  logic [SETS-1:0][BUFFER_WAYS-1:0] dirty;
+
+  for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_dirty_way
+    for (genvar block = 0; block < BLOCKS; block++) begin : gen_dirty_block
+      for (genvar row = 0; row < RB_RAM_DEPTH; row++) begin : gen_dirty_row
+        assign dirty[block*RB_RAM_DEPTH+row][way] = way_dirty[way][block][row];
+      end
+    end
+  end
+
+  pdl_rb_buffer_pick #(
+      .SETS(SETS),
+      .WAYS(BUFFER_WAYS)
+  ) u_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .dirty_i(dirty),
+      .take_i (drain_take),
+      .found_o(pick_found),
+      .set_o  (pick_set),
+      .way_o  (pick_way)
+  );
+
+  assign buffer_drain_ready_o = pick_found && !lookup.valid && !s2_ctrl_q.valid && !discard;
+  assign drain_take = drain_buffer_req_i.valid && buffer_drain_ready_o;
+
+  tag_t      lookup_tag;
+  set_t      lookup_set;
+  set_t      read_set;
+  way_mask_t read_ways;
+
+  assign {lookup_tag, lookup_set} = lookup.line;
+  assign read_set  = lookup.valid ? lookup_set : pick_set;
+  assign read_ways = lookup.valid ? '1 : (drain_take ? way_mask_t'(1) << pick_way : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r2_valid_q <= 1'b0;
+      d1_valid_q <= 1'b0;
+    end else begin
+      r2_valid_q <= lookup.valid;
+      d1_valid_q <= drain_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup.valid || drain_take) read_set_q <= read_set;
+    if (lookup.valid) begin
+      r2_tag_q <= lookup_tag;
+      r2_gen_q <= lookup.gen;
+    end
+    if (drain_take) d1_way_q <= pick_way;
+  end
+
+  // Way arrays
+  block_t s2_block;
+  block_t pick_block;
+  block_t read_block_q;
+
+  assign s2_block     = block_of(s2_beat_q.set);
+  assign pick_block   = block_of(pick_set);
+  assign read_block_q = block_of(read_set_q);
+
+  for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_way
+    for (genvar block = 0; block < BLOCKS; block++) begin : gen_block
+      pdl_rb_buffer_way #(
+          .TAG_W(TAG_W)
+      ) u_way (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .store_set_i (row_of(s1_set)),
+          .store_tag_o (way_store_tag[way][block]),
+          .store_stat_o(way_store_stat[way][block]),
+          .alloc_i     (store_alloc && s1_way == way_t'(way) && s1_block == block_t'(block)),
+          .alloc_tag_i (s1_tag),
+          .fill_i      (s2_write && s2_beat_q.way == way_t'(way) && s2_block == block_t'(block)),
+          .fill_set_i  (row_of(s2_beat_q.set)),
+          .fill_strb_i (s2_beat_q.strb),
+          .fill_error_o(way_fill_error[way][block]),
+          .read_set_i  (row_of(read_set_q)),
+          .read_tag_o  (way_read_tag[way][block]),
+          .read_mask_o (way_read_mask[way][block]),
+          .read_stat_o (way_read_stat[way][block]),
+          .clean_i     (drain_take && pick_way == way_t'(way) && pick_block == block_t'(block)),
+          .clean_set_i (row_of(pick_set)),
+          .clean_gen_i (drain_buffer_req_i.gen),
+          .retire_i    (merge_buffer_gen_i.retire),
+          .retire_gen_i(merge_buffer_gen_i.retire_gen),
+          .discard_i   (discard),
+          .dirty_o     (way_dirty[way][block]),
+          .stat_error_o(way_stat_error[way][block])
+      );
+    end
+  end
+
+  // Data array
+  rb_code_t [BUFFER_WAYS-1:0][RB_LINE_BYTES-1:0] ram_code;
+
+  pdl_rb_buffer_data #(
+      .SETS(SETS),
+      .WAYS(BUFFER_WAYS)
+  ) u_data (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (s2_write),
+      .write_set_i (s2_beat_q.set),
+      .write_way_i (s2_beat_q.way),
+      .write_code_i(s2_code),
+      .write_strb_i(s2_beat_q.strb),
+      .read_ways_i (read_ways),
+      .read_set_i  (read_set),
+      .read_code_o (ram_code)
+  );
+
+  // R2 and D1: tag compare and generation rule, way select, decode
+  tag_entry_t    [BUFFER_WAYS-1:0] rd_tag;
+  mask_entry_t   [BUFFER_WAYS-1:0] rd_mask;
+  rb_line_stat_t [BUFFER_WAYS-1:0] rd_stat;
+  way_mask_t     rd_used;
+  way_mask_t     rd_bad;
+  way_mask_t     r2_match;
+
+  for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_read_way
+    logic eligible;
+
+    assign rd_tag[way]  = way_read_tag[way][read_block_q];
+    assign rd_mask[way] = way_read_mask[way][read_block_q];
+    assign rd_stat[way] = way_read_stat[way][read_block_q];
+    assign rd_used[way] = rd_stat[way].state != RB_LINE_INVALID;
+    assign rd_bad[way]  = rd_used[way] && (^rd_tag[way] || ^rd_mask[way]);
+
+    // A dirty line merges into every read, a clean copy into reads of its generation or older
+    assign eligible = rd_stat[way].state == RB_LINE_DIRTY
+        || (rd_stat[way].state == RB_LINE_CLEAN && gen_age(r2_gen_q) >= gen_age(rd_stat[way].gen));
+    assign r2_match[way] = rd_used[way] && eligible && rd_tag[way][TAG_W-1:0] == r2_tag_q;
+  end
+
+  logic r2_hit_found;
+  way_t r2_hit_way;
+
+  pdl_rb_buffer_first #(
+      .WIDTH(BUFFER_WAYS)
+  ) u_match_first (
+      .bits_i (r2_match),
+      .found_o(r2_hit_found),
+      .index_o(r2_hit_way)
+  );
+
+  way_mask_t                    rd_select;
+  rb_code_t [RB_LINE_BYTES-1:0] rd_code;
+  axi_strb_t                    rd_mask_used;
+  tag_t                         rd_line_tag;
+
+  always_comb begin
+    if (r2_valid_q) rd_select = r2_hit_found ? way_mask_t'(1) << r2_hit_way : '0;
+    else rd_select = d1_valid_q ? way_mask_t'(1) << d1_way_q : '0;
+    rd_code      = '0;
+    rd_mask_used = '0;
+    rd_line_tag  = '0;
+    for (int unsigned way = 0; way < BUFFER_WAYS; way++) begin
+      if (rd_select[way]) begin
+        rd_code      = rd_code | ram_code[way];
+        rd_mask_used = rd_mask_used | rd_mask[way][RB_LINE_BYTES-1:0];
+        rd_line_tag  = rd_line_tag | rd_tag[way][TAG_W-1:0];
+      end
+    end
+  end
+
+  // The beat written in the cycle of the lookup's RAM read is not in the read data yet
+  axi_strb_t bypass;
+
+  assign bypass = (r2_valid_q && s3_valid_q && s3_beat_q.set == read_set_q
+                   && rd_select[s3_beat_q.way]) ? s3_beat_q.strb : '0;
+
+  axi_data_t    rd_data;
+  rb_byte_par_t rd_parity;
+  axi_strb_t    rd_uncorrectable;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RB_LINE_BYTES; i++) begin
+      rb_ecc_byte_t decoded;
+      decoded = rb_ecc_decode(rd_code[i]);
+      if (bypass[i]) begin
+        rd_data[i*8+:8] = s3_beat_q.data[i*8+:8];
+        rd_parity[i]    = s3_beat_q.parity[i];
+      end else begin
+        rd_data[i*8+:8] = rd_mask_used[i] ? decoded.data : 8'h00;
+        rd_parity[i]    = rd_mask_used[i] && decoded.parity;
+      end
+      rd_uncorrectable[i] = rd_mask_used[i] && !bypass[i] && decoded.uncorrectable;
+    end
+  end
+
+  assign buffer_merge_lookup_o.valid  = r2_valid_q;
+  assign buffer_merge_lookup_o.data   = rd_data;
+  assign buffer_merge_lookup_o.mask   = rd_mask_used;
+  assign buffer_merge_lookup_o.parity = rd_parity;
+
+  assign buffer_drain_line_o.valid         = d1_valid_q;
+  assign buffer_drain_line_o.line          = {rd_line_tag, read_set_q};
+  assign buffer_drain_line_o.data          = rd_data;
+  assign buffer_drain_line_o.strb          = rd_mask_used;
+  assign buffer_drain_line_o.parity        = rd_parity;
+  assign buffer_drain_line_o.uncorrectable = |rd_uncorrectable;
+
+  // Buffer state for the epoch controller, registered
+  rb_buffer_stat_t stat_q;
+  logic            dirty_any;
+
+  assign dirty_any = |dirty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q.dirty      <= dirty_any;
+      stat_q.overflow   <= store.valid && !discard && !s1_hit && &s1_dirty;
+      stat_q.wait_clean <= store.valid && !discard && !s1_fits && !(!s1_hit && &s1_dirty);
+    end
+  end
+
+  assign buffer_epoch_stat_o.dirty      = stat_q.dirty || s2_ctrl_q.valid;
+  assign buffer_epoch_stat_o.overflow   = stat_q.overflow;
+  assign buffer_epoch_stat_o.wait_clean = stat_q.wait_clean;
+
+  // Own errors, registered
+  rb_err_vec_t err_d;
+  rb_err_vec_t err_q;
+
+  always_comb begin
+    err_d = '0;
+    err_d[RB_ERR_ECC] = r2_valid_q && |rd_uncorrectable;
+    err_d[RB_ERR_TAG_PARITY] = (store.valid && |s1_tag_bad)
+        || ((r2_valid_q || d1_valid_q) && |rd_bad) || |way_fill_error || |way_stat_error;
+    err_d[RB_ERR_DATA_PARITY] = s2_parity_bad;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign buffer_regs_err_o = err_q;
 
 endmodule
