@@ -379,4 +379,21 @@ package pdl_rb_pkg;
     return code;
   endfunction
 
+  // Address of the next beat of a burst. A burst never crosses 4 KiB, so only bits 11:0
+  // step, and a WRAP burst's length is a power of two.
+  function automatic axi_addr_t rb_next_beat(axi_addr_t addr, logic [7:0] len, logic [2:0] size,
+                                             logic [1:0] burst);
+    logic [11:0] size_mask;
+    logic [11:0] wrap_mask;
+    logic [11:0] step;
+    axi_addr_t next;
+    size_mask = ~(12'hFFF << size);
+    wrap_mask = (12'(len) << size) | size_mask;
+    step = (addr[11:0] & ~size_mask) + (12'd1 << size);
+    next = addr;
+    if (burst == AXI_BURST_INCR) next[11:0] = step;
+    else if (burst == AXI_BURST_WRAP) next[11:0] = (addr[11:0] & ~wrap_mask) | (step & wrap_mask);
+    return next;
+  endfunction
+
 endpackage
