@@ -273,7 +273,8 @@ select is a register, and the readys toward the group and the valids toward the
 interconnect are gated by one registered hold bit. No added cycle, no sorting, no window
 decode, no parity. The unit counts the transactions outstanding on the pass-through (reads
 until the last R beat, writes until the B, and W bursts partly passed), only to know when it
-may switch paths.
+may switch paths. Each count holds 255 transactions, and a channel whose count is full is held
+until one of them ends. A frame port allows 16, so this never shows behind the frame.
 
 When the decoded lock turns to locked, the hold bit is set. Hold takes effect on a channel
 once a transfer already presented there has been accepted, so no valid toward the
@@ -327,6 +328,9 @@ that is, taken in an earlier cycle or in the same cycle, and WREADY is low until
 unit keeps the destination of each taken AW in order (buffer, irrevocable, window, sink) and
 routes each beat by it. At most 8 AWs wait for their W beats (``RB_ROUTE_DEPTH``) and at
 most 8 writes wait for their B (``RB_BQUEUE_DEPTH``). AWREADY is low when either is full.
+Both counts include the AWs taken but not yet sorted, and because every write waits for its
+B at least as long as for its beats, the unit keeps one count of the writes taken and not
+yet answered.
 
 Confirmation
 ------------
@@ -342,6 +346,13 @@ modifiable memory, which have no effect.
 - A drain presents its first beat in cycle c + CONFIRM_CYCLES + 3 at the earliest, where c
   is the cycle of the last handshake of a write it contains (for a commit, the COMMIT
   write's).
+
+The W beats of an irrevocable write follow its AW as soon as the AW is presented, because
+a subordinate may wait for WVALID before it takes the AW. An AW once presented stays
+presented until it is taken, and its burst must then be completed. If an error event
+revokes beats of that burst that were not yet presented, they leave with every strobe low
+and zero data, so the burst ends without writing anything of the revoked epoch. The
+write's B is passed to the group as the interconnect gives it.
 
 Order of answers
 ----------------
@@ -574,8 +585,11 @@ An error event sampled in cycle e discards the buffer: the state is DISCARD from
 line is invalid from e+3, and every store still in flight is dropped. Nothing goes to
 memory. From e+2 the unit takes everything the group presents and answers it: writes with B
 OKAY (data dropped, window writes included), reads with SLVERR, and held irrevocable
-accesses that were not yet presented with SLVERR. Reads already at the interconnect
-complete, and their answers go to the group side, where the frame sinks them.
+accesses that were not yet presented with SLVERR. A STATUS read still waiting for its
+answer also gets SLVERR, because it would otherwise wait through the discard, and so does a
+COMMIT write not yet answered. Buffered writes whose stores were dropped are answered OKAY.
+Reads already at the interconnect complete, and their answers go to the group side, where
+the frame sinks them.
 
 DISCARD ends after ``RB_QUIET_CYCLES`` (8) consecutive cycles in which the group presents no
 AW, W or AR, no W burst is open, nothing of the group is outstanding at the manager port
@@ -1235,15 +1249,92 @@ Locked path, per channel:
 
 The confirmation delay line holds the irrevocable AW or AR (one per kind, because the next
 request of the kind is held) and up to 8 W beats (``RB_HOLD_W_DEPTH``), each with an age
-counter that saturates at CONFIRM_CYCLES + 1. The head leaves when its age is reached, the
-epoch controller has released the kind, and for W when its AW has been presented. An error
-event before that turns the access into a local SLVERR answer. The B queue holds one entry
+counter that saturates at CONFIRM_CYCLES + 1. The age starts at 2 when the access is
+sorted, which is at least one cycle after its handshake, so the count never runs ahead of
+the confirmation. The head leaves when its age is reached, the epoch controller has
+released the kind, and for W when its AW has been presented. An error event before that
+turns the access into a local SLVERR answer. The B queue holds one entry
 per taken AW in order, with its ID, its kind and its response once known. The R output to
 the group is the merge unit's output or a local read answer, the latter only when no read is
 outstanding.
 
 The front's sort results, hold bits, route queue pointers and B queue pointers are its
 control copy, held twice and compared.
+
+The epoch controller drives the front with the controls below, all from registers. The
+front reads the state only through them.
+
+.. list-table:: Controls of the front (``rb_epoch_ctrl_t``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``locked_path``
+     - Selects the locked path. It may rise only at the end of a cycle with ``pass_idle``
+       and fall only at the end of a cycle with ``locked_idle``.
+   * - ``hold``
+     - The pass-through's hold bit. On the locked path AWREADY and ARREADY are low, while W
+       beats owed to AWs already taken are still taken. Set in UNLOCK.
+   * - ``hold_write``
+     - AWREADY and WREADY low on the locked path. Set from the cycle COMMIT or FORCE is
+       entered and while a drain runs, so that no beat is stored during a pass.
+   * - ``release_read``, ``release_write``
+     - The confirmation delay line may present the head of that kind once its age is
+       reached.
+   * - ``discard``
+     - One-cycle pulse in the first cycle of a discard (e+2 for an event sampled in e). The
+       W beats queued for the buffer are dropped and the pending answers are settled as
+       `Discard`_ gives.
+   * - ``sink``
+     - New requests are sorted as sunk. Set in DISCARD, and after a discard in UNLOCK until
+       FREE.
+   * - ``commit_answer``, ``commit_error``
+     - One-cycle pulse that answers the pending COMMIT write, with SLVERR when
+       ``commit_error`` is set. Exactly one follows each ``commit``, unless a discard came
+       first.
+   * - ``stable``
+     - A waiting STATUS read may be answered: FIXED, REVOCABLE and UNLOCK.
+
+.. list-table:: State of the front (``rb_front_stat_t``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``write_seen``
+     - An AW or W handshake on the locked path in this cycle.
+   * - ``request_seen``
+     - An AW, W or AR handshake on the locked path in this cycle.
+   * - ``commit``
+     - One-cycle pulse when the COMMIT write's beat is routed, in h+1 for its later
+       handshake in h.
+   * - ``irrevocable_read``
+     - An irrevocable read is sorted and not yet presented.
+   * - ``irrevocable_write``
+     - An irrevocable write is sorted and its AW or one of its W beats, taken or not, is
+       not yet presented.
+   * - ``irrevocable_passed``
+     - An irrevocable access was presented at the manager port and is not complete: a
+       write until its B arrives, a read until its last beat is handed over.
+   * - ``pass_idle``
+     - Nothing is outstanding on the pass-through and no request is presented there in this
+       cycle.
+   * - ``locked_idle``
+     - The locked path holds nothing: no request in an input register or slot, no W beat
+       owed, no answer pending, no store in flight, no read outstanding.
+   * - ``quiet``
+     - ``locked_idle``, and the group presents no AW, W or AR in this cycle.
+   * - ``store_pending``
+     - A W beat is on its way into the buffer: its store is requested in this cycle, or it
+       was taken by the buffer and has not completed. Beats waiting behind a stalled store
+       are not counted, so an overflowing beat shows here until it is stored.
+
+The buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle,
+and a request stays until taken unless a discard drops it. It reports every completed store
+once, in store order, in S2 (``buffer_front_store_done_i``), and none for a store that a
+discard cancelled. The drain owns AW, W and BREADY of the manager port while its pass is
+active, and its BREADY reaches the port only then.
 
 Buffer (``pdl_rb_buffer``)
 --------------------------

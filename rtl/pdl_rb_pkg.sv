@@ -353,9 +353,11 @@ package pdl_rb_pkg;
   endfunction
 
   // Line of a byte address
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic rb_line_addr_t rb_line(axi_addr_t addr);
     return addr[AXI_ADDR_W-1:RB_OFFSET_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SECDED(13,8) code of one byte: Hamming check bits at positions 1, 2, 4 and 8 of
   // the 12-bit word, the overall parity in bit 12

@@ -1,0 +1,142 @@
+// Confirmation delay line of the W beats of an irrevocable write. Each beat carries an age
+// that saturates at CONFIRM_CYCLES + 1, and the head is presented at the manager port once
+// its AW has been shown there, its age is reached and the epoch controller releases writes.
+// After a discard the beats of an AW already shown leave with no strobes and no data.
+module pdl_rb_front_hold
+  import pdl_pkg::*;
+  import pdl_rb_pkg::*;
+#(
+    parameter int unsigned CONFIRM_CYCLES = RB_CONFIRM_CYCLES
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    // Beats from the W routing
+    input  logic         push_i,
+    input  axi_w_t       push_w_i,
+    input  rb_byte_par_t push_parity_i,
+    input  logic         push_zero_i,
+    output logic         ready_o,
+    output logic         empty_o,
+    // Irrevocable AW slot
+    input  logic         open_i,
+    input  logic         flush_i,
+    input  logic         zero_i,
+    // Controls
+    input  logic         release_i,
+    input  logic         sink_i,
+    input  logic         discard_i,
+    input  logic         drain_active_i,
+    // Manager port W
+    output logic         port_w_valid_o,
+    output axi_w_t       port_w_o,
+    input  logic         port_w_ready_i,
+    output logic         parity_error_o,
+    output logic         copy_error_o
+);
+
+  localparam int unsigned DEPTH = RB_HOLD_W_DEPTH;
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+  localparam int unsigned AGE_W = $clog2(CONFIRM_CYCLES + 2);
+  localparam logic [AGE_W-1:0] AGE_START = AGE_W'(2);
+  localparam logic [AGE_W-1:0] AGE_DONE = AGE_W'(CONFIRM_CYCLES + 1);
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  typedef struct packed {
+    axi_w_t w;
+    rb_byte_par_t parity;
+  } beat_t;
+
+  typedef struct packed {
+    logic [DEPTH-1:0][AGE_W-1:0] age;
+    logic [DEPTH-1:0] zero;
+    index_t head;
+    index_t tail;
+    logic [INDEX_W:0] count;
+    logic presented;
+  } control_t;
+
+  control_t control_q;
+  control_t control_c_q;
+  control_t control_d;
+  beat_t beat_q[DEPTH];
+
+  logic head_valid;
+  logic head_zero;
+  logic confirmed;
+  logic pop;
+
+  assign head_valid = control_q.count != '0;
+  assign head_zero = control_q.zero[control_q.head];
+  assign confirmed = control_q.age[control_q.head] == AGE_DONE && release_i && !sink_i &&
+      !discard_i;
+
+  // Head at the manager port
+  beat_t head;
+  rb_byte_par_t head_parity;
+
+  assign head = beat_q[control_q.head];
+  assign port_w_valid_o = head_valid && open_i &&
+      (control_q.presented || (!drain_active_i && (head_zero || confirmed)));
+
+  always_comb begin
+    port_w_o = head.w;
+    head_parity = head.parity;
+    if (head_zero) begin
+      port_w_o.data = '0;
+      port_w_o.strb = '0;
+      head_parity   = '0;
+    end
+  end
+
+  assign pop = port_w_valid_o && port_w_ready_i;
+  assign parity_error_o = port_w_valid_o && rb_data_parity(port_w_o.data) != head_parity;
+
+  // Ages, pointers and the marks of a discard
+  always_comb begin
+    control_d = control_q;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (control_q.age[i] != AGE_DONE) control_d.age[i] = control_q.age[i] + 1'b1;
+    end
+    control_d.presented = port_w_valid_o && !port_w_ready_i;
+
+    // A beat already shown keeps its payload
+    if (zero_i) begin
+      control_d.zero = '1;
+      if (control_q.presented) control_d.zero[control_q.head] = head_zero;
+    end
+
+    if (push_i) begin
+      control_d.age[control_q.tail] = AGE_START;
+      control_d.zero[control_q.tail] = push_zero_i;
+      control_d.tail = control_q.tail + 1'b1;
+    end
+    if (pop) control_d.head = control_q.head + 1'b1;
+    control_d.count = control_q.count + (INDEX_W + 1)'(push_i) - (INDEX_W + 1)'(pop);
+
+    if (flush_i) begin
+      control_d.head  = control_q.tail;
+      control_d.tail  = control_q.tail;
+      control_d.count = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_q   <= '0;
+      control_c_q <= '1;
+    end else begin
+      control_q   <= control_d;
+      control_c_q <= control_t'(~control_d);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) beat_q[control_q.tail] <= '{w: push_w_i, parity: push_parity_i};
+  end
+
+  assign ready_o = control_q.count != (INDEX_W + 1)'(DEPTH);
+  assign empty_o = control_q.count == '0;
+  assign copy_error_o = control_q != ~control_c_q;
+
+endmodule
