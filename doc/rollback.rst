@@ -1371,10 +1371,12 @@ generation. Both cancel stores in S1 and S2.
 Merge (``pdl_rb_merge``)
 ------------------------
 
-The tracker holds ``RB_TRACK_DEPTH`` (16) reads, each with its ID, next beat address, beats
-left, size, burst, generation and a no-merge flag for irrevocable reads. When it is full the
-front takes no further AR. An age matrix gives the oldest entry per ID, so each R beat is
-matched to the oldest read of its ID, which keeps AXI's per-ID order.
+The tracker holds ``RB_TRACK_DEPTH`` (16) reads, each with its ID, next beat address,
+length, size, burst, generation and a no-merge flag for irrevocable reads. When it is full
+the front takes no further AR. An age matrix gives the oldest entry per ID, so each R beat
+is matched to the oldest read of its ID, which keeps AXI's per-ID order. An entry retires
+with the beat that carries RLAST. A beat whose ID matches no tracked read leaves unmerged,
+and RREADY toward the interconnect is low while no read is tracked.
 
 .. list-table:: Merge pipeline (one R beat per cycle)
    :header-rows: 1
@@ -1387,7 +1389,7 @@ matched to the oldest read of its ID, which keeps AXI's per-ID order.
    * - R1 (r+1)
      - Registered beat with byte parity generated. ID match, oldest entry, its registered
        beat address. Lookup request (line, generation) drives the RAM read address of all
-       row banks. The entry's address and count advance.
+       row banks. The entry's address advances.
    * - R2 (r+2)
      - Tag compare, mask and generation rule, way select, ECC decode, byte parity, merge
        of the buffered bytes over the beat. Result into the output queue.
@@ -1396,9 +1398,14 @@ matched to the oldest read of its ID, which keeps AXI's per-ID order.
 
 The output queue has ``RB_ROUT_DEPTH`` (4) entries, and RREADY toward the interconnect is
 high only while its free entries exceed the beats in R1 and R2, so the pipeline never
-stalls. The merge also keeps the generation counter and a read count per generation, and
-it sends the retire pulses. Its entry valid bits, counts, age matrix and generation
-counts are its control copy.
+stalls. The buffer answers a lookup in R2, the cycle after the request.
+
+The merge also keeps the generation counter and a read count per generation, and it sends
+the retire pulses. The generation advances in the cycle after the drain's ``finish``, a
+one-cycle pulse in the cycle the pass's last B returns. Each generation that has ended
+waits until no read of it is left and no older generation waits, and then retires with a
+one-cycle pulse. Its entry valid bits, counts, age matrix and generation counts are its
+control copy.
 
 Drain (``pdl_rb_drain``)
 ------------------------
