@@ -566,8 +566,8 @@ An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an 
 move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
 confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
-are held from the cycle FORCE is entered (no AW and no W beat bound for the buffer is
-taken), reads keep flowing. When the last B has
+are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
+flowing. When the last B has
 returned, the state becomes FIXED. Then the overflowing beat is stored in the empty
 buffer, or the irrevocable access is passed once it is itself confirmed. An irrevocable
 access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
@@ -1309,7 +1309,8 @@ front reads the state only through them.
        and fall only at the end of a cycle with ``locked_idle``.
    * - ``hold``
      - The pass-through's hold bit. On the locked path AWREADY and ARREADY are low, while W
-       beats owed to AWs already taken are still taken. Set in UNLOCK.
+       beats owed to AWs already taken are still taken. Set in the first cycle after reset,
+       in FREE while the lock is decoded, and in UNLOCK.
    * - ``hold_write``
      - AWREADY and WREADY low on the locked path. Set from the cycle COMMIT or FORCE is
        entered and while a drain runs, so that no beat is stored during a pass.
@@ -1321,14 +1322,16 @@ front reads the state only through them.
        W beats queued for the buffer are dropped and the pending answers are settled as
        `Discard`_ gives.
    * - ``sink``
-     - New requests are sorted as sunk. Set in DISCARD, and after a discard in UNLOCK until
-       FREE.
+     - New requests are sorted as sunk. Set in DISCARD, and in UNLOCK from an error event
+       until FREE.
    * - ``commit_answer``, ``commit_error``
      - One-cycle pulse that answers the pending COMMIT write, with SLVERR when
        ``commit_error`` is set. Exactly one follows each ``commit``, unless a discard came
        first.
    * - ``stable``
-     - A waiting STATUS read may be answered: FIXED, REVOCABLE and UNLOCK.
+     - A waiting STATUS read may be answered: FIXED, REVOCABLE and UNLOCK, except in the
+       cycle in which COMMITS takes a successful commit, so the answer never shows the new
+       state with the old count.
 
 .. list-table:: State of the front (``rb_front_stat_t``)
    :header-rows: 1
@@ -1523,40 +1526,17 @@ count restarts while the arm pair shows armed. With d the last armed cycle it re
 ``RB_ARM_SETTLE_CYCLES`` at the end of d+4, so a release or a drain command registered then
 takes effect in d+5.
 
-The controller reads these signals of the other units. A pulse is high for one cycle.
+The controller reads the front's state, given with the front above, and these signals of
+the buffer and the drain. A pulse is high for one cycle.
 
-.. list-table:: Inputs of the epoch controller
+.. list-table:: Buffer and drain inputs of the epoch controller
    :header-rows: 1
    :widths: 30 70
 
    * - Signal
      - Meaning
-   * - ``front.write_seen``
-     - An AW or W handshake at the group side on the locked path, in the cycle of the
-       handshake.
-   * - ``front.request_seen``
-     - The group presents an AW, W or AR on the locked path.
-   * - ``front.commit``
-     - Pulse in the cycle after the COMMIT write's handshake (h+1), for every COMMIT
-       sorted while ``sink`` is low.
-   * - ``front.irrevocable_read``, ``front.irrevocable_write``
-     - An irrevocable access of the kind is sorted and not yet presented at the manager
-       port.
-   * - ``front.irrevocable_passed``
-     - Pulse when an irrevocable access is presented. Read by the checkers only.
-   * - ``front.pass_idle``
-     - Nothing is outstanding on the pass-through and no handshake takes place there in
-       this cycle.
-   * - ``front.locked_idle``
-     - Nothing of the locked path is outstanding at the manager port or waits in the
-       front, and no local answer is pending.
-   * - ``front.quiet``
-     - No W burst is open, nothing of the group is outstanding at the manager port and no
-       local answer is pending.
-   * - ``front.store_pending``
-     - A W beat taken for the buffer is not yet stored.
    * - ``buffer.dirty``
-     - A line is dirty.
+     - A line is dirty, or a beat is in S2.
    * - ``buffer.overflow``
      - A beat waits because its set has every way dirty. Each rise counts one overflow.
    * - ``buffer.wait_clean``
@@ -1564,7 +1544,8 @@ The controller reads these signals of the other units. A pulse is high for one c
    * - ``drain.busy``
      - A pass runs.
    * - ``drain.presented``
-     - The pass has presented its first beat. Read by the checkers only.
+     - The pass has presented its first beat. Not read by the controller, whose boundary
+       in FORCE is the start command.
    * - ``drain.finish``
      - Pulse in the cycle after the pass's last B, or after the start command when no
        line is dirty.
@@ -1574,38 +1555,8 @@ The controller reads these signals of the other units. A pulse is high for one c
    * - ``drain.ecc_stop``
      - The pass stopped at an uncorrectable byte (a pulse or a level until it ends).
 
-.. list-table:: Controls of the front (``rb_epoch_ctrl_t``), all flop outputs
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Control
-     - Meaning
-   * - ``state``
-     - The epoch state.
-   * - ``locked_path``
-     - The locked path is selected. It changes in the same cycle as the state leaves or
-       enters FREE.
-   * - ``hold``
-     - No AW or AR is taken. W beats of AWs already taken still are, unless
-       ``hold_write`` is high. Set in the cycle after reset, in FREE while the lock is
-       decoded and in UNLOCK.
-   * - ``hold_write``
-     - No AW and no W beat bound for the buffer is taken. Set in COMMIT, in FORCE and while
-       a pass of UNLOCK runs, so no beat reaches the buffer while a pass reads it.
-   * - ``release_read``, ``release_write``
-     - The waiting irrevocable access of the kind may be presented once its own age is
-       reached. Dropped on an event, in REVOCABLE and in DISCARD.
-   * - ``discard``
-     - Pulse together with the buffer's discard. Stores in flight are dropped, and
-       irrevocable accesses not yet presented are answered SLVERR.
-   * - ``sink``
-     - Every request taken is answered locally, writes with B OKAY and their data dropped,
-       reads with SLVERR. Set in DISCARD, and in UNLOCK after an event.
-   * - ``commit_answer``, ``commit_error``
-     - Pulse: the pending COMMIT's B is given, with SLVERR when ``commit_error`` is set.
-   * - ``stable``
-     - The STATUS word is consistent: the state is FIXED or REVOCABLE, and COMMITS does not
-       change in this cycle. A STATUS read is answered only while it is high.
+The controller does not read the front's ``irrevocable_passed``, because a passed access
+shows as its waiting flag falling.
 
 A drain command (``rb_drain_cmd_t``) is a one-cycle ``start`` with the kind of the pass.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been

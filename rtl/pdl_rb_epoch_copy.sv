@@ -398,7 +398,8 @@ module pdl_rb_epoch_copy
                         || (next == RB_EPOCH_UNLOCK && (state.ctrl.sink || event_now));
     state_d.ctrl.commit_answer = answer;
     state_d.ctrl.commit_error = answer && answer_error;
-    state_d.ctrl.stable = (next == RB_EPOCH_FIXED || next == RB_EPOCH_REVOCABLE) && !commit_done;
+    state_d.ctrl.stable = (next == RB_EPOCH_FIXED || next == RB_EPOCH_REVOCABLE
+                           || next == RB_EPOCH_UNLOCK) && !commit_done;
 
     // Drain command
     state_d.drain.start = start;

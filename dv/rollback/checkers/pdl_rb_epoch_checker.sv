@@ -110,7 +110,8 @@ module pdl_rb_epoch_checker
 
   a_stable_states :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      ctrl.stable |-> ctrl.state == RB_EPOCH_FIXED || ctrl.state == RB_EPOCH_REVOCABLE);
+      ctrl.stable |-> ctrl.state == RB_EPOCH_FIXED || ctrl.state == RB_EPOCH_REVOCABLE
+      || ctrl.state == RB_EPOCH_UNLOCK);
 
   a_release_states :
   assert property (@(posedge clk_i) disable iff (!checking_q)
