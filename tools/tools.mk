@@ -17,5 +17,10 @@ VERILATOR_SIM := $(TOOLS_DIR)verilator_sim.sh
 # Elaboration check: no latch, combinational loop, undriven or multiply driven net
 ELAB_CMD = gatesyn lint --top pdl_frame --rules chip --no-latches -f $(RTL_F)
 
+# The same check of the rollback unit. Its register-file macro is a black box, declared by
+# the macro's simulation model, which is read as trusted and not judged.
+RB_ELAB_CMD = gatesyn lint --top pdl_rollback --rules chip --no-latches \
+  --blackbox fakeregfile_128x64 $(addprefix --ours ,$(shell cat $(RB_MACROS_F))) -f $(RB_RTL_F)
+
 # Synthesis and timing of the whole frame
 SYNTH_CMD = $(TOOLS_DIR)synth.sh
