@@ -1,6 +1,8 @@
 # Porpoise-DCLS build and check targets
 
 RTL_F := rtl/pdl_frame.f
+RB_RTL_F := rtl/pdl_rollback.f
+RB_MACROS_F := dv/macros/macros.f
 BUILD := build
 SEED ?= 1
 JOBS ?= $(shell nproc)
@@ -20,9 +22,12 @@ lint: lint-verilator lint-slang lint-tb lint-units
 
 lint-verilator:
 	verilator --lint-only -Wall -Wno-MULTITOP --top-module pdl_frame rtl/lint.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module pdl_rollback rtl/lint.vlt rtl/pdl_rollback.vlt \
+	  -f $(RB_RTL_F) -f $(RB_MACROS_F)
 
 lint-slang:
 	slang --top pdl_frame -f $(RTL_F)
+	slang --top pdl_rollback -f $(RB_RTL_F) -f $(RB_MACROS_F)
 
 lint-tb:
 	verilator --lint-only -Wall --timing --timescale 1ns/1ps -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
@@ -42,6 +47,7 @@ test-top:
 
 elab:
 	$(ELAB_CMD)
+	$(RB_ELAB_CMD)
 
 # Each mutant builds its own copy once, so its builds are not kept
 mutants:
