@@ -41,6 +41,7 @@ test: test-unit test-top
 test-unit:
 	python3 dv/run_units.py --sim $(SIM) --build $(BUILD)/unit --jobs $(JOBS)
 	python3 dv/unit/regs/check_header.py
+	python3 dv/unit/rollback/check_rb_header.py
 
 test-top:
 	python3 dv/run_tests.py --sim $(SIM) --build $(BUILD)/test --jobs $(JOBS)
