@@ -37,11 +37,14 @@ module pdl_rb_epoch
 );
 
   // Copies
+  // Each copy is kept a module of its own, so that synthesis cannot join a register of one
+  // copy with its complement in the other and leave the compare with a single flop
   rb_epoch_copy_t stored_a;
   rb_epoch_copy_t stored_b;
   rb_epoch_pins_t pins_a;
   rb_epoch_pins_t pins_b;
 
+  (* keep_hierarchy = "yes" *)
   pdl_rb_epoch_copy #(
       .COMPLEMENT    (1'b0),
       .CONFIRM_CYCLES(CONFIRM_CYCLES)
@@ -60,6 +63,7 @@ module pdl_rb_epoch
       .stored_pins_o          (pins_a)
   );
 
+  (* keep_hierarchy = "yes" *)
   pdl_rb_epoch_copy #(
       .COMPLEMENT    (1'b1),
       .CONFIRM_CYCLES(CONFIRM_CYCLES)
