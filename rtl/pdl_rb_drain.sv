@@ -14,6 +14,7 @@ module pdl_rb_drain
     output rb_drain_req_t  drain_buffer_req_o,
     input  logic           buffer_drain_ready_i,
     input  rb_drain_line_t buffer_drain_line_i,
+    input  logic           buffer_drain_dirty_i,
     // Drain generations
     input  rb_gen_stat_t   merge_drain_gen_i,
     output rb_pass_t       drain_merge_pass_o,

@@ -148,6 +148,7 @@ module pdl_rollback
       .drain_buffer_req_o  (drain_buffer_req),
       .buffer_drain_ready_i(buffer_drain_ready),
       .buffer_drain_line_i (buffer_drain_line),
+      .buffer_drain_dirty_i(buffer_epoch_stat.dirty),
       .merge_drain_gen_i   (merge_gen),
       .drain_merge_pass_o  (drain_merge_pass),
       .drain_front_port_o  (drain_front_port),
