@@ -1364,9 +1364,31 @@ queue (``RB_DRAIN_DEPTH``, 4) has room.
      - AW (AWID 0x3F, AxLEN 0, AxSIZE 4, INCR, AxCACHE 0011, AxPROT DRAIN_PROT) and W
        (strobes = mask, WLAST) presented together, the W parity checked.
 
-The drain counts writes issued and B responses, and the pass ends when no dirty line is
-left, none is in flight and every B has returned. The first SLVERR or DECERR is recorded
-with its address. The counters are its control copy.
+The controller raises ``start`` for one cycle while the drain is idle, and the drain
+ignores it during a pass. The pass waits until the merge reports the next generation free,
+and it can pick its first line in the cycle that shows ``start``. An output queue entry is
+freed when both its AW and W have been accepted, and its address then waits in a B queue
+of 16 entries for the B, so at most 16 drain writes wait for their B. The drain takes every
+B as its own while one of its writes waits, whatever the BID. With the interconnect always
+ready and each B in the cycle after its beat, a pass of L lines started in cycle c presents
+its beats in c+2 to c+1+L, takes the last B in c+2+L and shows ``finish`` in c+3+L.
+
+The pass ends when the buffer shows no dirty line, the output queue is empty and every B
+has returned. Each B with SLVERR or DECERR gives the registers a one-cycle record of the
+response and the address of its write, so the register block keeps the first one. The
+state for the epoch controller is ``busy`` from the cycle after ``start`` until the end,
+``presented`` from the first cycle a beat is presented, ``finish`` for one cycle after the
+end, and ``bus_error`` and ``ecc_stop``, which hold until the next ``start``.
+
+An uncorrectable line is not written. The drain stops requesting lines and ends the pass
+once the lines ahead of it have their B. The stopping line and the one picked in the same
+cycle stay clean without being written and retire with their generation, and the lines
+after them stay dirty. The drain reports RB_ERR_DRAIN_ECC itself, the buffer does not.
+
+The pass flags, queue pointers, entry flags and B queue pointers are the control copy. The
+second copy is stored in complement form and has its own next-state logic, and a line from
+the buffer that no pick of the last cycle asked for also counts as a copy error. The own
+errors of the drain and of the buffer are registered.
 
 Epoch controller (``pdl_rb_epoch``)
 -----------------------------------
