@@ -1,0 +1,3 @@
++incdir+dv/unit/common
+-f rtl/pdl_rollback.f
+-f dv/macros/macros.f
