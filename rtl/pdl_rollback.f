@@ -1,5 +1,6 @@
 rtl/pdl_pkg.sv
 rtl/pdl_rb_pkg.sv
+rtl/pdl_rb_buffer_pkg.sv
 rtl/pdl_rb_ram.sv
 rtl/pdl_rb_front_input.sv
 rtl/pdl_rb_front_read.sv
@@ -7,6 +8,10 @@ rtl/pdl_rb_front_write.sv
 rtl/pdl_rb_front_hold.sv
 rtl/pdl_rb_front_answer.sv
 rtl/pdl_rb_front.sv
+rtl/pdl_rb_buffer_first.sv
+rtl/pdl_rb_buffer_pick.sv
+rtl/pdl_rb_buffer_way.sv
+rtl/pdl_rb_buffer_data.sv
 rtl/pdl_rb_buffer.sv
 rtl/pdl_rb_merge.sv
 rtl/pdl_rb_drain.sv
