@@ -1295,79 +1295,14 @@ outstanding.
 The front's sort results, hold bits, route queue pointers and B queue pointers are its
 control copy, held twice and compared.
 
-The epoch controller drives the front with the controls below, all from registers. The
-front reads the state only through them.
-
-.. list-table:: Controls of the front (``rb_epoch_ctrl_t``)
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Field
-     - Meaning
-   * - ``locked_path``
-     - Selects the locked path. It may rise only at the end of a cycle with ``pass_idle``
-       and fall only at the end of a cycle with ``locked_idle``.
-   * - ``hold``
-     - The pass-through's hold bit. On the locked path AWREADY and ARREADY are low, while W
-       beats owed to AWs already taken are still taken. Set in UNLOCK.
-   * - ``hold_write``
-     - AWREADY and WREADY low on the locked path. Set from the cycle COMMIT or FORCE is
-       entered and while a drain runs, so that no beat is stored during a pass.
-   * - ``release_read``, ``release_write``
-     - The confirmation delay line may present the head of that kind once its age is
-       reached.
-   * - ``discard``
-     - One-cycle pulse in the first cycle of a discard (e+2 for an event sampled in e). The
-       W beats queued for the buffer are dropped and the pending answers are settled as
-       `Discard`_ gives.
-   * - ``sink``
-     - New requests are sorted as sunk. Set in DISCARD, and after a discard in UNLOCK until
-       FREE.
-   * - ``commit_answer``, ``commit_error``
-     - One-cycle pulse that answers the pending COMMIT write, with SLVERR when
-       ``commit_error`` is set. Exactly one follows each ``commit``, unless a discard came
-       first.
-   * - ``stable``
-     - A waiting STATUS read may be answered: FIXED, REVOCABLE and UNLOCK.
-
-.. list-table:: State of the front (``rb_front_stat_t``)
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Field
-     - Meaning
-   * - ``write_seen``
-     - An AW or W handshake on the locked path in this cycle.
-   * - ``request_seen``
-     - An AW, W or AR handshake on the locked path in this cycle.
-   * - ``commit``
-     - One-cycle pulse when the COMMIT write's beat is routed, in h+1 for its later
-       handshake in h.
-   * - ``irrevocable_read``
-     - An irrevocable read is sorted and not yet presented.
-   * - ``irrevocable_write``
-     - An irrevocable write is sorted and its AW or one of its W beats, taken or not, is
-       not yet presented.
-   * - ``irrevocable_passed``
-     - An irrevocable access was presented at the manager port and is not complete: a
-       write until its B arrives, a read until its last beat is handed over.
-   * - ``pass_idle``
-     - Nothing is outstanding on the pass-through and no request is presented there in this
-       cycle.
-   * - ``locked_idle``
-     - The locked path holds nothing: no request in an input register or slot, no W beat
-       owed, no answer pending, no store in flight, no read outstanding.
-   * - ``quiet``
-     - ``locked_idle``, and the group presents no AW, W or AR in this cycle.
-   * - ``store_pending``
-     - A W beat is on its way into the buffer: its store is requested in this cycle, or it
-       was taken by the buffer and has not completed. Beats waiting behind a stalled store
-       are not counted, so an overflowing beat shows here until it is stored.
+The controls from the epoch controller and the state the front reports to it are listed
+with the epoch controller below.
 
 The buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle,
-and a request stays until taken unless a discard drops it. It reports every completed store
-once, in store order, in S2 (``buffer_front_store_done_i``), and none for a store that a
-discard cancelled. The drain owns AW, W and BREADY of the manager port while its pass is
+and a request stays until taken unless a discard drops it. The buffer reports every store
+once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
+of the writes whose stores are in flight, so the front ignores the completions that arrive
+for them afterwards. The drain owns AW, W and BREADY of the manager port while its pass is
 active, and its BREADY reaches the port only then.
 
 Buffer (``pdl_rb_buffer``)
@@ -1463,11 +1398,10 @@ high only while its free entries exceed the beats in R1 and R2, so the pipeline 
 stalls. The buffer answers a lookup in R2, the cycle after the request.
 
 The merge also keeps the generation counter and a read count per generation, and it sends
-the retire pulses. The generation advances in the cycle after the drain's ``finish``, a
-one-cycle pulse in the cycle the pass's last B returns. Each generation that has ended
-waits until no read of it is left and no older generation waits, and then retires with a
-one-cycle pulse. Its entry valid bits, counts, age matrix and generation counts are its
-control copy.
+the retire pulses. The generation advances in the cycle after the drain's ``finish`` pulse.
+Each generation that has ended waits until no read of it is left and no older generation
+waits, and then retires with a one-cycle pulse. Its entry valid bits, counts, age matrix and
+generation counts are its control copy.
 
 Drain (``pdl_rb_drain``)
 ------------------------
@@ -1538,23 +1472,26 @@ The controller reads these signals of the other units. A pulse is high for one c
      - The group presents an AW, W or AR on the locked path.
    * - ``front.commit``
      - Pulse in the cycle after the COMMIT write's handshake (h+1), for every COMMIT
-       sorted while ``sink`` is low.
+       sorted while ``sink`` is low whose beat comes before any discard.
    * - ``front.irrevocable_read``, ``front.irrevocable_write``
      - An irrevocable access of the kind is sorted and not yet presented at the manager
-       port.
+       port. For a write this holds until its AW and every W beat, taken or not, have
+       been presented.
    * - ``front.irrevocable_passed``
      - Pulse when an irrevocable access is presented. Read by the checkers only.
    * - ``front.pass_idle``
-     - Nothing is outstanding on the pass-through and no handshake takes place there in
-       this cycle.
+     - Nothing is outstanding on the pass-through and no request is presented there in
+       this cycle, so the path may switch at its end without withdrawing a valid.
    * - ``front.locked_idle``
      - Nothing of the locked path is outstanding at the manager port or waits in the
-       front, and no local answer is pending.
+       front (no request in an input register or slot, no W beat owed, no store in
+       flight), and no local answer is pending.
    * - ``front.quiet``
-     - No W burst is open, nothing of the group is outstanding at the manager port and no
-       local answer is pending.
+     - ``front.locked_idle``, and the group presents no AW, W or AR in this cycle.
    * - ``front.store_pending``
-     - A W beat taken for the buffer is not yet stored.
+     - A W beat is on its way into the buffer: its store is requested in this cycle, or it
+       was taken by the buffer and has not completed. Beats waiting behind a stalled store
+       are not counted, so an overflowing beat shows here until it is stored.
    * - ``buffer.dirty``
      - A line is dirty.
    * - ``buffer.overflow``
@@ -1590,22 +1527,26 @@ The controller reads these signals of the other units. A pulse is high for one c
        ``hold_write`` is high. Set in the cycle after reset, in FREE while the lock is
        decoded and in UNLOCK.
    * - ``hold_write``
-     - No AW and no W beat bound for the buffer is taken. Set in COMMIT, in FORCE and while
-       a pass of UNLOCK runs, so no beat reaches the buffer while a pass reads it.
+     - No AW and no W beat is taken on the locked path (the front cannot tell a beat's
+       destination before it takes it). Set in COMMIT, in FORCE and while a pass of UNLOCK
+       runs, so no beat reaches the buffer while a pass reads it.
    * - ``release_read``, ``release_write``
      - The waiting irrevocable access of the kind may be presented once its own age is
        reached. Dropped on an event, in REVOCABLE and in DISCARD.
    * - ``discard``
-     - Pulse together with the buffer's discard. Stores in flight are dropped, and
-       irrevocable accesses not yet presented are answered SLVERR.
+     - Pulse together with the buffer's discard (e+2 for an event sampled in e). Stores in
+       flight are dropped, irrevocable accesses not yet presented are answered SLVERR, and
+       the other pending answers are settled as `Discard`_ gives.
    * - ``sink``
      - Every request taken is answered locally, writes with B OKAY and their data dropped,
        reads with SLVERR. Set in DISCARD, and in UNLOCK after an event.
    * - ``commit_answer``, ``commit_error``
      - Pulse: the pending COMMIT's B is given, with SLVERR when ``commit_error`` is set.
+       Exactly one follows each ``front.commit``, unless a discard came first.
    * - ``stable``
      - The STATUS word is consistent: the state is FIXED or REVOCABLE, and COMMITS does not
-       change in this cycle. A STATUS read is answered only while it is high.
+       change in this cycle. A STATUS read is answered only while it is high, or in UNLOCK,
+       where a waiting STATUS read is answered at once so it cannot hold the unlock.
 
 A drain command (``rb_drain_cmd_t``) is a one-cycle ``start`` with the kind of the pass.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been

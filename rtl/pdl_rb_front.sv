@@ -23,10 +23,8 @@ module pdl_rb_front
     input  rb_cfg_t        regs_front_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  rb_status_t     regs_front_status_i,
-    // Epoch controller. The state itself is for the checkers, we act on the decoded controls.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Epoch controller
     input  rb_epoch_ctrl_t epoch_front_ctrl_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output rb_front_stat_t front_epoch_stat_o,
     // Epoch buffer stores
     output rb_store_req_t  front_buffer_store_o,
@@ -254,7 +252,9 @@ module pdl_rb_front
       .copy_error_o(ar_input_error)
   );
 
-  // Read path
+  // Read path. A STATUS read waits for a settled STATUS word, and in UNLOCK it is answered at
+  // once so it cannot hold the unlock.
+  logic status_ready;
   logic port_ar_valid;
   axi_ax_t port_ar;
   logic local_r_valid;
@@ -264,6 +264,8 @@ module pdl_rb_front
   logic read_passed;
   logic read_presented;
   logic read_error;
+
+  assign status_ready = epoch_front_ctrl_i.stable || epoch_front_ctrl_i.state == RB_EPOCH_UNLOCK;
 
   pdl_rb_front_read #(
       .CONFIRM_CYCLES(CONFIRM_CYCLES)
@@ -276,7 +278,7 @@ module pdl_rb_front
       .sink_i         (epoch_front_ctrl_i.sink),
       .discard_i      (epoch_front_ctrl_i.discard),
       .release_i      (epoch_front_ctrl_i.release_read),
-      .stable_i       (epoch_front_ctrl_i.stable),
+      .stable_i       (status_ready),
       .win_base_i     (regs_front_cfg_i.win_base),
       .status_i       (regs_front_status_i),
       .port_ar_valid_o(port_ar_valid),
@@ -515,7 +517,11 @@ module pdl_rb_front
 
   assign front_epoch_stat_o = '{
           write_seen: aw_take || w_take,
-          request_seen: aw_take || w_take || ar_take,
+          request_seen:
+          locked
+          && (
+          frame_front_req_i.aw_valid || frame_front_req_i.w_valid || frame_front_req_i.ar_valid
+          ),
           commit: commit,
           irrevocable_read: read_irrevocable,
           irrevocable_write: write_irrevocable,

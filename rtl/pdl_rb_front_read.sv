@@ -192,8 +192,7 @@ module pdl_rb_front_read
   assign pending_o = control_q.valid;
   assign irrevocable_o = control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE &&
       !control_q.accepted && !control_q.presented;
-  assign passed_o = control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE &&
-      (control_q.accepted || control_q.presented);
+  assign passed_o = slot_show && !control_q.presented;
   assign presented_o = control_q.presented;
   assign copy_error_o = control_q != ~control_c_q;
 

@@ -343,7 +343,7 @@ module pdl_rb_front_write
   assign pending_o = control_q.pending;
   assign irrevocable_o = control_q.slot_valid &&
       !(control_q.slot_accepted && control_q.slot_last_in && hold_empty_i);
-  assign passed_o = control_q.slot_valid && (control_q.slot_accepted || control_q.slot_presented);
+  assign passed_o = port_aw_valid_o && !control_q.slot_presented;
   assign route_empty_o = control_q.count == '0;
   assign copy_error_o = control_q != ~control_c_q;
 
