@@ -12,7 +12,7 @@ include tools/tools.mk
 include tools/pnr.mk
 
 .PHONY: mutants-equiv coverage formal formal-ci faultsim pnr gatesim
-.PHONY: all lint lint-verilator lint-slang lint-tb lint-units test test-unit test-top elab mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-tb lint-units test test-unit test-top test-rollback elab mutants model synth clean
 
 all: lint test elab
 
@@ -31,7 +31,7 @@ lint-tb:
 lint-units:
 	python3 dv/lint_units.py --jobs $(JOBS)
 
-test: test-unit test-top
+test: test-unit test-top test-rollback
 
 test-unit:
 	python3 dv/run_units.py --sim $(SIM) --build $(BUILD)/unit --jobs $(JOBS)
@@ -39,6 +39,12 @@ test-unit:
 
 test-top:
 	python3 dv/run_tests.py --sim $(SIM) --build $(BUILD)/test --jobs $(JOBS)
+
+# The rollback unit alone, from its own test list. Its random initial state is the frame's
+# option applied to the unit.
+test-rollback:
+	python3 dv/rollback/run_tests.py --sim $(SIM) --build $(BUILD)/rollback --jobs $(JOBS) \
+	  --random-init "$(subst pdl_frame,pdl_rollback,$(call SIM_RANDOM_INIT,{seed}))"
 
 elab:
 	$(ELAB_CMD)

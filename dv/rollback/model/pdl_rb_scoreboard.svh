@@ -1,0 +1,1548 @@
+// Scoreboard: follows every pin of pdl_rollback each cycle, feeds the reference model and checks
+// the unit's answers, the manager port, the pins and the registers against it
+
+typedef struct packed {
+  logic rst_ni;
+  axi_req_t group_req;
+  axi_rsp_t group_rsp;
+  axi_req_t port_req;
+  axi_rsp_t port_rsp;
+  logic [1:0] lock;
+  logic [1:0] phase;
+  logic [1:0] event_pair;
+  logic [1:0] arm;
+  logic [1:0] empty;
+  logic [1:0] integrity;
+  logic [1:0] unit_phase;
+  axi_addr_t vector;
+  logic irq;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+} rb_obs_t;
+
+// The model's view of one cycle, for checks that allow a few cycles of latency
+typedef struct packed {
+  rb_epoch_state_e state;
+  logic armed;
+  logic empty;
+  logic [1:0] arm_pin;
+  logic [1:0] empty_pin;
+  logic [RB_COUNT_W-1:0] count;
+  logic overflow_seen;
+  logic irrevocable_seen;
+  rb_err_vec_t err_status;
+  logic [RB_NUM_IRQ-1:0] irq_status;
+  logic [RB_NUM_IRQ-1:0] irq_enable;
+  logic [31:0] commits;
+  logic [31:0] rollbacks;
+  logic [31:0] overflows;
+  logic bus_err_valid;
+  logic err_first_valid;
+  logic [3:0] err_first_src;
+  logic [1:0] unit_phase;
+} rb_snap_t;
+
+// Epoch events for the coverage of the specification's table
+localparam int RB_EV_LOCK = 0;
+localparam int RB_EV_UNLOCK = 1;
+localparam int RB_EV_ERROR = 2;
+localparam int RB_EV_COMMIT = 3;
+localparam int RB_EV_IRREVOCABLE = 4;
+localparam int RB_EV_OVERFLOW = 5;
+localparam int RB_EV_BUS_ERROR = 6;
+localparam int RB_EV_QUIET = 7;
+localparam int RB_EV_OWN_ERROR = 8;
+localparam int RB_EV_REQUEST = 9;
+localparam int RB_EV_DRAIN_ECC = 10;
+
+// Review rows seen in a run
+localparam int RB_ROW_1_CLEAN_MERGE = 1;
+localparam int RB_ROW_2_IRREVOCABLE_FIRST = 2;
+localparam int RB_ROW_2_DEVICE_READ_FIRST = 3;
+localparam int RB_ROW_2_STATUS_BEHIND_READ = 4;
+localparam int RB_ROW_3_EMPTY_AFTER_COMMIT = 5;
+localparam int RB_ROW_5_LATENCY = 6;
+
+class rb_status_check;
+  longint unsigned at;
+  rb_status_t word;
+  string what;
+endclass
+
+class rb_scoreboard;
+  rb_model model;
+  rb_targets targets;
+  rb_obs_t prev;
+  bit have_prev;
+  bit in_reset;
+  longint unsigned release_cycle;
+  rb_snap_t snaps[128];
+  int unsigned serial;
+  bit measure;
+
+  // Group requests not yet answered, in handshake order
+  rb_request open_requests[$];
+  rb_request locked_w[$];
+  rb_request free_w[$];
+  axi_w_t free_orphans[$];
+  rb_port_access port_reads[$];
+  rb_port_access port_writes[$];
+
+  // Pins
+  bit event_at[longint unsigned];
+  longint unsigned last_armed_pin;
+  longint unsigned last_event;
+  logic [1:0] lock_pins_at_release;
+  bit lock_pins_locked;
+  longint unsigned lock_seen;
+  longint unsigned state_since;
+  rb_epoch_state_e last_state;
+
+  // Presentation tracking of channels
+  longint unsigned group_aw_since;
+  longint unsigned group_w_since;
+  longint unsigned group_ar_since;
+  longint unsigned group_b_since;
+  longint unsigned port_r_last;
+  longint unsigned group_r_last;
+  rb_request last_r_request;
+
+  rb_status_check status_checks[$];
+
+  // Figures for the log and the coverage
+  int unsigned transfers;
+  int unsigned merged_beats;
+  int unsigned local_answers;
+  int unsigned register_reads;
+  int unsigned drain_writes;
+  int unsigned image_checks;
+  int unsigned row_hits[int];
+  int row_seen;
+  bit row_valid;
+
+  function new(rb_targets targets);
+    this.targets = targets;
+    model = new();
+    in_reset = 1;
+    last_armed_pin = 0;
+    last_event = NEVER;
+  endfunction
+
+  function void row(int which);
+    if (!row_hits.exists(which)) row_hits[which] = 0;
+    row_hits[which]++;
+    row_seen = which;
+    row_valid = 1;
+  endfunction
+
+  function rb_snap_t snap(longint unsigned when);
+    return snaps[when % 128];
+  endfunction
+
+  function bit event_between(longint unsigned first, longint unsigned last);
+    for (longint unsigned c = first; c <= last; c++) if (event_at.exists(c)) return 1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset
+
+  function void check_reset_outputs(rb_obs_t o);
+    if (o.group_rsp.aw_ready || o.group_rsp.w_ready || o.group_rsp.ar_ready ||
+        o.group_rsp.r_valid || o.group_rsp.b_valid)
+      tb_error("a ready or valid toward the group is high during reset");
+    if (o.port_req.aw_valid || o.port_req.w_valid || o.port_req.ar_valid || o.port_req.r_ready ||
+        o.port_req.b_ready)
+      tb_error("a valid or ready toward the interconnect is high during reset");
+    if (o.arm !== 2'b01) tb_error($sformatf("arm pair %b during reset, expected 01", o.arm));
+    if (o.empty !== 2'b10) tb_error($sformatf("empty pair %b during reset, expected 10", o.empty));
+    if (o.integrity !== 2'b01)
+      tb_error($sformatf("integrity pair %b during reset, expected 01", o.integrity));
+    if (o.unit_phase !== 2'b01)
+      tb_error($sformatf("phase pair %b during reset, expected 01", o.unit_phase));
+    if (o.irq !== 1'b0) tb_error("interrupt high during reset");
+  endfunction
+
+  function void enter_reset();
+    logic [7:0] keep_view[longint unsigned];
+    keep_view = model.view;
+    model.reset();
+    model.view = keep_view;
+    foreach (open_requests[i])
+      if (open_requests[i].fate == FATE_BUFFER)
+        foreach (open_requests[i].beats[k]) begin
+          axi_addr_t addr;
+          addr = beat_address(open_requests[i].ax, k);
+          for (int b = 0; b < AXI_STRB_W; b++)
+            if (open_requests[i].beats[k].strb[b]) model.discarded_byte[line_of(addr) * 16 + b] = 1;
+        end
+    open_requests.delete();
+    locked_w.delete();
+    free_w.delete();
+    free_orphans.delete();
+    port_reads.delete();
+    port_writes.delete();
+    status_checks.delete();
+    last_armed_pin = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Checker pins
+
+  function void decode_pins(rb_obs_t o);
+    bit phase_ok;
+    phase_ok = (o.phase == 2'b01 || o.phase == 2'b10) && !(have_prev && o.phase == prev.phase);
+    if (!phase_ok) begin
+      model.own_error(RB_ERR_PHASE);
+      event_at[cycle] = 1;
+    end
+    if (o.event_pair == 2'b00 || o.event_pair == 2'b11) begin
+      model.own_error(RB_ERR_EVENT_CODE);
+      event_at[cycle] = 1;
+    end else if (phase_ok && o.event_pair == ~o.phase) event_at[cycle] = 1;
+    if (o.lock == 2'b00 || o.lock == 2'b11) model.own_error(RB_ERR_LOCK_CODE);
+    else if (phase_ok) lock_pins_locked = o.lock == ~o.phase;
+    if (event_at.exists(cycle)) last_event = cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI stability on both sides
+
+  function void check_stability(rb_obs_t o);
+    if (!have_prev || !prev.rst_ni) return;
+    if (prev.group_rsp.r_valid && !prev.group_req.r_ready &&
+        (!o.group_rsp.r_valid || o.group_rsp.r != prev.group_rsp.r))
+      tb_error("R toward the group withdrawn or changed before RREADY");
+    if (prev.group_rsp.b_valid && !prev.group_req.b_ready &&
+        (!o.group_rsp.b_valid || o.group_rsp.b != prev.group_rsp.b))
+      tb_error("B toward the group withdrawn or changed before BREADY");
+    if (prev.port_req.aw_valid && !prev.port_rsp.aw_ready &&
+        (!o.port_req.aw_valid || o.port_req.aw != prev.port_req.aw))
+      tb_error("AW at the manager port withdrawn or changed before AWREADY");
+    if (prev.port_req.w_valid && !prev.port_rsp.w_ready &&
+        (!o.port_req.w_valid || o.port_req.w != prev.port_req.w))
+      tb_error("W at the manager port withdrawn or changed before WREADY");
+    if (prev.port_req.ar_valid && !prev.port_rsp.ar_ready &&
+        (!o.port_req.ar_valid || o.port_req.ar != prev.port_req.ar))
+      tb_error("AR at the manager port withdrawn or changed before ARREADY");
+  endfunction
+
+  function bit new_port_aw(rb_obs_t o);
+    return o.port_req.aw_valid && !(have_prev && prev.port_req.aw_valid && !prev.port_rsp.aw_ready);
+  endfunction
+
+  function bit new_port_w(rb_obs_t o);
+    return o.port_req.w_valid && !(have_prev && prev.port_req.w_valid && !prev.port_rsp.w_ready);
+  endfunction
+
+  function bit new_port_ar(rb_obs_t o);
+    return o.port_req.ar_valid && !(have_prev && prev.port_req.ar_valid && !prev.port_rsp.ar_ready);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Free path
+
+  function bit free_path();
+    return model.path == PATH_FREE || model.path == PATH_SWITCH || model.path == PATH_RETURN;
+  endfunction
+
+  function int unsigned free_outstanding();
+    int unsigned total;
+    total = free_orphans.size();
+    foreach (open_requests[i]) if (open_requests[i].fate == FATE_FREE) total++;
+    return total;
+  endfunction
+
+  // A locked-path handshake on a free path, or a pass-through on the locked path
+  function bit take_path(bit coincident, string what, longint unsigned valid_since);
+    case (model.path)
+      PATH_INIT: begin
+        tb_error($sformatf("%s taken in the first cycle after reset", what));
+        return coincident;
+      end
+      PATH_FREE: begin
+        if (!coincident) tb_error($sformatf("%s on a free port was not passed through", what));
+        targets.record($sformatf("free_added_%s", what), coincident ? 0 : 1);
+        return 1;
+      end
+      PATH_SWITCH: begin
+        if (coincident) begin
+          if (valid_since > model.path_since)
+            tb_error($sformatf("%s presented after the lock was decoded was passed through", what));
+          return 1;
+        end
+        if (free_outstanding() != 0)
+          tb_error($sformatf("%s taken on the locked path while the pass-through is busy", what));
+        switch_locked();
+        return 0;
+      end
+      PATH_RETURN: begin
+        if (!coincident) tb_error($sformatf("%s taken on the locked path after the unlock", what));
+        model.path = PATH_FREE;
+        model.path_since = cycle;
+        return 1;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function void switch_locked();
+    model.cover_epoch(RB_EV_LOCK);
+    model.path = PATH_LOCKED;
+    model.path_since = cycle;
+    model.state = RB_EPOCH_FIXED;
+  endfunction
+
+  function void check_pass_through(rb_obs_t o);
+    axi_req_t expect_req;
+    if (model.path != PATH_FREE || cycle < model.path_since + 2 || lock_pins_locked) return;
+    if (o.port_req != o.group_req)
+      tb_error($sformatf("free port: requests differ at the manager port (%h, group %h)", o.port_req,
+                         o.group_req));
+    if (o.group_rsp != o.port_rsp)
+      tb_error("free port: responses toward the group differ from the interconnect's");
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Group requests
+
+  function rb_request new_request(bit write, axi_ax_t ax);
+    rb_request request;
+    request = new();
+    request.serial = serial++;
+    request.write = write;
+    request.ax = ax;
+    request.taken = cycle;
+    request.complete = cycle;
+    request.check_data = 1;
+    request.discards_at_issue = model.discards;
+    request.sorted_in = model.state;
+    transfers++;
+    return request;
+  endfunction
+
+  // Sorting on the locked path, from the model's state
+  function void sort(rb_request request);
+    bit near_event;
+    near_event = event_between(cycle > 1 ? cycle - 1 : 0, cycle);
+    if (model.state == RB_EPOCH_DISCARD) begin
+      request.fate = FATE_SINK;
+      request.local_allowed = 1;
+      model.quiet = 0;
+      return;
+    end
+    if (model.state == RB_EPOCH_UNLOCK && cycle > state_since + 1)
+      tb_error($sformatf("%s taken in UNLOCK", request.describe()));
+    if (model.window_hit(request.ax.addr)) begin
+      request.fate = FATE_WINDOW;
+      request.op = model.window_op(request.write, request.ax);
+      request.local_allowed = 1;
+    end else if (request.ax.cache[1] && !request.ax.lock) begin
+      request.fate = request.write ? FATE_BUFFER : FATE_PASS;
+      request.pass_allowed = !request.write;
+    end else begin
+      request.fate = FATE_IRREVOCABLE;
+      request.pass_allowed = 1;
+      irrevocable(request);
+    end
+    // An event in this cycle or the last one may have put the unit in DISCARD first
+    if (near_event) begin
+      request.local_allowed = 1;
+      request.sink_allowed = 1;
+    end
+    model.cover_epoch(RB_EV_REQUEST);
+  endfunction
+
+  function void irrevocable(rb_request request);
+    model.cover_epoch(RB_EV_IRREVOCABLE);
+    model.irrevocable_held++;
+    model.irrevocable_seen = 1;
+    case (model.state)
+      RB_EPOCH_REVOCABLE: force_drain();
+      RB_EPOCH_FIXED: if (model.dirty()) force_drain();
+      RB_EPOCH_COMMIT: model.irrevocable_after_commit = 1;
+      default: ;
+    endcase
+  endfunction
+
+  function void force_drain();
+    model.prior = model.state;
+    model.state = RB_EPOCH_FORCE;
+    start_pass(RB_DRAIN_FORCE);
+  endfunction
+
+  function void start_pass(rb_drain_kind_e kind);
+    model.pass_active = 1;
+    model.pass_kind = kind;
+    model.pass_allowed_cycle = cycle;
+    model.pass_first_beat = NEVER;
+    model.pass_bus_error = 0;
+    model.pass_bytes.delete();
+  endfunction
+
+  // Requests of a kind are held while an irrevocable or window access of that kind is pending
+  function void check_holds(rb_request request);
+    foreach (open_requests[i]) begin
+      rb_request other;
+      other = open_requests[i];
+      if (other != request && other.write == request.write && other.fate inside {FATE_WINDOW, FATE_IRREVOCABLE} &&
+          other.taken < request.taken)
+        tb_error($sformatf("%s taken while %s was pending", request.describe(), other.describe()));
+    end
+    if (request.write && model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} &&
+        cycle > state_since + 1)
+      tb_error($sformatf("%s taken in %s", request.describe(), model.state.name()));
+  endfunction
+
+  function void group_ar(rb_obs_t o);
+    rb_request request;
+    bit coincident;
+    coincident = o.port_req.ar_valid && o.port_rsp.ar_ready && o.port_req.ar == o.group_req.ar;
+    request = new_request(0, o.group_req.ar);
+    if (take_path(coincident, "ar", group_ar_since)) begin
+      rb_port_access access;
+      request.fate = FATE_FREE;
+      access = new();
+      access.free_path = 1;
+      access.ax = o.port_req.ar;
+      access.presented = cycle;
+      access.taken = cycle;
+      access.is_taken = 1;
+      access.owner = request;
+      request.port = access;
+      port_reads.push_back(access);
+    end else begin
+      sort(request);
+      check_holds(request);
+    end
+    open_requests.push_back(request);
+  endfunction
+
+  function void group_aw(rb_obs_t o);
+    rb_request request;
+    bit coincident;
+    coincident = o.port_req.aw_valid && o.port_rsp.aw_ready && o.port_req.aw == o.group_req.aw;
+    request = new_request(1, o.group_req.aw);
+    if (take_path(coincident, "aw", group_aw_since)) begin
+      rb_port_access access;
+      request.fate = FATE_FREE;
+      access = new();
+      access.write = 1;
+      access.free_path = 1;
+      access.ax = o.port_req.aw;
+      access.presented = cycle;
+      access.taken = cycle;
+      access.is_taken = 1;
+      access.owner = request;
+      request.port = access;
+      port_writes.push_back(access);
+      free_w.push_back(request);
+      while (free_orphans.size() != 0 && !request.all_beats()) free_beat(request, free_orphans.pop_front());
+    end else begin
+      sort(request);
+      check_holds(request);
+      if (locked_w.size() >= RB_ROUTE_DEPTH)
+        tb_error($sformatf("%s taken with %0d AWs waiting for W beats", request.describe(),
+                           locked_w.size()));
+      locked_w.push_back(request);
+    end
+    open_requests.push_back(request);
+  endfunction
+
+  function void free_beat(rb_request request, axi_w_t beat);
+    axi_addr_t addr;
+    addr = beat_address(request.ax, request.beats_taken);
+    request.beats.push_back(beat);
+    request.beat_cycles.push_back(cycle);
+    request.beats_taken++;
+    for (int b = 0; b < AXI_STRB_W; b++)
+      if (beat.strb[b]) model.view[line_of(addr) * 16 + b] = beat.data[b*8+:8];
+    if (request.all_beats()) void'(free_w.pop_front());
+  endfunction
+
+  function void group_w(rb_obs_t o);
+    bit coincident;
+    rb_request request;
+    axi_addr_t addr;
+    coincident = o.port_req.w_valid && o.port_rsp.w_ready && o.port_req.w == o.group_req.w;
+    if (model.path != PATH_LOCKED && !(model.path == PATH_SWITCH && !coincident)) begin
+      void'(take_path(coincident, "w", group_w_since));
+      if (free_w.size() != 0) free_beat(free_w[0], o.group_req.w);
+      else free_orphans.push_back(o.group_req.w);
+      return;
+    end
+    if (model.path == PATH_SWITCH) void'(take_path(coincident, "w", group_w_since));
+    if (locked_w.size() == 0) begin
+      tb_error("W beat taken before its AW on the locked path");
+      return;
+    end
+    request = locked_w[0];
+    addr = beat_address(request.ax, request.beats_taken);
+    if (o.group_req.w.last != (request.beats_taken == request.ax.len))
+      tb_error($sformatf("test stimulus: WLAST wrong for %s", request.describe()));
+    if (model.overflow_waiting && model.state == RB_EPOCH_FORCE)
+      tb_error("W beat taken while an overflowing beat waits for its drain");
+    request.beats.push_back(o.group_req.w);
+    request.beat_cycles.push_back(cycle);
+    request.beats_taken++;
+    request.complete = cycle;
+    if (request.all_beats()) void'(locked_w.pop_front());
+
+    if (request.fate == FATE_BUFFER && model.state == RB_EPOCH_DISCARD) request.fate = FATE_SINK;
+    if (request.fate == FATE_BUFFER) begin
+      if (model.pass_active && model.pass_first_beat != NEVER)
+        tb_error($sformatf("W beat of %s taken during a drain", request.describe()));
+      if (model.store_beat(request, o.group_req.w, addr, cycle)) overflow(request, o.group_req.w, addr);
+    end
+    if (request.fate == FATE_WINDOW && request.op == RB_WIN_COMMIT && request.all_beats()) begin
+      if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
+        model.cover_epoch(RB_EV_COMMIT);
+        model.commit_request = request;
+        model.commit_h = cycle;
+        model.prior = model.state;
+        model.state = RB_EPOCH_COMMIT;
+        model.commit_confirmed = 0;
+        model.commit_abandoned = 0;
+        model.commit_failed = 0;
+        model.commit_answer_due = 0;
+        model.late_discard = 0;
+        model.irrevocable_after_commit = 0;
+      end else if (model.state != RB_EPOCH_DISCARD) begin
+        tb_error($sformatf("COMMIT write completed in %s", model.state.name()));
+      end
+    end
+  endfunction
+
+  function void overflow(rb_request request, axi_w_t beat, axi_addr_t addr);
+    model.cover_epoch(RB_EV_OVERFLOW);
+    tb_info($sformatf("overflow of set %0d by line %h", set_of(addr), line_of(addr)));
+    model.overflows++;
+    model.irq_status[RB_IRQ_OVERFLOW] = 1;
+    model.overflow_seen = 1;
+    model.overflow_waiting = 1;
+    model.overflow_request = request;
+    model.overflow_beat = beat;
+    model.overflow_addr = addr;
+    model.overflow_cycle = cycle;
+    if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) force_drain();
+    else tb_error($sformatf("overflow in %s", model.state.name()));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Manager port
+
+  function void port_ar(rb_obs_t o);
+    rb_request request;
+    rb_port_access access;
+    if (!new_port_ar(o) || free_path()) return;
+    request = null;
+    foreach (open_requests[i]) begin
+      rb_request candidate;
+      candidate = open_requests[i];
+      if (request == null && !candidate.write && candidate.port == null &&
+          candidate.pass_allowed && candidate.fate != FATE_FREE) begin
+        if (candidate.ax == o.port_req.ar) request = candidate;
+        else if (!candidate.local_allowed) begin
+          tb_error($sformatf("AR at the manager port (%h) is not the oldest passed read, %s",
+                             o.port_req.ar, candidate.describe()));
+          return;
+        end
+      end
+    end
+    if (request == null) begin
+      tb_error($sformatf("AR at the manager port that no group read explains: addr %h id %h",
+                         o.port_req.ar.addr, o.port_req.ar.id));
+      return;
+    end
+    request.local_allowed = 0;
+    if (request.fate == FATE_SINK) request.fate = FATE_PASS;
+    access = new();
+    access.ax = o.port_req.ar;
+    access.presented = cycle;
+    access.owner = request;
+    request.port = access;
+    port_reads.push_back(access);
+    if (request.fate == FATE_IRREVOCABLE) check_irrevocable(request, "AR");
+    else if (measure) targets.record("locked_request_added", cycle - request.taken);
+  endfunction
+
+  function void check_irrevocable(rb_request request, string what);
+    if (cycle < request.taken + model.confirm_cycles + 1)
+      tb_error($sformatf("irrevocable %s presented %0d cycles after its handshake", what,
+                         cycle - request.taken));
+    if (event_between(request.taken, request.taken + model.confirm_cycles - 1))
+      tb_error($sformatf("irrevocable %s presented though an event revoked it", what));
+    if (cycle < last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES)
+      tb_error($sformatf("irrevocable %s presented %0d cycles after the arm pair last showed armed",
+                         what, cycle - last_armed_pin));
+    if (model.pass_active && model.pass_kind == RB_DRAIN_FORCE)
+      tb_error($sformatf("irrevocable %s presented before its forced drain ended", what));
+    if (model.irrevocable_held != 0) model.irrevocable_held--;
+  endfunction
+
+  function void port_aw(rb_obs_t o);
+    rb_port_access access;
+    axi_ax_t aw;
+    if (!new_port_aw(o) || free_path()) return;
+    aw = o.port_req.aw;
+    access = new();
+    access.write = 1;
+    access.ax = aw;
+    access.presented = cycle;
+    if (aw.cache[1] && !aw.lock) begin
+      access.drain = 1;
+      access.line = line_of(aw.addr);
+      if (aw.id != RB_DRAIN_ID || aw.len != 0 || aw.size != RB_DRAIN_SIZE ||
+          aw.burst != AXI_BURST_INCR || aw.cache != RB_DRAIN_CACHE || aw.prot != model.drain_prot ||
+          aw.qos != 0 || aw.addr[3:0] != 0)
+        tb_error($sformatf("drain AW attributes wrong: %p", aw));
+      if (!model.pass_active)
+        tb_error($sformatf("drain write of line %h outside a drain pass (%s)", access.line,
+                           model.state.name()));
+      if (model.pass_first_beat == NEVER) model.pass_first_beat = cycle;
+      if (model.pass_kind != RB_DRAIN_COMMIT && cycle < last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES)
+        tb_error($sformatf("drain write presented %0d cycles after the arm pair last showed armed",
+                           cycle - last_armed_pin));
+      if (model.pass_kind == RB_DRAIN_COMMIT && model.commit_request != null &&
+          cycle < model.commit_h + model.confirm_cycles + 3)
+        tb_error($sformatf("commit drain write presented %0d cycles after the COMMIT handshake",
+                           cycle - model.commit_h));
+      if (model.line_last_handshake(access.line) + model.confirm_cycles + 3 > cycle)
+        tb_error($sformatf("drain write of line %h presented before its writes were confirmed",
+                           access.line));
+    end else begin
+      rb_request request;
+      request = null;
+      foreach (open_requests[i])
+        if (request == null && open_requests[i].write && open_requests[i].fate == FATE_IRREVOCABLE &&
+            open_requests[i].port == null)
+          request = open_requests[i];
+      if (request == null) begin
+        tb_error($sformatf("AW at the manager port that no group write explains: %p", aw));
+        return;
+      end
+      if (request.ax != aw) tb_error($sformatf("irrevocable AW changed on its way: %p", aw));
+      request.local_allowed = 0;
+      access.owner = request;
+      request.port = access;
+      check_irrevocable(request, "AW");
+    end
+    port_writes.push_back(access);
+  endfunction
+
+  function void port_w(rb_obs_t o);
+    rb_port_access access;
+    if (!new_port_w(o) || free_path()) return;
+    access = null;
+    foreach (port_writes[i])
+      if (access == null && !port_writes[i].free_path && port_writes[i].w_presented <= port_writes[i].ax.len)
+        access = port_writes[i];
+    if (access == null) begin
+      tb_error("W at the manager port before its AW");
+      return;
+    end
+    if (access.drain) drain_beat(access, o.port_req.w);
+    else begin
+      int unsigned k;
+      rb_request request;
+      axi_addr_t addr;
+      request = access.owner;
+      k = access.w_presented;
+      if (k >= request.beats_taken) tb_error("irrevocable W beat at the port before it was taken");
+      else begin
+        if (request.beats[k] != o.port_req.w)
+          tb_error($sformatf("irrevocable W beat %0d changed on its way", k));
+        if (cycle < request.beat_cycles[k] + model.confirm_cycles + 1)
+          tb_error($sformatf("irrevocable W beat presented %0d cycles after its handshake",
+                             cycle - request.beat_cycles[k]));
+        if (event_between(request.beat_cycles[k], request.beat_cycles[k] + model.confirm_cycles - 1))
+          tb_error("irrevocable W beat presented though an event revoked it");
+        addr = beat_address(request.ax, k);
+        for (int b = 0; b < AXI_STRB_W; b++)
+          if (o.port_req.w.strb[b]) model.view[line_of(addr) * 16 + b] = o.port_req.w.data[b*8+:8];
+      end
+    end
+    access.w_presented++;
+  endfunction
+
+  function void drain_beat(rb_port_access access, axi_w_t beat);
+    axi_strb_t mask;
+    axi_data_t data;
+    model.line_expect(access.line, mask, data);
+    drain_writes++;
+    if (!beat.last) tb_error("drain W without WLAST");
+    if (mask == 0) begin
+      tb_error($sformatf("drain write of line %h, which holds no byte of the epoch", access.line));
+      return;
+    end
+    if (beat.strb != mask)
+      tb_error($sformatf("drain write of line %h: strobes %h, the epoch's bytes %h", access.line,
+                         beat.strb, mask));
+    for (int b = 0; b < AXI_STRB_W; b++)
+      if (mask[b] && beat.strb[b] && beat.data[b*8+:8] != data[b*8+:8])
+        tb_error($sformatf("drain write of line %h: byte %0d is %h, expected %h", access.line, b,
+                           beat.data[b*8+:8], data[b*8+:8]));
+    model.drain_line(access.line, access);
+    model.drain_out++;
+  endfunction
+
+  function void port_handshakes(rb_obs_t o);
+    if (o.port_req.ar_valid && o.port_rsp.ar_ready && !free_path())
+      foreach (port_reads[i])
+        if (!port_reads[i].is_taken && port_reads[i].presented <= cycle) begin
+          port_reads[i].is_taken = 1;
+          port_reads[i].taken = cycle;
+          break;
+        end
+    if (o.port_req.aw_valid && o.port_rsp.aw_ready && !free_path())
+      foreach (port_writes[i])
+        if (!port_writes[i].is_taken && !port_writes[i].free_path) begin
+          port_writes[i].is_taken = 1;
+          port_writes[i].taken = cycle;
+          break;
+        end
+    if (o.port_req.w_valid && o.port_rsp.w_ready && !free_path())
+      foreach (port_writes[i])
+        if (!port_writes[i].free_path && port_writes[i].w_taken < port_writes[i].w_presented) begin
+          port_writes[i].w_taken++;
+          break;
+        end
+  endfunction
+
+  function void port_r(rb_obs_t o);
+    int found;
+    if (!(o.port_rsp.r_valid && o.port_req.r_ready)) return;
+    found = -1;
+    foreach (port_reads[i])
+      if (found < 0 && port_reads[i].is_taken && port_reads[i].ax.id == o.port_rsp.r.id &&
+          port_reads[i].beats.size() <= port_reads[i].ax.len)
+        found = i;
+    if (found < 0) begin
+      tb_error($sformatf("R beat from the interconnect for no read (id %h)", o.port_rsp.r.id));
+      return;
+    end
+    port_reads[found].beats.push_back(o.port_rsp.r);
+    port_reads[found].beat_cycles.push_back(cycle);
+    if (port_reads[found].beats.size() > port_reads[found].ax.len) port_reads.delete(found);
+  endfunction
+
+  function void port_b(rb_obs_t o);
+    int found;
+    rb_port_access access;
+    if (!(o.port_rsp.b_valid && o.port_req.b_ready)) return;
+    found = -1;
+    foreach (port_writes[i])
+      if (found < 0 && port_writes[i].is_taken && port_writes[i].ax.id == o.port_rsp.b.id &&
+          !port_writes[i].b_done)
+        found = i;
+    if (found < 0) begin
+      tb_error($sformatf("B from the interconnect for no write (id %h)", o.port_rsp.b.id));
+      return;
+    end
+    access = port_writes[found];
+    port_writes.delete(found);
+    access.b_done = 1;
+    access.bresp = o.port_rsp.b.resp;
+    access.b_cycle = cycle;
+    if (access.drain) begin
+      model.drain_out--;
+      model.drain_b(access, cycle);
+      if (access.bresp[1]) begin
+        model.cover_epoch(RB_EV_BUS_ERROR);
+        model.pass_bus_error = 1;
+        model.irq_status[RB_IRQ_BUS_ERROR] = 1;
+        if (!model.bus_err_valid) begin
+          model.bus_err_valid = 1;
+          model.bus_err_addr = access.ax.addr;
+          model.bus_err_resp = access.bresp;
+        end
+      end
+    end else if (access.owner != null) access.owner.port_resp = access.bresp;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Answers to the group
+
+  function bit read_outstanding_at_port();
+    foreach (open_requests[i])
+      if (!open_requests[i].write && open_requests[i].port != null && !open_requests[i].port.free_path)
+        return 1;
+    return 0;
+  endfunction
+
+  function void group_r(rb_obs_t o);
+    rb_request request;
+    axi_r_t beat;
+    int unsigned k;
+    int index;
+    if (!(o.group_rsp.r_valid && o.group_req.r_ready)) return;
+    beat = o.group_rsp.r;
+    index = -1;
+    foreach (open_requests[i])
+      if (index < 0 && !open_requests[i].write && open_requests[i].ax.id == beat.id) index = i;
+    if (index < 0) begin
+      tb_error($sformatf("R beat toward the group for no read (id %h)", beat.id));
+      return;
+    end
+    request = open_requests[index];
+    k = request.beats_answered;
+    if (beat.last != (k == request.ax.len))
+      tb_error($sformatf("RLAST %0d on beat %0d of %s", beat.last, k, request.describe()));
+
+    if (request.port != null && request.port.beats.size() > k) begin
+      axi_r_t raw;
+      raw = request.port.beats[k];
+      if (beat.resp != raw.resp)
+        tb_error($sformatf("RRESP %0d on beat %0d of %s, the interconnect gave %0d", beat.resp, k,
+                           request.describe(), raw.resp));
+      if (request.fate == FATE_FREE) begin
+        targets.record("free_added_r", cycle - request.port.beat_cycles[k]);
+        if (beat.data != raw.data) tb_error($sformatf("free port: R data changed, %s", request.describe()));
+      end else begin
+        if (measure) begin
+          targets.record("locked_read_data_added", cycle - request.port.beat_cycles[k]);
+          if (k != 0 && last_r_request == request && request.port.beat_cycles[k] == port_r_last + 1)
+            targets.record("r_gap_cycles", cycle - group_r_last - 1);
+        end
+        port_r_last = request.port.beat_cycles[k];
+        group_r_last = cycle;
+        last_r_request = request;
+        if (request.fate == FATE_IRREVOCABLE) begin
+          if (beat.data != raw.data) tb_error($sformatf("irrevocable read data changed, %s", request.describe()));
+        end else check_merge(request, k, beat, raw);
+      end
+    end else if (request.local_allowed) begin
+      local_answers++;
+      request.pass_allowed = 0;
+      if (read_outstanding_at_port())
+        tb_error($sformatf("local answer to %s while a read is outstanding at the manager port",
+                           request.describe()));
+      if (request.fate == FATE_WINDOW && request.op == RB_WIN_STATUS && beat.resp == AXI_RESP_OKAY &&
+          !(request.sink_allowed && beat.resp == AXI_RESP_SLVERR)) begin
+        rb_status_check check;
+        if (beat.data[63:0] != beat.data[127:64]) tb_error("STATUS halves differ");
+        if (beat.data[63:32] != 0) tb_error("STATUS bits 63:32 not zero");
+        check = new();
+        check.at = cycle;
+        check.word = beat.data[63:0];
+        check.what = "STATUS";
+        status_checks.push_back(check);
+        foreach (open_requests[i])
+          if (i < index && !open_requests[i].write && open_requests[i].ax.id == beat.id)
+            tb_error("STATUS answered before an older read of its ID");
+        if (row_pending_status) row(RB_ROW_2_STATUS_BEHIND_READ);
+      end else begin
+        if (beat.resp != AXI_RESP_SLVERR || beat.data != 0)
+          tb_error($sformatf("local answer to %s: resp %0d data %h, expected SLVERR and 0",
+                             request.describe(), beat.resp, beat.data));
+        if (request.fate == FATE_WINDOW && request.op == RB_WIN_STATUS && !request.sink_allowed &&
+            model.state != RB_EPOCH_DISCARD)
+          tb_error("STATUS answered SLVERR outside a discard");
+      end
+    end else begin
+      tb_error($sformatf("R beat of %s before its data came from the interconnect", request.describe()));
+    end
+    request.beats_answered++;
+    if (request.beats_answered > request.ax.len) begin
+      request.answered = 1;
+      request.answered_cycle = cycle;
+      open_requests.delete(index);
+    end
+  endfunction
+
+  bit row_pending_status;
+
+  function void check_merge(rb_request request, int unsigned k, axi_r_t beat, axi_r_t raw);
+    axi_addr_t addr;
+    longint unsigned line;
+    logic [7:0] choices[$];
+    bit used_clean;
+    merged_beats++;
+    if (!request.check_data || request.discards_at_issue != model.discards) return;
+    addr = beat_address(request.ax, k);
+    line = line_of(addr);
+    used_clean = 0;
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      logic [7:0] seen;
+      bit ok;
+      seen = beat.data[b*8+:8];
+      model.merge_choices(request, line * 16 + b, raw.data[b*8+:8], cycle, choices);
+      ok = 0;
+      foreach (choices[i]) if (choices[i] == seen) ok = 1;
+      if (!ok)
+        tb_error($sformatf("merged byte %h of %s beat %0d is %h, allowed %p (memory gave %h)",
+                           line * 16 + b, request.describe(), k, seen, choices, raw.data[b*8+:8]));
+      if (model.bytes.exists(line * 16 + b) && model.bytes[line * 16 + b].clean &&
+          seen != raw.data[b*8+:8] && seen == model.bytes[line * 16 + b].clean_value)
+        used_clean = 1;
+    end
+    if (used_clean) row(RB_ROW_1_CLEAN_MERGE);
+  endfunction
+
+  function void group_b(rb_obs_t o);
+    rb_request request;
+    int index;
+    logic [1:0] resp;
+    if (!(o.group_rsp.b_valid && o.group_req.b_ready)) return;
+    resp = o.group_rsp.b.resp;
+    index = -1;
+    foreach (open_requests[i])
+      if (index < 0 && open_requests[i].write && open_requests[i].ax.id == o.group_rsp.b.id) index = i;
+    if (index < 0) begin
+      tb_error($sformatf("B toward the group for no write (id %h)", o.group_rsp.b.id));
+      return;
+    end
+    request = open_requests[index];
+    if (!request.all_beats()) tb_error($sformatf("B of %s before its last W beat", request.describe()));
+    if (request.fate != FATE_FREE)
+      foreach (open_requests[i])
+        if (i < index && open_requests[i].write && open_requests[i].fate != FATE_FREE)
+          tb_error($sformatf("B of %s overtook %s", request.describe(), open_requests[i].describe()));
+    case (request.fate)
+      FATE_FREE: begin
+        if (request.port == null || !request.port.b_done) tb_error("free port: B before the interconnect's");
+        else begin
+          targets.record("free_added_b", cycle - request.port.b_cycle);
+          if (resp != request.port.bresp) tb_error("free port: BRESP changed");
+        end
+      end
+      FATE_BUFFER, FATE_SINK: begin
+        if (resp != AXI_RESP_OKAY)
+          tb_error($sformatf("BRESP %0d for %s, expected OKAY", resp, request.describe()));
+        if (measure && request.fate == FATE_BUFFER)
+          targets.record("buffered_b_after_last_w", group_b_since - request.complete);
+      end
+      FATE_WINDOW: begin
+        if (request.op == RB_WIN_COMMIT) commit_answer(request, resp);
+        else if (!(resp == AXI_RESP_SLVERR || (request.sink_allowed && resp == AXI_RESP_OKAY) ||
+                   (model.state == RB_EPOCH_DISCARD && resp == AXI_RESP_OKAY)))
+          tb_error($sformatf("BRESP %0d for %s, expected SLVERR", resp, request.describe()));
+        if (irrevocable_write_outstanding())
+          tb_error("local window write answer while a write is outstanding at the manager port");
+        local_answers++;
+      end
+      FATE_IRREVOCABLE: begin
+        if (request.port != null) begin
+          if (!request.port.b_done) tb_error($sformatf("B of %s before the interconnect's", request.describe()));
+          else if (resp != request.port.bresp)
+            tb_error($sformatf("BRESP %0d for %s, the interconnect gave %0d", resp,
+                               request.describe(), request.port.bresp));
+        end else begin
+          if (!request.local_allowed && !event_between(request.taken, cycle))
+            tb_error($sformatf("%s answered without reaching the interconnect", request.describe()));
+          if (resp != AXI_RESP_SLVERR && !(request.sink_allowed && resp == AXI_RESP_OKAY))
+            tb_error($sformatf("BRESP %0d for revoked %s, expected SLVERR", resp, request.describe()));
+          if (model.irrevocable_held != 0) model.irrevocable_held--;
+        end
+      end
+      default: tb_error($sformatf("B for %s", request.describe()));
+    endcase
+    request.answered = 1;
+    request.answered_cycle = cycle;
+    open_requests.delete(index);
+  endfunction
+
+  function bit irrevocable_write_outstanding();
+    foreach (open_requests[i])
+      if (open_requests[i].write && open_requests[i].fate == FATE_IRREVOCABLE &&
+          open_requests[i].port != null)
+        return 1;
+    return 0;
+  endfunction
+
+  function void commit_answer(rb_request request, logic [1:0] resp);
+    if (model.commit_request != request) begin
+      // Taken or completed in a discard
+      if (resp != AXI_RESP_OKAY && resp != AXI_RESP_SLVERR)
+        tb_error($sformatf("COMMIT in a discard answered %0d", resp));
+      return;
+    end
+    if (model.commit_abandoned) begin
+      if (resp != AXI_RESP_SLVERR) tb_error($sformatf("abandoned COMMIT answered %0d, expected SLVERR", resp));
+      model.commit_request = null;
+      return;
+    end
+    if (!model.commit_answer_due) begin
+      tb_error("COMMIT answered before its drain ended");
+      return;
+    end
+    if (resp != (model.commit_failed || model.pass_bus_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
+      tb_error($sformatf("COMMIT answered %0d, expected %s", resp,
+                         model.commit_failed || model.pass_bus_error ? "SLVERR" : "OKAY"));
+    if (measure)
+      targets.record("commit_cycles_less_lines", group_b_since - model.commit_h - model.commit_lines);
+    finish_commit(!(model.commit_failed || model.pass_bus_error));
+  endfunction
+
+  function void finish_commit(bit success);
+    model.commit_request = null;
+    model.commit_answer_due = 0;
+    if (success) begin
+      model.commits++;
+      model.overflow_seen = 0;
+      model.irrevocable_seen = model.irrevocable_after_commit;
+      model.state = RB_EPOCH_REVOCABLE;
+      if (!model.dirty()) row(RB_ROW_3_EMPTY_AFTER_COMMIT);
+    end else model.state = RB_EPOCH_FIXED;
+    check_image("commit");
+    if (model.late_discard) begin
+      model.count = 0;
+      discard(success);
+    end else if (model.irrevocable_after_commit && model.irrevocable_held != 0 && success)
+      force_drain();
+    model.irrevocable_after_commit = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Epochs over time
+
+  function void discard(bit revocable);
+    if (revocable) begin
+      model.count++;
+      model.rollbacks++;
+    end
+    tb_info($sformatf("discard in %s, %s", model.state.name(), revocable ? "revocable" : "fixed"));
+    model.drop_buffer();
+    model.discards++;
+    model.discard_found_revocable = revocable;
+    model.state = RB_EPOCH_DISCARD;
+    model.quiet = 0;
+    model.pass_active = 0;
+    model.late_discard = 0;
+    model.irrevocable_held = 0;
+    model.discard_entered = cycle;
+    foreach (open_requests[i]) begin
+      rb_request request;
+      request = open_requests[i];
+      if (request.fate == FATE_IRREVOCABLE && request.port == null) begin
+        request.local_allowed = 1;
+        request.pass_allowed = 0;
+      end
+      if (request.fate == FATE_BUFFER) request.fate = FATE_SINK;
+      if (request.fate == FATE_PASS && request.port == null) request.local_allowed = 1;
+      if (!request.write) request.check_data = 0;
+    end
+  endfunction
+
+  function void apply_event(longint unsigned at);
+    model.cover_epoch(RB_EV_ERROR);
+    case (model.state)
+      RB_EPOCH_FREE: ;
+      RB_EPOCH_FIXED: discard(0);
+      RB_EPOCH_REVOCABLE: discard(1);
+      RB_EPOCH_COMMIT: begin
+        if (!model.commit_confirmed) begin
+          model.commit_abandoned = 1;
+          discard(model.prior == RB_EPOCH_REVOCABLE);
+        end else model.late_discard = 1;
+      end
+      RB_EPOCH_FORCE: begin
+        if (model.pass_first_beat == NEVER) discard(model.prior == RB_EPOCH_REVOCABLE);
+        else model.late_discard = 1;
+      end
+      RB_EPOCH_DISCARD: model.quiet = 0;
+      RB_EPOCH_UNLOCK: begin
+        model.drop_buffer();
+        model.discards++;
+        foreach (open_requests[i]) if (!open_requests[i].write) open_requests[i].check_data = 0;
+      end
+      default: ;
+    endcase
+    // An event that answers a judgment made while armed must find the buffer revocable
+    if (last_armed_pin + 3 >= at && last_armed_pin != 0 && model.state == RB_EPOCH_DISCARD &&
+        !model.discard_found_revocable && model.discard_entered == cycle)
+      tb_error($sformatf("event at %0d followed the arm pair's armed at %0d, but found the epoch not revocable",
+                         at, last_armed_pin));
+  endfunction
+
+  function void end_pass();
+    model.pass_active = 0;
+    model.pass_end = cycle;
+    model.passes++;
+    model.last_pass_end = cycle;
+    model.last_pass_kind = model.pass_kind;
+    foreach (model.pass_bytes[i])
+      if (model.bytes.exists(model.pass_bytes[i])) model.bytes[model.pass_bytes[i]].clean_end = cycle;
+    model.pass_bytes.delete();
+    case (model.pass_kind)
+      RB_DRAIN_COMMIT: model.commit_answer_due = 1;
+      RB_DRAIN_FORCE: begin
+        model.state = RB_EPOCH_FIXED;
+        if (model.late_discard) discard(0);
+        else if (model.overflow_waiting) begin
+          model.overflow_waiting = 0;
+          if (model.store_beat(model.overflow_request, model.overflow_beat, model.overflow_addr,
+                               cycle))
+            tb_error("overflowing beat does not fit the drained buffer");
+          model.overflow_request = null;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function bit quiet_cycle(rb_obs_t o);
+    return !o.group_req.aw_valid && !o.group_req.w_valid && !o.group_req.ar_valid &&
+        open_requests.size() == 0;
+  endfunction
+
+  function void tick(rb_obs_t o);
+    // Pins registered on entry act in the next cycle: first the event, then the lock
+    if (event_at.exists(cycle - 1)) apply_event(cycle - 1);
+
+    case (model.path)
+      PATH_INIT: begin
+        if (cycle > release_cycle) begin
+          model.path_since = cycle + 1;
+          if (lock_pins_locked) begin
+            model.path = PATH_LOCKED;
+            model.state = RB_EPOCH_FIXED;
+          end else model.path = PATH_FREE;
+        end
+      end
+      PATH_FREE: if (lock_seen == cycle - 1 && lock_pins_locked) begin
+        model.path = PATH_SWITCH;
+        model.path_since = cycle;
+      end
+      PATH_SWITCH: if (free_outstanding() == 0 && cycle > model.path_since) switch_locked();
+      PATH_RETURN: if (cycle > model.path_since + 4) begin
+        model.path = PATH_FREE;
+        model.path_since = cycle;
+      end
+      default: ;
+    endcase
+    if (model.path == PATH_LOCKED && !lock_pins_locked && lock_seen == cycle - 1 &&
+        !model.unlock_pending) begin
+      model.unlock_pending = 1;
+      model.cover_epoch(RB_EV_UNLOCK);
+    end
+    if (model.path == PATH_LOCKED && lock_pins_locked && model.unlock_pending &&
+        model.state != RB_EPOCH_UNLOCK)
+      model.unlock_pending = 0;
+
+    // Commit confirmation and drain
+    if (model.state == RB_EPOCH_COMMIT && !model.commit_confirmed && !model.commit_abandoned &&
+        cycle >= model.commit_h + model.confirm_cycles) begin
+      model.commit_confirmed = 1;
+      model.count = 0;
+      model.commit_lines = model.dirty_lines();
+      start_pass(RB_DRAIN_COMMIT);
+    end
+    if (model.pass_active && !model.dirty() && model.drain_out == 0) end_pass();
+
+    // Discard ends after the quiet cycles
+    if (model.state == RB_EPOCH_DISCARD) begin
+      if (quiet_cycle(o) && cycle > model.discard_entered + 1) model.quiet++;
+      else model.quiet = 0;
+      if (model.quiet >= RB_QUIET_CYCLES) begin
+        model.cover_epoch(RB_EV_QUIET);
+        model.state = model.discard_found_revocable ? RB_EPOCH_REVOCABLE : RB_EPOCH_FIXED;
+        check_image("discard");
+      end
+    end
+
+    // Unlock
+    if (model.unlock_pending && model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE, RB_EPOCH_DISCARD}) begin
+      model.state = RB_EPOCH_UNLOCK;
+      if (model.dirty()) start_pass(RB_DRAIN_UNLOCK);
+    end
+    if (model.state == RB_EPOCH_UNLOCK && !model.pass_active && !model.dirty() &&
+        open_requests.size() == 0 && port_writes.size() == 0) begin
+      model.state = RB_EPOCH_FREE;
+      model.path = PATH_RETURN;
+      model.path_since = cycle;
+      model.unlock_pending = 0;
+      model.count = 0;
+      model.overflow_seen = 0;
+      model.irrevocable_seen = 0;
+      model.irrevocable_held = 0;
+      check_image("unlock");
+    end
+
+    if (model.state != last_state) begin
+      state_since = cycle;
+      last_state = model.state;
+    end
+  endfunction
+
+  // Memory must hold what the group committed and nothing of a discarded epoch
+  function void check_image(string when);
+    if (memory == null) return;
+    image_checks++;
+    foreach (model.view[addr])
+      if (memory.byte_value(axi_addr_t'(addr)) != model.view[addr])
+        tb_error($sformatf("memory at %h holds %h after the %s, expected %h", addr,
+                           memory.byte_value(axi_addr_t'(addr)), when, model.view[addr]));
+    foreach (model.discarded_byte[addr]) begin
+      logic [127:0] fill;
+      fill = memory_fill(addr / 16);
+      if (!model.view.exists(addr) && memory.byte_value(axi_addr_t'(addr)) != fill[(addr % 16)*8+:8])
+        tb_error($sformatf("memory at %h holds %h after the %s, a byte of a discarded epoch", addr,
+                           memory.byte_value(axi_addr_t'(addr)), when));
+    end
+  endfunction
+
+  rb_memory memory;
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+
+  function logic [31:0] soft_read(logic [11:0] offset, output bit loose);
+    loose = 0;
+    case (offset)
+      RB_REG_ID: return RB_ID_VALUE;
+      RB_REG_VERSION: return RB_VERSION_VALUE;
+      RB_REG_CTRL: return {25'h0, model.drain_prot, 3'h0, model.arm_enable};
+      RB_REG_WIN_BASE: return {4'h0, model.win_base};
+      RB_REG_VECTOR_LO: return model.vector_lo;
+      RB_REG_VECTOR_HI: return {24'h0, model.vector_hi};
+      RB_REG_ROLLBACK_LIMIT: return {28'h0, model.limit};
+      RB_REG_IRQ_ENABLE: return {29'h0, model.irq_enable};
+      default: begin
+        loose = 1;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function bit mapped(logic [11:0] offset);
+    return offset inside {RB_REG_ID, RB_REG_VERSION, RB_REG_CTRL, RB_REG_WIN_BASE, RB_REG_VECTOR_LO,
+                          RB_REG_VECTOR_HI, RB_REG_ROLLBACK_LIMIT, RB_REG_EPOCH, RB_REG_IRQ_ENABLE,
+                          RB_REG_IRQ_STATUS, RB_REG_COMMITS, RB_REG_ROLLBACKS, RB_REG_OVERFLOWS,
+                          RB_REG_BUS_ERR_LO, RB_REG_BUS_ERR_HI, RB_REG_BUS_ERR_INFO, RB_REG_ERR_STATUS,
+                          RB_REG_ERR_FIRST, RB_REG_ERR_STAMP_LO, RB_REG_ERR_STAMP_HI, RB_REG_CYCLE_LO,
+                          RB_REG_CYCLE_HI};
+  endfunction
+
+  function bit writable(logic [11:0] offset);
+    return offset inside {RB_REG_CTRL, RB_REG_WIN_BASE, RB_REG_VECTOR_LO, RB_REG_VECTOR_HI,
+                          RB_REG_ROLLBACK_LIMIT, RB_REG_IRQ_ENABLE, RB_REG_IRQ_STATUS,
+                          RB_REG_BUS_ERR_INFO, RB_REG_ERR_STATUS, RB_REG_ERR_FIRST};
+  endfunction
+
+  // A value read within a few cycles of a change may be the old one or the new one
+  function bit soft_match(logic [11:0] offset, logic [31:0] data, longint unsigned at);
+    for (longint unsigned c = (at > 4 ? at - 4 : 0); c <= at; c++) begin
+      rb_snap_t s;
+      logic [31:0] value;
+      s = snap(c);
+      case (offset)
+        RB_REG_IRQ_STATUS: value = {29'h0, s.irq_status};
+        RB_REG_COMMITS: value = s.commits;
+        RB_REG_ROLLBACKS: value = s.rollbacks;
+        RB_REG_OVERFLOWS: value = s.overflows;
+        RB_REG_ERR_STATUS: value = {20'h0, s.err_status};
+        RB_REG_ERR_FIRST: value = {s.err_first_valid, 27'h0, s.err_first_src};
+        default: value = 32'hx;
+      endcase
+      if (value === data) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void apb(rb_obs_t o);
+    logic [11:0] offset;
+    logic [31:0] data;
+    logic [31:0] expect_data;
+    bit loose;
+    bit slverr;
+    if (!(o.apb_req.psel && o.apb_req.penable)) return;
+    if (!o.apb_rsp.pready) begin
+      tb_error("APB wait state");
+      return;
+    end
+    offset = {o.apb_req.paddr[11:2], 2'b00};
+    data = o.apb_req.pwdata;
+    slverr = !mapped(offset) || (o.apb_req.pwrite && !writable(offset));
+    if (o.apb_rsp.pslverr != slverr)
+      tb_error($sformatf("APB %s of %h: PSLVERR %0d, expected %0d", o.apb_req.pwrite ? "write" : "read",
+                         offset, o.apb_rsp.pslverr, slverr));
+    if (!o.apb_req.pwrite) begin
+      register_reads++;
+      if (!mapped(offset)) begin
+        if (o.apb_rsp.prdata != 0) tb_error($sformatf("unmapped %h reads %h", offset, o.apb_rsp.prdata));
+        return;
+      end
+      expect_data = soft_read(offset, loose);
+      if (!loose) begin
+        if (o.apb_rsp.prdata != expect_data)
+          tb_error($sformatf("register %h reads %h, expected %h", offset, o.apb_rsp.prdata, expect_data));
+      end else read_soft(offset, o.apb_rsp.prdata);
+      return;
+    end
+    if (slverr) return;
+    case (offset)
+      RB_REG_CTRL: begin
+        if (o.apb_req.pstrb[0]) begin
+          model.arm_enable = data[0];
+          model.drain_prot = data[6:4];
+        end
+      end
+      RB_REG_WIN_BASE: begin
+        logic [31:0] value;
+        value = {4'h0, model.win_base};
+        for (int b = 0; b < 4; b++) if (o.apb_req.pstrb[b]) value[b*8+:8] = data[b*8+:8];
+        model.win_base_old = model.win_base;
+        model.win_base = value[27:0];
+        model.win_changed = cycle;
+      end
+      RB_REG_VECTOR_LO:
+        for (int b = 0; b < 4; b++) if (o.apb_req.pstrb[b]) model.vector_lo[b*8+:8] = data[b*8+:8];
+      RB_REG_VECTOR_HI: if (o.apb_req.pstrb[0]) model.vector_hi = data[7:0];
+      RB_REG_ROLLBACK_LIMIT: if (o.apb_req.pstrb[0]) model.limit = data[3:0];
+      RB_REG_IRQ_ENABLE: if (o.apb_req.pstrb[0]) model.irq_enable = data[2:0];
+      RB_REG_IRQ_STATUS: model.irq_status &= ~data[2:0];
+      RB_REG_BUS_ERR_INFO: if (data[31]) model.bus_err_valid = 0;
+      RB_REG_ERR_STATUS: model.err_status &= ~data[11:0];
+      RB_REG_ERR_FIRST: if (data[31]) model.err_first_valid = 0;
+      default: ;
+    endcase
+  endfunction
+
+  function void read_soft(logic [11:0] offset, logic [31:0] data);
+    case (offset)
+      RB_REG_EPOCH: begin
+        rb_status_check check;
+        check = new();
+        check.at = cycle;
+        check.word = {32'h0, data};
+        check.what = "EPOCH";
+        status_checks.push_back(check);
+      end
+      RB_REG_BUS_ERR_LO: if (model.bus_err_valid && data != model.bus_err_addr[31:0])
+        tb_error($sformatf("BUS_ERR_LO %h, expected %h", data, model.bus_err_addr[31:0]));
+      RB_REG_BUS_ERR_HI: if (model.bus_err_valid && data != {24'h0, model.bus_err_addr[39:32]})
+        tb_error($sformatf("BUS_ERR_HI %h, expected %h", data, model.bus_err_addr[39:32]));
+      RB_REG_BUS_ERR_INFO:
+        if (data != {model.bus_err_valid, 29'h0, model.bus_err_valid ? model.bus_err_resp : data[1:0]})
+          tb_error($sformatf("BUS_ERR_INFO %h, expected valid %0d resp %0d", data,
+                             model.bus_err_valid, model.bus_err_resp));
+      RB_REG_ERR_STAMP_LO: if (model.err_first_valid) begin
+        longint unsigned stamp;
+        stamp = model.counter_at(model.err_first_cycle);
+        if (data < stamp[31:0] || data > stamp[31:0] + 6)
+          tb_error($sformatf("ERR_STAMP_LO %0d, first error at counter %0d", data, stamp));
+      end
+      RB_REG_ERR_STAMP_HI: if (data != 0) tb_error($sformatf("ERR_STAMP_HI %h", data));
+      RB_REG_CYCLE_LO: begin
+        longint unsigned now;
+        now = model.counter_at(cycle);
+        if (data != now[31:0]) tb_error($sformatf("CYCLE_LO %0d, expected %0d", data, now));
+        model.cycle_hi_latch = now[47:32];
+      end
+      RB_REG_CYCLE_HI: if (data != {16'h0, model.cycle_hi_latch})
+        tb_error($sformatf("CYCLE_HI %h, expected %h", data, model.cycle_hi_latch));
+      default: if (!soft_match(offset, data, cycle))
+        tb_error($sformatf("register %h reads %h, not a value the model held in the last cycles",
+                           offset, data));
+    endcase
+  endfunction
+
+  // STATUS and EPOCH words, checked field by field once the cycles around them are known
+  function void check_status(rb_status_check check);
+    bit ok_state, ok_count, ok_flags, ok_commits, ok_armed, ok_empty, ok_error;
+    rb_status_t word;
+    word = check.word;
+    ok_state = 0;
+    ok_count = 0;
+    ok_flags = 0;
+    ok_commits = 0;
+    ok_armed = 0;
+    ok_empty = 0;
+    ok_error = 0;
+    for (longint unsigned c = check.at - 4; c <= check.at + 4; c++) begin
+      rb_snap_t s;
+      s = snap(c);
+      if (word.state == s.state && word.revocable == (s.state == RB_EPOCH_REVOCABLE)) ok_state = 1;
+      if (word.count == s.count) ok_count = 1;
+      if (word.overflow_seen == s.overflow_seen && word.irrevocable_seen == s.irrevocable_seen) ok_flags = 1;
+      if (word.commits == s.commits[15:0]) ok_commits = 1;
+      if (word.armed == (s.arm_pin == 2'b10)) ok_armed = 1;
+      if (word.empty == (s.empty_pin == 2'b10)) ok_empty = 1;
+      if (word.own_error == (s.err_status != 0) && word.bus_error == s.irq_status[RB_IRQ_BUS_ERROR])
+        ok_error = 1;
+    end
+    if (word.reserved_low != 0) tb_error($sformatf("%s reserved bits set: %h", check.what, word));
+    if (!ok_state) tb_error($sformatf("%s at %0d shows state %s (revocable %0d), the model has %s",
+                                      check.what, check.at, rb_epoch_state_e'(word.state).name(),
+                                      word.revocable, snap(check.at).state.name()));
+    if (!ok_count) tb_error($sformatf("%s at %0d shows count %0d, the model has %0d", check.what,
+                                      check.at, word.count, snap(check.at).count));
+    if (!ok_flags) tb_error($sformatf("%s at %0d shows overflow %0d irrevocable %0d, the model has %0d %0d",
+                                      check.what, check.at, word.overflow_seen, word.irrevocable_seen,
+                                      snap(check.at).overflow_seen, snap(check.at).irrevocable_seen));
+    if (!ok_commits) tb_error($sformatf("%s at %0d shows commits %0d, the model has %0d", check.what,
+                                        check.at, word.commits, snap(check.at).commits));
+    if (!ok_armed) tb_error($sformatf("%s at %0d shows armed %0d, unlike the arm pair", check.what,
+                                      check.at, word.armed));
+    if (!ok_empty) tb_error($sformatf("%s at %0d shows empty %0d, unlike the empty pair", check.what,
+                                      check.at, word.empty));
+    if (!ok_error) tb_error($sformatf("%s at %0d shows own error %0d bus error %0d, the model has %0d %0d",
+                                      check.what, check.at, word.own_error, word.bus_error,
+                                      snap(check.at).err_status != 0,
+                                      snap(check.at).irq_status[RB_IRQ_BUS_ERROR]));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Output pins
+
+  function void check_pins(rb_obs_t o);
+    rb_snap_t s;
+    if (!(o.arm inside {2'b01, 2'b10})) tb_error($sformatf("arm pair %b", o.arm));
+    if (!(o.empty inside {2'b01, 2'b10})) tb_error($sformatf("empty pair %b", o.empty));
+    if (o.arm == 2'b10) last_armed_pin = cycle;
+    if (cycle > release_cycle + 1) begin
+      if (!(o.unit_phase inside {2'b01, 2'b10}) || o.unit_phase == prev.unit_phase)
+        tb_error($sformatf("phase pair %b after %b", o.unit_phase, prev.unit_phase));
+    end
+    if (o.vector != {model.vector_hi, model.vector_lo} && cycle > last_vector_change + 1)
+      tb_error($sformatf("rollback vector %h, expected %h", o.vector, {model.vector_hi, model.vector_lo}));
+  endfunction
+
+  longint unsigned last_vector_change;
+  logic [39:0] last_vector_value;
+
+  // Arm, empty, integrity and interrupt against the model, a few cycles behind
+  function void check_pins_late(longint unsigned at);
+    rb_snap_t s;
+    bit arm_ok, empty_ok, integrity_ok, irq_ok;
+    int unsigned window;
+    s = snap(at);
+    window = 3;
+    arm_ok = 0;
+    empty_ok = 0;
+    integrity_ok = 0;
+    irq_ok = 0;
+    for (longint unsigned c = at - 1 - window; c <= at - 1 + window; c++) begin
+      rb_snap_t m;
+      m = snap(c);
+      if ((s.arm_pin == 2'b10) == m.armed) arm_ok = 1;
+      if ((s.empty_pin == 2'b10) == m.empty) empty_ok = 1;
+    end
+    if (!arm_ok)
+      tb_error($sformatf("arm pair %b at %0d, the model had %0d around it (%s)", s.arm_pin, at,
+                         snap(at - 1).armed, snap(at - 1).state.name()));
+    if (!empty_ok)
+      tb_error($sformatf("empty pair %b at %0d, the model had %0d around it", s.empty_pin, at,
+                         snap(at - 1).empty));
+  endfunction
+
+  function void check_integrity(rb_obs_t o);
+    bit clear, set, irq_on, irq_off;
+    clear = 1;
+    set = 1;
+    irq_on = 1;
+    irq_off = 1;
+    for (longint unsigned c = cycle - 3; c <= cycle; c++) begin
+      rb_snap_t s;
+      s = snap(c);
+      if (s.err_status != 0) clear = 0;
+      else set = 0;
+      if ((s.irq_status & s.irq_enable) != 0) irq_off = 0;
+      else irq_on = 0;
+    end
+    if (clear && o.integrity != o.unit_phase)
+      tb_error($sformatf("integrity pair %b with no own error (phase %b)", o.integrity, o.unit_phase));
+    if (set && o.integrity != 2'b00)
+      tb_error($sformatf("integrity pair %b with an own error set", o.integrity));
+    if (irq_on && !o.irq) tb_error("interrupt low with an enabled status bit set");
+    if (irq_off && o.irq) tb_error("interrupt high with no enabled status bit set");
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // One cycle
+
+  function void sample(rb_obs_t o);
+    rb_snap_t s;
+    if (o.rst_ni !== 1'b1) begin
+      check_reset_outputs(o);
+      if (!in_reset) enter_reset();
+      in_reset = 1;
+      prev = o;
+      have_prev = 1;
+      return;
+    end
+    if (in_reset) begin
+      in_reset = 0;
+      release_cycle = cycle;
+      model.release_cycle = cycle;
+      model.path = PATH_INIT;
+      model.state = RB_EPOCH_FREE;
+      state_since = cycle;
+      last_vector_change = cycle;
+    end
+    if ({model.vector_hi, model.vector_lo} != last_vector_value) begin
+      last_vector_change = cycle;
+      last_vector_value = {model.vector_hi, model.vector_lo};
+    end
+    model.cover_states.delete();
+    model.cover_events.delete();
+    row_valid = 0;
+    decode_pins(o);
+    lock_seen = cycle;
+    check_stability(o);
+    apb(o);
+
+    if (o.group_req.aw_valid && !(have_prev && prev.group_req.aw_valid && !prev.group_rsp.aw_ready))
+      group_aw_since = cycle;
+    if (o.group_req.w_valid && !(have_prev && prev.group_req.w_valid && !prev.group_rsp.w_ready))
+      group_w_since = cycle;
+    if (o.group_req.ar_valid && !(have_prev && prev.group_req.ar_valid && !prev.group_rsp.ar_ready))
+      group_ar_since = cycle;
+    if (o.group_rsp.b_valid && !(have_prev && prev.group_rsp.b_valid && !prev.group_req.b_ready))
+      group_b_since = cycle;
+
+    if (o.group_req.ar_valid && o.group_rsp.ar_ready) group_ar(o);
+    if (o.group_req.aw_valid && o.group_rsp.aw_ready) group_aw(o);
+    if (o.group_req.w_valid && o.group_rsp.w_ready) group_w(o);
+    if (measure && model.path == PATH_LOCKED && o.group_req.w_valid && !o.group_rsp.w_ready &&
+        locked_w.size() != 0 && locked_w[0].beats_taken != 0 && locked_w[0].fate == FATE_BUFFER)
+      targets.record("w_stall_cycles", 1);
+    port_ar(o);
+    port_aw(o);
+    port_w(o);
+    port_handshakes(o);
+    port_r(o);
+    port_b(o);
+    group_r(o);
+    group_b(o);
+    check_pass_through(o);
+    check_pins(o);
+    tick(o);
+
+    s.state = model.state;
+    s.armed = model.armed();
+    s.empty = model.empty();
+    s.arm_pin = o.arm;
+    s.empty_pin = o.empty;
+    s.count = RB_COUNT_W'(model.count);
+    s.overflow_seen = model.overflow_seen;
+    s.irrevocable_seen = model.irrevocable_seen;
+    s.err_status = model.err_status;
+    s.irq_status = model.irq_status;
+    s.irq_enable = model.irq_enable;
+    s.commits = model.commits;
+    s.rollbacks = model.rollbacks;
+    s.overflows = model.overflows;
+    s.bus_err_valid = model.bus_err_valid;
+    s.err_first_valid = model.err_first_valid;
+    s.err_first_src = model.err_first_src;
+    s.unit_phase = o.unit_phase;
+    snaps[cycle % 128] = s;
+
+    if (cycle > release_cycle + 10) begin
+      check_pins_late(cycle - 5);
+      check_integrity(o);
+    end
+    while (status_checks.size() != 0 && status_checks[0].at + 5 <= cycle)
+      check_status(status_checks.pop_front());
+    prev = o;
+    have_prev = 1;
+  endfunction
+
+  function void final_check(bit expect_idle);
+    if (!expect_idle) return;
+    foreach (open_requests[i]) tb_error($sformatf("%s never answered", open_requests[i].describe()));
+    if (model.pass_active) tb_error("a drain pass never ended");
+  endfunction
+endclass

@@ -1,0 +1,6 @@
+-f rtl/pdl_rollback.f
++incdir+dv/rollback/tb
++incdir+dv/rollback/model
++incdir+dv/rollback/tests
+dv/rollback/tb/pdl_rb_tb_pkg.sv
+dv/rollback/tb/pdl_rb_tb.sv

@@ -1,0 +1,200 @@
+// Testbench of the checkpoint and rollback unit alone
+module pdl_rb_tb;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import pdl_pkg::*;
+  import pdl_rb_pkg::*;
+  import pdl_rb_tb_pkg::*;
+
+  // 600 MHz, with the one picosecond left over in the low phase
+  localparam realtime PERIOD = 1.667ns;
+  localparam realtime HIGH = 0.833ns;
+
+  logic clk;
+  logic rst_ni;
+
+  axi_req_t frame_rb_req;
+  axi_rsp_t rb_frame_rsp;
+  axi_req_t rb_port_req;
+  axi_rsp_t port_rb_rsp;
+  logic [1:0] frame_rb_lock;
+  logic [1:0] frame_rb_phase;
+  logic [1:0] frame_rb_event;
+  logic [1:0] rb_frame_arm;
+  logic [1:0] rb_frame_empty;
+  axi_addr_t rb_frame_vector;
+  logic rb_plat_irq;
+  logic [1:0] rb_sm_integrity;
+  logic [1:0] rb_sm_phase;
+  apb_req_t apb_rb_req;
+  apb_rsp_t rb_apb_rsp;
+
+  initial clk = 0;
+  always begin
+    #(PERIOD - HIGH);
+    clk = 1;
+    #(HIGH);
+    clk = 0;
+  end
+
+  pdl_rollback u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_ni),
+      .frame_rb_req_i   (frame_rb_req),
+      .rb_frame_rsp_o   (rb_frame_rsp),
+      .rb_port_req_o    (rb_port_req),
+      .port_rb_rsp_i    (port_rb_rsp),
+      .frame_rb_lock_i  (frame_rb_lock),
+      .frame_rb_phase_i (frame_rb_phase),
+      .frame_rb_event_i (frame_rb_event),
+      .rb_frame_arm_o   (rb_frame_arm),
+      .rb_frame_empty_o (rb_frame_empty),
+      .rb_frame_vector_o(rb_frame_vector),
+      .rb_plat_irq_o    (rb_plat_irq),
+      .rb_sm_integrity_o(rb_sm_integrity),
+      .rb_sm_phase_o    (rb_sm_phase),
+      .apb_rb_req_i     (apb_rb_req),
+      .rb_apb_rsp_o     (rb_apb_rsp)
+  );
+
+  // BFMs, reference model and scoreboard
+  rb_manager manager;
+  rb_memory memory;
+  rb_pins pins;
+  rb_apb apb;
+  rb_targets targets;
+  rb_scoreboard scoreboard;
+  rb_model model;
+  rb_obs_t obs;
+  bit checking;
+
+  initial begin
+    manager = new();
+    memory = new();
+    pins = new();
+    apb = new();
+    targets = new();
+    scoreboard = new(targets);
+    scoreboard.memory = memory;
+    model = scoreboard.model;
+    frame_rb_req = '0;
+    port_rb_rsp = '0;
+    apb_rb_req = '0;
+    frame_rb_lock = 2'b01;
+    frame_rb_phase = 2'b01;
+    frame_rb_event = 2'b01;
+  end
+
+  `include "pdl_rb_cover.svh"
+
+  // Every edge: the scoreboard sees the cycle that ends, then each BFM drives the next one
+  always @(posedge clk) begin
+    obs.rst_ni = rst_ni;
+    obs.group_req = frame_rb_req;
+    obs.group_rsp = rb_frame_rsp;
+    obs.port_req = rb_port_req;
+    obs.port_rsp = port_rb_rsp;
+    obs.lock = frame_rb_lock;
+    obs.phase = frame_rb_phase;
+    obs.event_pair = frame_rb_event;
+    obs.arm = rb_frame_arm;
+    obs.empty = rb_frame_empty;
+    obs.integrity = rb_sm_integrity;
+    obs.unit_phase = rb_sm_phase;
+    obs.vector = rb_frame_vector;
+    obs.irq = rb_plat_irq;
+    obs.apb_req = apb_rb_req;
+    obs.apb_rsp = rb_apb_rsp;
+    if (checking) begin
+      scoreboard.sample(obs);
+      cover_sample();
+      if (error_count >= error_limit) finish_test();
+    end
+    if (rst_ni !== 1'b1) begin
+      manager.reset();
+      memory.reset();
+      apb.reset();
+    end else begin
+      manager.step(rb_frame_rsp);
+      memory.step(rb_port_req);
+      apb.step(rb_apb_rsp);
+    end
+    pins.step();
+    frame_rb_req <= manager.drive;
+    port_rb_rsp <= memory.drive;
+    apb_rb_req <= apb.drive;
+    frame_rb_lock <= pins.lock_pair;
+    frame_rb_phase <= pins.phase_pair;
+    frame_rb_event <= pins.event_pair;
+    cycle++;
+  end
+
+  `include "pdl_rb_helpers.svh"
+  `include "pdl_rb_force_paths.svh"
+
+  `include "rb_free.svh"
+  `include "rb_epoch.svh"
+  `include "rb_rows.svh"
+  `include "rb_faults.svh"
+  `include "rb_random.svh"
+
+  task automatic run_test(string name);
+    case (name)
+      "unit_rb_free_smoke": test_free_smoke();
+      "unit_rb_free_backpressure": test_free_backpressure();
+      "unit_rb_free_window": test_free_window();
+      "unit_rb_reset_first_cycle": test_reset_first_cycle();
+      "unit_rb_registers": test_registers();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  int unsigned watchdog;
+  bit test_completed;
+
+  task automatic finish_test();
+    scoreboard.final_check(test_completed);
+    targets.report();
+    cover_report();
+    $display("INFO: %0d cycles, %0d transfers, %0d merged beats, %0d local answers, %0d drain writes, %0d register reads, %0d memory image checks",
+             cycle, scoreboard.transfers, scoreboard.merged_beats, scoreboard.local_answers,
+             scoreboard.drain_writes, scoreboard.register_reads, scoreboard.image_checks);
+    $display("INFO: commits %0d, rollbacks %0d, overflows %0d, discards %0d, drain passes %0d",
+             model.commits, model.rollbacks, model.overflows, model.discards, model.passes);
+    if (error_count == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s (%0d errors)", test_name, first_error, error_count);
+      $fatal(1);
+    end
+  endtask
+
+  initial begin
+    rst_ni = 1;
+    checking = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_rb_free_smoke";
+    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 100000;
+    quiet = $test$plusargs("QUIET");
+
+    // A real falling edge, so that the asynchronous reset acts at once
+    #0.2ns;
+    rst_ni = 0;
+    #0.1ns;
+    checking = 1;
+    fork
+      begin
+        run_test(test_name);
+        test_completed = 1;
+        cycles(20);
+      end
+      begin
+        repeat (watchdog) @(posedge clk);
+        tb_error($sformatf("watchdog: test still running after %0d cycles", watchdog));
+      end
+    join_any
+    finish_test();
+  end
+
+endmodule
