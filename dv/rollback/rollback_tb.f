@@ -1,4 +1,5 @@
 -f rtl/pdl_rollback.f
+-f dv/macros/macros.f
 +incdir+dv/rollback/tb
 +incdir+dv/rollback/model
 +incdir+dv/rollback/tests

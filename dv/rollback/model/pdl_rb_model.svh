@@ -67,6 +67,7 @@ class rb_request;
   longint unsigned answered_cycle;
   logic [1:0] port_resp;
   bit resp_any;
+  bit expect_slverr;
   longint unsigned last_beat_cycle;
 
   function bit all_beats();
@@ -141,6 +142,7 @@ class rb_model;
 
   // Commit in progress
   rb_request commit_request;
+  rb_request commit_waiting;
   longint unsigned commit_h;
   bit commit_confirmed;
   bit commit_abandoned;
@@ -222,6 +224,7 @@ class rb_model;
     overflow_waiting = 0;
     overflow_request = null;
     commit_request = null;
+    commit_waiting = null;
     commit_confirmed = 0;
     commit_abandoned = 0;
     commit_failed = 0;

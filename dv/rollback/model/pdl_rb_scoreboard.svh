@@ -191,7 +191,10 @@ class rb_scoreboard;
 
   function void decode_pins(rb_obs_t o);
     bit phase_ok;
-    phase_ok = (o.phase == 2'b01 || o.phase == 2'b10) && !(have_prev && o.phase == prev.phase);
+    // The frame's phase pair is 01 in reset and in the first cycle after it, so alternation
+    // counts from the third cycle after release
+    phase_ok = (o.phase == 2'b01 || o.phase == 2'b10) &&
+        !(cycle >= release_cycle + 2 && o.phase == prev.phase);
     if (!phase_ok) begin
       model.own_error(RB_ERR_PHASE);
       event_at[cycle] = 1;
@@ -324,7 +327,7 @@ class rb_scoreboard;
   // Sorting on the locked path, from the model's state
   function void sort(rb_request request);
     bit near_event;
-    near_event = event_between(cycle > 1 ? cycle - 1 : 0, cycle);
+    near_event = event_between(cycle > 5 ? cycle - 5 : 0, cycle);
     if (model.state == RB_EPOCH_DISCARD) begin
       request.fate = FATE_SINK;
       request.local_allowed = 1;
@@ -490,27 +493,34 @@ class rb_scoreboard;
 
     if (request.fate == FATE_BUFFER && model.state == RB_EPOCH_DISCARD) request.fate = FATE_SINK;
     if (request.fate == FATE_BUFFER) begin
-      if (model.pass_active && model.pass_first_beat != NEVER)
-        tb_error($sformatf("W beat of %s taken during a drain", request.describe()));
+      if ((model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} && cycle > state_since + 1) ||
+          (model.pass_active && model.pass_first_beat != NEVER))
+        tb_error($sformatf("W beat of %s taken in %s", request.describe(), model.state.name()));
       if (model.store_beat(request, o.group_req.w, addr, cycle)) overflow(request, o.group_req.w, addr);
     end
     if (request.fate == FATE_WINDOW && request.op == RB_WIN_COMMIT && request.all_beats()) begin
       if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
         model.cover_epoch(RB_EV_COMMIT);
-        model.commit_request = request;
-        model.commit_h = cycle;
-        model.prior = model.state;
-        model.state = RB_EPOCH_COMMIT;
-        model.commit_confirmed = 0;
-        model.commit_abandoned = 0;
-        model.commit_failed = 0;
-        model.commit_answer_due = 0;
-        model.late_discard = 0;
-        model.irrevocable_after_commit = 0;
-      end else if (model.state != RB_EPOCH_DISCARD) begin
-        tb_error($sformatf("COMMIT write completed in %s", model.state.name()));
+        begin_commit(request, cycle);
+      end else if (model.state == RB_EPOCH_FORCE) begin
+        model.commit_waiting = request;
+      end else if (model.state == RB_EPOCH_UNLOCK) begin
+        request.expect_slverr = 1;
       end
     end
+  endfunction
+
+  function void begin_commit(rb_request request, longint unsigned handshake);
+    model.commit_request = request;
+    model.commit_h = handshake;
+    model.prior = model.state;
+    model.state = RB_EPOCH_COMMIT;
+    model.commit_confirmed = 0;
+    model.commit_abandoned = 0;
+    model.commit_failed = 0;
+    model.commit_answer_due = 0;
+    model.late_discard = 0;
+    model.irrevocable_after_commit = 0;
   endfunction
 
   function void overflow(rb_request request, axi_w_t beat, axi_addr_t addr);
@@ -830,7 +840,7 @@ class rb_scoreboard;
         foreach (open_requests[i])
           if (i < index && !open_requests[i].write && open_requests[i].ax.id == beat.id)
             tb_error("STATUS answered before an older read of its ID");
-        if (row_pending_status) row(RB_ROW_2_STATUS_BEHIND_READ);
+        last_status_cycle = cycle;
       end else begin
         if (beat.resp != AXI_RESP_SLVERR || beat.data != 0)
           tb_error($sformatf("local answer to %s: resp %0d data %h, expected SLVERR and 0",
@@ -847,10 +857,36 @@ class rb_scoreboard;
       request.answered = 1;
       request.answered_cycle = cycle;
       open_requests.delete(index);
+      row_single_id(request);
     end
   endfunction
 
-  bit row_pending_status;
+  // Last answers per ID, for the RB-2 cover points
+  longint unsigned last_status_cycle;
+  rb_request last_read_answer[axi_id_t];
+  rb_request last_write_answer[axi_id_t];
+
+  function void row_single_id(rb_request request);
+    axi_id_t id;
+    id = request.ax.id;
+    if (request.write) begin
+      if (request.fate == FATE_BUFFER && last_write_answer.exists(id) &&
+          last_write_answer[id].fate == FATE_IRREVOCABLE && last_write_answer[id].port != null &&
+          last_write_answer[id].answered_cycle >= request.taken - 1)
+        row(RB_ROW_2_IRREVOCABLE_FIRST);
+      last_write_answer[id] = request;
+    end else begin
+      if (last_read_answer.exists(id) && last_read_answer[id].answered_cycle >= request.taken) begin
+        if (request.fate == FATE_PASS && last_read_answer[id].fate == FATE_IRREVOCABLE &&
+            last_read_answer[id].port != null)
+          row(RB_ROW_2_DEVICE_READ_FIRST);
+        if (request.fate == FATE_WINDOW && request.op == RB_WIN_STATUS &&
+            last_read_answer[id].fate == FATE_PASS)
+          row(RB_ROW_2_STATUS_BEHIND_READ);
+      end
+      last_read_answer[id] = request;
+    end
+  endfunction
 
   function void check_merge(rb_request request, int unsigned k, axi_r_t beat, axi_r_t raw);
     axi_addr_t addr;
@@ -940,6 +976,7 @@ class rb_scoreboard;
     request.answered = 1;
     request.answered_cycle = cycle;
     open_requests.delete(index);
+    row_single_id(request);
   endfunction
 
   function bit irrevocable_write_outstanding();
@@ -951,6 +988,10 @@ class rb_scoreboard;
   endfunction
 
   function void commit_answer(rb_request request, logic [1:0] resp);
+    if (request.expect_slverr) begin
+      if (resp != AXI_RESP_SLVERR) tb_error($sformatf("COMMIT in UNLOCK answered %0d", resp));
+      return;
+    end
     if (model.commit_request != request) begin
       // Taken or completed in a discard
       if (resp != AXI_RESP_OKAY && resp != AXI_RESP_SLVERR)
@@ -1011,6 +1052,10 @@ class rb_scoreboard;
     model.late_discard = 0;
     model.irrevocable_held = 0;
     model.discard_entered = cycle;
+    if (model.commit_waiting != null) begin
+      model.commit_waiting.expect_slverr = 1;
+      model.commit_waiting = null;
+    end
     foreach (open_requests[i]) begin
       rb_request request;
       request = open_requests[i];
@@ -1037,7 +1082,9 @@ class rb_scoreboard;
         end else model.late_discard = 1;
       end
       RB_EPOCH_FORCE: begin
-        if (model.pass_first_beat == NEVER) discard(model.prior == RB_EPOCH_REVOCABLE);
+        // A pass whose start command was registered before the event cannot be recalled, and
+        // its first beat shows up to five cycles after the event
+        if (model.pass_first_beat == NEVER) force_event = at;
         else model.late_discard = 1;
       end
       RB_EPOCH_DISCARD: model.quiet = 0;
@@ -1055,6 +1102,22 @@ class rb_scoreboard;
                          at, last_armed_pin));
   endfunction
 
+  longint unsigned force_event = NEVER;
+
+  function void force_decision();
+    if (force_event == NEVER || model.state != RB_EPOCH_FORCE) begin
+      force_event = NEVER;
+      return;
+    end
+    if (model.pass_first_beat != NEVER) begin
+      model.late_discard = 1;
+      force_event = NEVER;
+    end else if (cycle >= force_event + 5) begin
+      force_event = NEVER;
+      discard(model.prior == RB_EPOCH_REVOCABLE);
+    end
+  endfunction
+
   function void end_pass();
     model.pass_active = 0;
     model.pass_end = cycle;
@@ -1068,6 +1131,10 @@ class rb_scoreboard;
       RB_DRAIN_COMMIT: model.commit_answer_due = 1;
       RB_DRAIN_FORCE: begin
         model.state = RB_EPOCH_FIXED;
+        if (model.commit_waiting != null && !model.late_discard) begin
+          begin_commit(model.commit_waiting, model.commit_waiting.complete);
+          model.commit_waiting = null;
+        end
         if (model.late_discard) discard(0);
         else if (model.overflow_waiting) begin
           model.overflow_waiting = 0;
@@ -1120,6 +1187,8 @@ class rb_scoreboard;
         model.state != RB_EPOCH_UNLOCK)
       model.unlock_pending = 0;
 
+    force_decision();
+
     // Commit confirmation and drain
     if (model.state == RB_EPOCH_COMMIT && !model.commit_confirmed && !model.commit_abandoned &&
         cycle >= model.commit_h + model.confirm_cycles) begin
@@ -1146,6 +1215,8 @@ class rb_scoreboard;
       model.state = RB_EPOCH_UNLOCK;
       if (model.dirty()) start_pass(RB_DRAIN_UNLOCK);
     end
+    if (model.state == RB_EPOCH_UNLOCK && !model.pass_active && model.dirty())
+      start_pass(RB_DRAIN_UNLOCK);
     if (model.state == RB_EPOCH_UNLOCK && !model.pass_active && !model.dirty() &&
         open_requests.size() == 0 && port_writes.size() == 0) begin
       model.state = RB_EPOCH_FREE;

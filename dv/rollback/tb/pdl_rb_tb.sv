@@ -146,6 +146,25 @@ module pdl_rb_tb;
       "unit_rb_free_window": test_free_window();
       "unit_rb_reset_first_cycle": test_reset_first_cycle();
       "unit_rb_registers": test_registers();
+      "unit_rb_buffer_merge": test_buffer_merge();
+      "unit_rb_commit": test_commit();
+      "unit_rb_window": test_window();
+      "unit_rb_discard": test_discard();
+      "unit_rb_commit_event": test_commit_event();
+      "unit_rb_irrevocable": test_irrevocable();
+      "unit_rb_overflow": test_overflow();
+      "unit_rb_drain_slverr": test_drain_slverr();
+      "unit_rb_rollback_limit": test_rollback_limit();
+      "unit_rb_lock_unlock": test_lock_unlock();
+      "unit_rb_pin_codes": test_pin_codes();
+      "unit_rb_reset_traffic": test_reset_traffic();
+      "unit_rb_merge_generation": test_merge_generation();
+      "unit_rb_single_id": test_single_id();
+      "unit_rb_latency": test_latency();
+      "unit_rb_ecc_single": test_ecc_single();
+      "unit_rb_ecc_double": test_ecc_double();
+      "unit_rb_ctrl_copy": test_ctrl_copy();
+      "unit_rb_random": test_random();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
