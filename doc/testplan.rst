@@ -328,6 +328,119 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
 
 The whole corner point is ``cg_corner.corner``.
 
+Rollback unit
+=============
+
+The rollback unit (``pdl_rollback``) has a class-based testbench of its own in
+``dv/rollback/``, run by ``make test-rollback`` as part of ``make test``. An AXI manager
+model drives the locked group side with bursts of every length, size and kind, narrow and
+unaligned writes, sparse strobes, device and exclusive accesses, window accesses and W
+beats ahead of their AW. An interconnect model answers with random readiness and latency,
+can serve a read before an older write and answers chosen writes with SLVERR or DECERR. A
+pin driver gives the lock, phase and event pairs as the frame's alternating pins, with bad
+codes on request, and an APB requester reads and writes the registers, or reads EPOCH in
+every free cycle so that the scoreboard follows the epoch state.
+
+The reference model is written from the unit's specification alone. It follows the epoch
+state, the buffer's bytes and lines, the clean copies of each drain and the memory the
+group expects, and it predicts every B and R answer, every byte of merged read data, the
+drain writes, the arm and empty pairs, the integrity pair, the interrupt and every
+register. Where the specification leaves the order or the cycle open (a read against a
+buffered write still in flight, a read served before or after a drain write, the cycle in
+which a state shows in EPOCH), the scoreboard accepts each allowed outcome. Memory is
+compared with the expected image at every commit, at the end of every discard and at an
+unlock. Added cycles are measured against the specification's targets and printed as
+``TARGET`` lines, and a missed target fails the test.
+
+The cover points live in ``dv/rollback/tb/pdl_rb_cover.svh`` and are sampled from the
+model once per cycle, for each event the model took in that cycle, with the state the
+event found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``rb_epoch_cover.state``
+     - the seven epoch states
+     - unit_rb_lock_unlock, unit_rb_irrevocable, unit_rb_discard
+   * - ``rb_epoch_cover.epoch_event``
+     - lock, unlock, error event, COMMIT, irrevocable access, overflow, drain bus error,
+       quiet end of a discard, own error, request sorted
+     - unit_rb_random
+   * - ``rb_epoch_cover.state_event``
+     - every state with every event. The cells that the specification's table marks as
+       impossible (a request sorted in FREE, a COMMIT or overflow in FORCE, a quiet end
+       outside DISCARD, a lock outside FREE) stay empty by design.
+     - unit_rb_random, unit_rb_commit_event, unit_rb_irrevocable, unit_rb_overflow
+   * - ``rb_row_cover.review_row``
+     - RB-1 clean copy merged over older memory data, RB-2 irrevocable write answered
+       before later buffered writes of its ID, RB-2 device read answered before later
+       memory reads of its ID, RB-2 STATUS behind an older read of its ID, RB-3 empty
+       buffer after a commit, RB-5 added cycles measured
+     - unit_rb_merge_generation, unit_rb_single_id, unit_rb_latency
+
+The directed tests follow the specification's table of epoch events and its review rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - unit_rb_free_smoke, unit_rb_free_backpressure
+     - Free port: every kind of transfer passes with no added cycle, with backpressure on
+       every channel.
+   * - unit_rb_free_window
+     - The window is not decoded on a free port.
+   * - unit_rb_reset_first_cycle, unit_rb_reset_traffic
+     - An access presented in the first cycle after reset, and a reset in the middle of
+       locked traffic, after which memory still equals the checkpoint.
+   * - unit_rb_registers
+     - Reset values, every field, strobes, read-only and unmapped offsets, the rollback
+       vector and the cycle counter.
+   * - unit_rb_buffer_merge
+     - Buffered writes of every size and burst kind, read back merged, then committed.
+   * - unit_rb_commit
+     - Commits of 0 to 60 lines from FIXED and REVOCABLE, against the commit bound.
+   * - unit_rb_window
+     - STATUS and every illegal window access, at the reset base and at another base.
+   * - unit_rb_discard
+     - Error events in FIXED and REVOCABLE, requests sunk during the discard, and an event
+       that restarts the quiet count.
+   * - unit_rb_commit_event
+     - An event in each cycle from the COMMIT handshake to the end of its drain.
+   * - unit_rb_irrevocable
+     - Device and exclusive accesses with and without dirty lines, events before and after
+       the forced drain starts, and a device access held behind a commit.
+   * - unit_rb_overflow
+     - A full set alone, in the middle of a burst, and with an event while the beat waits.
+   * - unit_rb_drain_slverr
+     - Drain writes answered SLVERR and DECERR, the bus-error record and its re-arming.
+   * - unit_rb_rollback_limit
+     - ROLLBACK_LIMIT 2, 1 and 0.
+   * - unit_rb_lock_unlock
+     - Lock with the pass-through busy, unlock with dirty lines, unlock during a commit,
+       and a lock drop in the cycle of an event.
+   * - unit_rb_pin_codes
+     - Bad lock and event codes and phase faults, and two own errors in one cycle.
+   * - unit_rb_merge_generation
+     - RB-1: a long-latency read across a commit and across forced drains (device access
+       and overflow), with memory serving the read before the drain write.
+   * - unit_rb_single_id
+     - RB-2: one ID for an irrevocable write and later buffered writes, a held device read
+       and later memory reads, and STATUS behind an outstanding read.
+   * - unit_rb_latency
+     - RB-5 and the targets: added cycles on every channel, throughput and the commit bound.
+   * - unit_rb_ecc_single, unit_rb_ecc_double, unit_rb_ctrl_copy
+     - A single and a double bit error forced on a data macro's read data, and a control
+       copy forced to disagree.
+   * - unit_rb_random
+     - Ten seeds of random traffic with backpressure, commits, error events at every phase,
+       bad pin codes, lock and unlock, overflows and drain bus errors.
+
 Holes
 =====
 

@@ -1435,7 +1435,7 @@ class rb_scoreboard;
     end
     if (word.reserved_low != 0) tb_error($sformatf("%s reserved bits set: %h", check.what, word));
     if (!ok_state) tb_error($sformatf("%s at %0d shows state %s (revocable %0d), the model has %s",
-                                      check.what, check.at, rb_epoch_state_e'(word.state).name(),
+                                      check.what, check.at, word.state.name(),
                                       word.revocable, snap(check.at).state.name()));
     if (!ok_count) tb_error($sformatf("%s at %0d shows count %0d, the model has %0d", check.what,
                                       check.at, word.count, snap(check.at).count));

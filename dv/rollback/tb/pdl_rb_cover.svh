@@ -1,7 +1,7 @@
 // Cover points of the rollback unit: every epoch state against every event of the
 // specification's table, and the review rows that a unit run can show
 
-covergroup cg_rb_epoch with function sample (int state_value, int event_value);
+covergroup rb_epoch_cover with function sample (int state_value, int event_value);
   state: coverpoint state_value {
     bins free = {RB_EPOCH_FREE};
     bins fixed = {RB_EPOCH_FIXED};
@@ -26,7 +26,7 @@ covergroup cg_rb_epoch with function sample (int state_value, int event_value);
   state_event: cross state, epoch_event;
 endgroup
 
-covergroup cg_rb_row with function sample (int row_value);
+covergroup rb_row_cover with function sample (int row_value);
   review_row: coverpoint row_value {
     bins rb1_clean_merge = {RB_ROW_1_CLEAN_MERGE};
     bins rb2_irrevocable_first = {RB_ROW_2_IRREVOCABLE_FIRST};
@@ -37,16 +37,16 @@ covergroup cg_rb_row with function sample (int row_value);
   }
 endgroup
 
-cg_rb_epoch cover_epoch = new();
-cg_rb_row cover_row = new();
+rb_epoch_cover epoch_cover = new();
+rb_row_cover row_cover = new();
 
 function automatic void cover_sample();
-  foreach (model.cover_events[i]) cover_epoch.sample(model.cover_states[i], model.cover_events[i]);
-  if (scoreboard.row_valid) cover_row.sample(scoreboard.row_seen);
+  foreach (model.cover_events[i]) epoch_cover.sample(model.cover_states[i], model.cover_events[i]);
+  if (scoreboard.row_valid) row_cover.sample(scoreboard.row_seen);
 endfunction
 
 // The simulator gives the figures; under Verilator they come from its coverage file
 function automatic void cover_report();
-  $display("COVER cg_rb_epoch %0.1f", cover_epoch.get_coverage());
-  $display("COVER cg_rb_row %0.1f", cover_row.get_coverage());
+  $display("COVER rb_epoch_cover %0.1f", epoch_cover.get_coverage());
+  $display("COVER rb_row_cover %0.1f", row_cover.get_coverage());
 endfunction
