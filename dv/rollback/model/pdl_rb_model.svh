@@ -68,6 +68,7 @@ class rb_request;
   logic [1:0] port_resp;
   bit resp_any;
   bit expect_slverr;
+  bit commit_finished;
   longint unsigned last_beat_cycle;
 
   function bit all_beats();

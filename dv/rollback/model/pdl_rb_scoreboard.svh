@@ -94,7 +94,8 @@ class rb_scoreboard;
   longint unsigned last_event;
   logic [1:0] lock_pins_at_release;
   bit lock_pins_locked;
-  longint unsigned lock_seen;
+  bit lock_registered;
+  bit lock_at_release;
   longint unsigned state_since;
   rb_epoch_state_e last_state;
 
@@ -108,6 +109,7 @@ class rb_scoreboard;
   rb_request last_r_request;
 
   rb_status_check status_checks[$];
+  longint unsigned last_write;
 
   // Figures for the log and the coverage
   int unsigned transfers;
@@ -444,6 +446,7 @@ class rb_scoreboard;
     end else begin
       sort(request);
       check_holds(request);
+      last_write = cycle;
       if (locked_w.size() >= RB_ROUTE_DEPTH)
         tb_error($sformatf("%s taken with %0d AWs waiting for W beats", request.describe(),
                            locked_w.size()));
@@ -489,6 +492,7 @@ class rb_scoreboard;
     request.beat_cycles.push_back(cycle);
     request.beats_taken++;
     request.complete = cycle;
+    last_write = cycle;
     if (request.all_beats()) void'(locked_w.pop_front());
 
     if (request.fate == FATE_BUFFER && model.state == RB_EPOCH_DISCARD) request.fate = FATE_SINK;
@@ -832,6 +836,8 @@ class rb_scoreboard;
         rb_status_check check;
         if (beat.data[63:0] != beat.data[127:64]) tb_error("STATUS halves differ");
         if (beat.data[63:32] != 0) tb_error("STATUS bits 63:32 not zero");
+        if (!(beat.data[2:0] inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}))
+          tb_error($sformatf("STATUS answered in state %0d", beat.data[2:0]));
         check = new();
         check.at = cycle;
         check.word = beat.data[63:0];
@@ -992,6 +998,7 @@ class rb_scoreboard;
       if (resp != AXI_RESP_SLVERR) tb_error($sformatf("COMMIT in UNLOCK answered %0d", resp));
       return;
     end
+    if (request.commit_finished) return;
     if (model.commit_request != request) begin
       // Taken or completed in a discard
       if (resp != AXI_RESP_OKAY && resp != AXI_RESP_SLVERR)
@@ -1012,10 +1019,30 @@ class rb_scoreboard;
                          model.commit_failed || model.pass_bus_error ? "SLVERR" : "OKAY"));
     if (measure)
       targets.record("commit_cycles_less_lines", group_b_since - model.commit_h - model.commit_lines);
-    finish_commit(!(model.commit_failed || model.pass_bus_error));
+    if (model.commit_request == request) finish_commit(!(model.commit_failed || model.pass_bus_error));
+  endfunction
+
+  // The epoch leaves COMMIT when the COMMIT's B is presented, whenever the group takes it
+  function void commit_presented(rb_obs_t o);
+    rb_request oldest;
+    if (model.commit_request == null || !model.commit_answer_due || model.commit_abandoned) return;
+    if (!(o.group_rsp.b_valid && group_b_since == cycle)) return;
+    oldest = null;
+    foreach (open_requests[i])
+      if (oldest == null && open_requests[i].write && open_requests[i].fate != FATE_FREE)
+        oldest = open_requests[i];
+    if (oldest == model.commit_request && o.group_rsp.b.id == oldest.ax.id) begin
+      if (o.group_rsp.b.resp != (model.commit_failed || model.pass_bus_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
+        tb_error($sformatf("COMMIT answered %0d, expected %s", o.group_rsp.b.resp,
+                           model.commit_failed || model.pass_bus_error ? "SLVERR" : "OKAY"));
+      if (measure)
+        targets.record("commit_cycles_less_lines", cycle - model.commit_h - model.commit_lines);
+      finish_commit(!(model.commit_failed || model.pass_bus_error));
+    end
   endfunction
 
   function void finish_commit(bit success);
+    model.commit_request.commit_finished = 1;
     model.commit_request = null;
     model.commit_answer_due = 0;
     if (success) begin
@@ -1159,15 +1186,15 @@ class rb_scoreboard;
 
     case (model.path)
       PATH_INIT: begin
-        if (cycle > release_cycle) begin
+        if (cycle >= release_cycle) begin
           model.path_since = cycle + 1;
-          if (lock_pins_locked) begin
+          if (lock_at_release) begin
             model.path = PATH_LOCKED;
             model.state = RB_EPOCH_FIXED;
           end else model.path = PATH_FREE;
         end
       end
-      PATH_FREE: if (lock_seen == cycle - 1 && lock_pins_locked) begin
+      PATH_FREE: if (lock_registered && cycle > release_cycle) begin
         model.path = PATH_SWITCH;
         model.path_since = cycle;
       end
@@ -1178,12 +1205,11 @@ class rb_scoreboard;
       end
       default: ;
     endcase
-    if (model.path == PATH_LOCKED && !lock_pins_locked && lock_seen == cycle - 1 &&
-        !model.unlock_pending) begin
+    if (model.path == PATH_LOCKED && !lock_registered && !model.unlock_pending) begin
       model.unlock_pending = 1;
       model.cover_epoch(RB_EV_UNLOCK);
     end
-    if (model.path == PATH_LOCKED && lock_pins_locked && model.unlock_pending &&
+    if (model.path == PATH_LOCKED && lock_registered && model.unlock_pending &&
         model.state != RB_EPOCH_UNLOCK)
       model.unlock_pending = 0;
 
@@ -1197,7 +1223,11 @@ class rb_scoreboard;
       model.commit_lines = model.dirty_lines();
       start_pass(RB_DRAIN_COMMIT);
     end
-    if (model.pass_active && !model.dirty() && model.drain_out == 0) end_pass();
+    if (model.pass_active && !model.dirty() && model.drain_out == 0 &&
+        (model.pass_kind == RB_DRAIN_COMMIT ||
+         (cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
+          cycle >= last_write + model.confirm_cycles + 1)))
+      end_pass();
 
     // Discard ends after the quiet cycles
     if (model.state == RB_EPOCH_DISCARD) begin
@@ -1527,6 +1557,9 @@ class rb_scoreboard;
     rb_snap_t s;
     if (o.rst_ni !== 1'b1) begin
       check_reset_outputs(o);
+      if (o.lock == ~o.phase && o.phase inside {2'b01, 2'b10}) lock_pins_locked = 1;
+      if (o.lock == o.phase && o.phase inside {2'b01, 2'b10}) lock_pins_locked = 0;
+      lock_at_release = lock_pins_locked;
       if (!in_reset) enter_reset();
       in_reset = 1;
       prev = o;
@@ -1549,8 +1582,8 @@ class rb_scoreboard;
     model.cover_states.delete();
     model.cover_events.delete();
     row_valid = 0;
+    lock_registered = lock_pins_locked;
     decode_pins(o);
-    lock_seen = cycle;
     check_stability(o);
     apb(o);
 
@@ -1576,6 +1609,7 @@ class rb_scoreboard;
     port_r(o);
     port_b(o);
     group_r(o);
+    commit_presented(o);
     group_b(o);
     check_pass_through(o);
     check_pins(o);

@@ -68,6 +68,7 @@ module pdl_rb_tb;
   rb_model model;
   rb_obs_t obs;
   bit checking;
+  bit in_reset;
 
   initial begin
     manager = new();
@@ -111,11 +112,18 @@ module pdl_rb_tb;
       cover_sample();
       if (error_count >= error_limit) finish_test();
     end
+    // The BFMs drop what they had in flight when reset asserts, and the manager then
+    // presents what the test queues, with no ready from the unit
     if (rst_ni !== 1'b1) begin
-      manager.reset();
-      memory.reset();
-      apb.reset();
+      if (!in_reset) begin
+        manager.reset();
+        memory.reset();
+        apb.reset();
+      end
+      in_reset = 1;
+      manager.step('0);
     end else begin
+      in_reset = 0;
       manager.step(rb_frame_rsp);
       memory.step(rb_port_req);
       apb.step(rb_apb_rsp);

@@ -111,10 +111,11 @@ task automatic test_reset_first_cycle();
     @(negedge clk);
     #0.4ns;
     rst_ni = 0;
-    repeat (3) @(posedge clk);
-    // Queued so that the BFM presents them in the cycle the reset is released
+    cycles(2);
+    // Presented during reset and in the first cycle after it
     manager.write(write);
     manager.read(read);
+    @(posedge clk);
     rst_ni <= 1;
     wait_write(write);
     wait_read(read);
