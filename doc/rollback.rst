@@ -566,8 +566,8 @@ An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an 
 move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
 confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
-are held from the cycle FORCE is entered (no AW and no W beat bound for the buffer is
-taken), reads keep flowing. When the last B has
+are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
+flowing. When the last B has
 returned, the state becomes FIXED. Then the overflowing beat is stored in the empty
 buffer, or the irrevocable access is passed once it is itself confirmed. An irrevocable
 access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
@@ -1295,8 +1295,77 @@ outstanding.
 The front's sort results, hold bits, route queue pointers and B queue pointers are its
 control copy, held twice and compared.
 
-The controls from the epoch controller and the state the front reports to it are listed
-with the epoch controller below.
+The epoch controller drives the front with the controls below, all from registers. The
+front reads the state only through them.
+
+.. list-table:: Controls of the front (``rb_epoch_ctrl_t``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``locked_path``
+     - Selects the locked path. It may rise only at the end of a cycle with ``pass_idle``
+       and fall only at the end of a cycle with ``locked_idle``.
+   * - ``hold``
+     - The pass-through's hold bit. On the locked path AWREADY and ARREADY are low, while W
+       beats owed to AWs already taken are still taken. Set in the first cycle after reset,
+       in FREE while the lock is decoded, and in UNLOCK.
+   * - ``hold_write``
+     - AWREADY and WREADY low on the locked path. Set from the cycle COMMIT or FORCE is
+       entered and while a drain runs, so that no beat is stored during a pass.
+   * - ``release_read``, ``release_write``
+     - The confirmation delay line may present the head of that kind once its age is
+       reached.
+   * - ``discard``
+     - One-cycle pulse in the first cycle of a discard (e+2 for an event sampled in e). The
+       W beats queued for the buffer are dropped and the pending answers are settled as
+       `Discard`_ gives.
+   * - ``sink``
+     - New requests are sorted as sunk. Set in DISCARD, and in UNLOCK from an error event
+       until FREE.
+   * - ``commit_answer``, ``commit_error``
+     - One-cycle pulse that answers the pending COMMIT write, with SLVERR when
+       ``commit_error`` is set. Exactly one follows each ``commit``, unless a discard came
+       first.
+   * - ``stable``
+     - A waiting STATUS read may be answered: FIXED, REVOCABLE and UNLOCK, except in the
+       cycle in which COMMITS takes a successful commit, so the answer never shows the new
+       state with the old count.
+
+.. list-table:: State of the front (``rb_front_stat_t``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``write_seen``
+     - An AW or W handshake on the locked path in this cycle.
+   * - ``request_seen``
+     - An AW, W or AR handshake on the locked path in this cycle.
+   * - ``commit``
+     - One-cycle pulse when the COMMIT write's beat is routed, in h+1 for its later
+       handshake in h.
+   * - ``irrevocable_read``
+     - An irrevocable read is sorted and not yet presented.
+   * - ``irrevocable_write``
+     - An irrevocable write is sorted and its AW or one of its W beats, taken or not, is
+       not yet presented.
+   * - ``irrevocable_passed``
+     - An irrevocable access was presented at the manager port and is not complete: a
+       write until its B arrives, a read until its last beat is handed over.
+   * - ``pass_idle``
+     - Nothing is outstanding on the pass-through and no request is presented there in this
+       cycle.
+   * - ``locked_idle``
+     - The locked path holds nothing: no request in an input register or slot, no W beat
+       owed, no answer pending, no store in flight, no read outstanding.
+   * - ``quiet``
+     - ``locked_idle``, and the group presents no AW, W or AR in this cycle.
+   * - ``store_pending``
+     - A W beat is on its way into the buffer: its store is requested in this cycle, or it
+       was taken by the buffer and has not completed. Beats waiting behind a stalled store
+       are not counted, so an overflowing beat shows here until it is stored.
 
 The buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle,
 and a request stays until taken unless a discard drops it. The buffer reports every store
@@ -1479,43 +1548,17 @@ count restarts while the arm pair shows armed. With d the last armed cycle it re
 ``RB_ARM_SETTLE_CYCLES`` at the end of d+4, so a release or a drain command registered then
 takes effect in d+5.
 
-The controller reads these signals of the other units. A pulse is high for one cycle.
+The controller reads the front's state, given with the front above, and these signals of
+the buffer and the drain. A pulse is high for one cycle.
 
-.. list-table:: Inputs of the epoch controller
+.. list-table:: Buffer and drain inputs of the epoch controller
    :header-rows: 1
    :widths: 30 70
 
    * - Signal
      - Meaning
-   * - ``front.write_seen``
-     - An AW or W handshake at the group side on the locked path, in the cycle of the
-       handshake.
-   * - ``front.request_seen``
-     - The group presents an AW, W or AR on the locked path.
-   * - ``front.commit``
-     - Pulse in the cycle after the COMMIT write's handshake (h+1), for every COMMIT
-       sorted while ``sink`` is low whose beat comes before any discard.
-   * - ``front.irrevocable_read``, ``front.irrevocable_write``
-     - An irrevocable access of the kind is sorted and not yet presented at the manager
-       port. For a write this holds until its AW and every W beat, taken or not, have
-       been presented.
-   * - ``front.irrevocable_passed``
-     - Pulse when an irrevocable access is presented. Read by the checkers only.
-   * - ``front.pass_idle``
-     - Nothing is outstanding on the pass-through and no request is presented there in
-       this cycle, so the path may switch at its end without withdrawing a valid.
-   * - ``front.locked_idle``
-     - Nothing of the locked path is outstanding at the manager port or waits in the
-       front (no request in an input register or slot, no W beat owed, no store in
-       flight), and no local answer is pending.
-   * - ``front.quiet``
-     - ``front.locked_idle``, and the group presents no AW, W or AR in this cycle.
-   * - ``front.store_pending``
-     - A W beat is on its way into the buffer: its store is requested in this cycle, or it
-       was taken by the buffer and has not completed. Beats waiting behind a stalled store
-       are not counted, so an overflowing beat shows here until it is stored.
    * - ``buffer.dirty``
-     - A line is dirty.
+     - A line is dirty, or a beat is in S2.
    * - ``buffer.overflow``
      - A beat waits because its set has every way dirty. Each rise counts one overflow.
    * - ``buffer.wait_clean``
@@ -1523,7 +1566,8 @@ The controller reads these signals of the other units. A pulse is high for one c
    * - ``drain.busy``
      - A pass runs.
    * - ``drain.presented``
-     - The pass has presented its first beat. Read by the checkers only.
+     - The pass has presented its first beat. Not read by the controller, whose boundary
+       in FORCE is the start command.
    * - ``drain.finish``
      - Pulse in the cycle after the pass's last B, or after the start command when no
        line is dirty.
@@ -1533,42 +1577,8 @@ The controller reads these signals of the other units. A pulse is high for one c
    * - ``drain.ecc_stop``
      - The pass stopped at an uncorrectable byte (a pulse or a level until it ends).
 
-.. list-table:: Controls of the front (``rb_epoch_ctrl_t``), all flop outputs
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Control
-     - Meaning
-   * - ``state``
-     - The epoch state.
-   * - ``locked_path``
-     - The locked path is selected. It changes in the same cycle as the state leaves or
-       enters FREE.
-   * - ``hold``
-     - No AW or AR is taken. W beats of AWs already taken still are, unless
-       ``hold_write`` is high. Set in the cycle after reset, in FREE while the lock is
-       decoded and in UNLOCK.
-   * - ``hold_write``
-     - No AW and no W beat is taken on the locked path (the front cannot tell a beat's
-       destination before it takes it). Set in COMMIT, in FORCE and while a pass of UNLOCK
-       runs, so no beat reaches the buffer while a pass reads it.
-   * - ``release_read``, ``release_write``
-     - The waiting irrevocable access of the kind may be presented once its own age is
-       reached. Dropped on an event, in REVOCABLE and in DISCARD.
-   * - ``discard``
-     - Pulse together with the buffer's discard (e+2 for an event sampled in e). Stores in
-       flight are dropped, irrevocable accesses not yet presented are answered SLVERR, and
-       the other pending answers are settled as `Discard`_ gives.
-   * - ``sink``
-     - Every request taken is answered locally, writes with B OKAY and their data dropped,
-       reads with SLVERR. Set in DISCARD, and in UNLOCK after an event.
-   * - ``commit_answer``, ``commit_error``
-     - Pulse: the pending COMMIT's B is given, with SLVERR when ``commit_error`` is set.
-       Exactly one follows each ``front.commit``, unless a discard came first.
-   * - ``stable``
-     - The STATUS word is consistent: the state is FIXED or REVOCABLE, and COMMITS does not
-       change in this cycle. A STATUS read is answered only while it is high, or in UNLOCK,
-       where a waiting STATUS read is answered at once so it cannot hold the unlock.
+The controller does not read the front's ``irrevocable_passed``, because a passed access
+shows as its waiting flag falling.
 
 A drain command (``rb_drain_cmd_t``) is a one-cycle ``start`` with the kind of the pass.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
