@@ -1,5 +1,6 @@
 -f rtl/pdl_rollback.f
 -f dv/macros/macros.f
+-f dv/rollback/checkers/checkers.f
 +incdir+dv/rollback/tb
 +incdir+dv/rollback/model
 +incdir+dv/rollback/tests
