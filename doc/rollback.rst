@@ -1368,9 +1368,10 @@ front reads the state only through them.
        are not counted, so an overflowing beat shows here until it is stored.
 
 The buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle,
-and a request stays until taken unless a discard drops it. It reports every completed store
-once, in store order, in S2 (``buffer_front_store_done_i``), and none for a store that a
-discard cancelled. The drain owns AW, W and BREADY of the manager port while its pass is
+and a request stays until taken unless a discard drops it. The buffer reports every store
+once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
+of the writes whose stores are in flight, so the front ignores the completions that arrive
+for them afterwards. The drain owns AW, W and BREADY of the manager port while its pass is
 active, and its BREADY reaches the port only then.
 
 Buffer (``pdl_rb_buffer``)
@@ -1466,11 +1467,10 @@ high only while its free entries exceed the beats in R1 and R2, so the pipeline 
 stalls. The buffer answers a lookup in R2, the cycle after the request.
 
 The merge also keeps the generation counter and a read count per generation, and it sends
-the retire pulses. The generation advances in the cycle after the drain's ``finish``, a
-one-cycle pulse in the cycle the pass's last B returns. Each generation that has ended
-waits until no read of it is left and no older generation waits, and then retires with a
-one-cycle pulse. Its entry valid bits, counts, age matrix and generation counts are its
-control copy.
+the retire pulses. The generation advances in the cycle after the drain's ``finish`` pulse.
+Each generation that has ended waits until no read of it is left and no older generation
+waits, and then retires with a one-cycle pulse. Its entry valid bits, counts, age matrix and
+generation counts are its control copy.
 
 Drain (``pdl_rb_drain``)
 ------------------------
