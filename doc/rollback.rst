@@ -573,6 +573,10 @@ buffer, or the irrevocable access is passed once it is itself confirmed. An irre
 access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
 waiting for a clean copy only waits for its confirmation.
 
+An irrevocable access taken in cycle t is sorted in t+1 and waits from t+2. The state is
+FORCE from t+3, the arm pair shows not armed from t+3, and the drain of an armed epoch
+starts in t+7 at the earliest.
+
 A started pass cannot be recalled, so "before the first drain beat" in the table below
 means before the drain's start command. The drain starts no earlier than d+5, so an event
 that answers a judgment made while armed still comes before it. An uncorrectable byte in a
@@ -1580,7 +1584,10 @@ the buffer and the drain. A pulse is high for one cycle.
 The controller does not read the front's ``irrevocable_passed``, because a passed access
 shows as its waiting flag falling.
 
-A drain command (``rb_drain_cmd_t``) is a one-cycle ``start`` with the kind of the pass.
+A drain command (``rb_drain_cmd_t``) is a one-cycle ``start`` with the kind of the pass. A
+pass counts as a drain running from its start command to its finish, also when it finds no
+dirty line, so the empty pair shows not empty for the two cycles of a commit of an empty
+buffer.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
 stored, except a beat held by an overflow. The STATUS bit ``revocable`` is set in
 REVOCABLE only. An irrevocable access counts as sorted "with dirty lines" in FIXED also
