@@ -53,8 +53,10 @@ module pdl_rb_axi_checker
     ));
 
     // W bursts on the locked path: a beat only for an AW presented before or with it, WLAST
-    // on the last beat. The lengths of AWs whose bursts are not yet complete wait in order.
-    // The path changes only with nothing outstanding, so the record restarts on a free port.
+    // on the last beat. An AW counts from the cycle it is first presented, because the
+    // interconnect may take the beats first. The lengths of AWs whose bursts are not yet
+    // complete wait in order. The path changes only with nothing outstanding, so the record
+    // restarts on a free port.
     localparam int unsigned DEPTH = 32;
     localparam int unsigned INDEX_W = $clog2(DEPTH);
 
@@ -62,28 +64,32 @@ module pdl_rb_axi_checker
     logic [INDEX_W-1:0] head_q;
     logic [INDEX_W:0] count_q;
     logic [8:0] sent_q;
-    logic aw_fire;
+    logic aw_wait_q;
+    logic aw_new;
     logic w_fire;
     logic [8:0] expected;
 
-    assign aw_fire  = req.aw_valid && rsp.aw_ready;
+    assign aw_new   = req.aw_valid && !aw_wait_q;
     assign w_fire   = req.w_valid && rsp.w_ready;
     assign expected = (count_q != '0) ? beats_q[head_q] : 9'(req.aw.len) + 9'd1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        beats_q <= '0;
-        head_q  <= '0;
-        count_q <= '0;
-        sent_q  <= '0;
+        beats_q   <= '0;
+        head_q    <= '0;
+        count_q   <= '0;
+        sent_q    <= '0;
+        aw_wait_q <= 1'b0;
       end else if (!ordered) begin
-        head_q  <= '0;
+        aw_wait_q <= req.aw_valid && !rsp.aw_ready;
+        head_q <= '0;
         count_q <= '0;
-        sent_q  <= '0;
+        sent_q <= '0;
       end else begin
         logic [INDEX_W:0] count;
+        aw_wait_q <= req.aw_valid && !rsp.aw_ready;
         count = count_q;
-        if (aw_fire) begin
+        if (aw_new) begin
           beats_q[INDEX_W'(head_q+INDEX_W'(count))] <= 9'(req.aw.len) + 9'd1;
           count = count + 1'b1;
         end
@@ -102,7 +108,7 @@ module pdl_rb_axi_checker
 
     a_w_after_aw :
     assert property (@(posedge clk_i) disable iff (!checking_q)
-        ordered && w_fire |-> count_q != '0 || aw_fire);
+        ordered && w_fire |-> count_q != '0 || aw_new);
 
     a_w_last :
     assert property (@(posedge clk_i) disable iff (!checking_q)
