@@ -1536,8 +1536,12 @@ discard pulse, the drain commands and the arm, empty, integrity and phase pins, 
 registers. The whole state is held twice, the second copy in complement form, and the arm
 and empty rails come one from each copy.
 
-Each copy (``pdl_rb_epoch_copy``) samples the pins itself and forms its next state from its
-own flops only. A two-rail tree compares every flop of the two copies, the sampled pins
+Each copy (``pdl_rb_epoch_copy``, instances ``u_copy_a`` and ``u_copy_b`` of ``u_epoch``)
+samples the pins itself and forms its next state from its own flops only. Its state
+(``rb_epoch_copy_t``) is the register ``stored_q`` and its pin samples are
+``stored_pins_q``, both stored inverted in ``u_copy_b``. Each copy is a kept module in
+synthesis, because the tool otherwise joins a register with its complement in the other
+copy. A two-rail tree compares every flop of the two copies, the sampled pins
 included, and a mismatch is registered as RB_ERR_CTRL_EPOCH in the next cycle. The
 integrity pair is a pair of flops loaded from the phase bit of each copy and from
 ERR_STATUS. The pin registers take no reset and sample during reset as well, so the first
