@@ -1580,10 +1580,11 @@ the buffer and the drain. A pulse is high for one cycle.
      - Pulse in the cycle after the pass's last B, or after the start command when no
        line is dirty.
    * - ``drain.bus_error``
-     - Pulse with each drain B answered SLVERR or DECERR. The bus-error record to the
-       registers carries the same pulse as its valid.
+     - A drain B of the pass was answered SLVERR or DECERR. Held until the drain takes the
+       next start command, so the controller reads it from the cycle after that command.
+       The bus-error record to the registers carries one pulse per such B as its valid.
    * - ``drain.ecc_stop``
-     - The pass stopped at an uncorrectable byte (a pulse or a level until it ends).
+     - The pass stopped at an uncorrectable byte. Held like ``bus_error``.
 
 The controller does not read the front's ``irrevocable_passed``, because a passed access
 shows as its waiting flag falling.

@@ -144,6 +144,7 @@ module pdl_rb_epoch_copy
   logic unreleased;
   logic commit_request;
   logic finish;
+  logic drain_fresh;
   logic pass_ecc;
   logic pass_failed;
 
@@ -156,8 +157,13 @@ module pdl_rb_epoch_copy
                       || (front_epoch_stat_i.irrevocable_write && !state.ctrl.release_write);
   assign commit_request = front_epoch_stat_i.commit || state.commit_pending;
   assign finish = state.pass && drain_epoch_stat_i.finish;
-  assign pass_ecc = state.pass_ecc || drain_epoch_stat_i.ecc_stop;
-  assign pass_failed = pass_ecc || state.pass_bus_error || drain_epoch_stat_i.bus_error;
+
+  // The drain keeps the error flags of a pass until it takes the next start command, so in
+  // the cycle of the command they still belong to the pass before
+  assign drain_fresh = state.pass && !state.drain.start;
+  assign pass_ecc = state.pass_ecc || (drain_fresh && drain_epoch_stat_i.ecc_stop);
+  assign pass_failed = pass_ecc || state.pass_bus_error
+                       || (drain_fresh && drain_epoch_stat_i.bus_error);
 
   // Epoch events
   rb_epoch_state_e next;
@@ -356,8 +362,8 @@ module pdl_rb_epoch_copy
     state_d.target_revocable = target_revocable;
     state_d.pass = pass_d;
     state_d.pass_bus_error = !start && (state.pass_bus_error
-                                        || (state.pass && drain_epoch_stat_i.bus_error));
-    state_d.pass_ecc = !start && (state.pass_ecc || (state.pass && drain_epoch_stat_i.ecc_stop));
+                                        || (drain_fresh && drain_epoch_stat_i.bus_error));
+    state_d.pass_ecc = !start && pass_ecc;
     state_d.discard_after = discard_after;
     state_d.commit_pending = commit_pending;
     state_d.blocked = blocked;
