@@ -1542,7 +1542,11 @@ samples the pins itself and forms its next state from its own flops only. Its st
 ``stored_pins_q``, both stored inverted in ``u_copy_b``. Each copy is a kept module in
 synthesis, because the tool otherwise joins a register with its complement in the other
 copy. A two-rail tree compares every flop of the two copies, the sampled pins
-included, and a mismatch is registered as RB_ERR_CTRL_EPOCH in the next cycle. The
+included, and a mismatch is registered as RB_ERR_CTRL_EPOCH in the next cycle. The pin
+code errors and the overflow count are formed from flops (the sampled pins and the
+buffer's registered flag) and go to the register block without a further register, so a
+bad code sampled in cycle p is in ERR_STATUS in p+2 and shows on the integrity pair in p+3.
+They join the compare as well. The
 integrity pair is a pair of flops loaded from the phase bit of each copy and from
 ERR_STATUS. The pin registers take no reset and sample during reset as well, so the first
 cycle after release decodes the pins of the last reset cycle (see `Reset`_). The phase

@@ -39,10 +39,12 @@ module pdl_rb_epoch
   // Copies
   // Each copy is kept a module of its own, so that synthesis cannot join a register of one
   // copy with its complement in the other and leave the compare with a single flop
-  rb_epoch_copy_t stored_a;
-  rb_epoch_copy_t stored_b;
-  rb_epoch_pins_t pins_a;
-  rb_epoch_pins_t pins_b;
+  rb_epoch_copy_t   stored_a;
+  rb_epoch_copy_t   stored_b;
+  rb_epoch_pins_t   pins_a;
+  rb_epoch_pins_t   pins_b;
+  rb_epoch_report_t report_a;
+  rb_epoch_report_t report_b;
 
   (* keep_hierarchy = "yes" *)
   pdl_rb_epoch_copy #(
@@ -60,7 +62,8 @@ module pdl_rb_epoch
       .buffer_epoch_stat_i    (buffer_epoch_stat_i),
       .drain_epoch_stat_i     (drain_epoch_stat_i),
       .stored_o               (stored_a),
-      .stored_pins_o          (pins_a)
+      .stored_pins_o          (pins_a),
+      .report_o               (report_a)
   );
 
   (* keep_hierarchy = "yes" *)
@@ -79,12 +82,14 @@ module pdl_rb_epoch
       .buffer_epoch_stat_i    (buffer_epoch_stat_i),
       .drain_epoch_stat_i     (drain_epoch_stat_i),
       .stored_o               (stored_b),
-      .stored_pins_o          (pins_b)
+      .stored_pins_o          (pins_b),
+      .report_o               (report_b)
   );
 
-  // Copy compare: every flop of A against its complement in B
+  // Copy compare: every flop of A against its complement in B, and the reports of A against
+  // the inverted ones of B
   localparam int unsigned STATE_W = $bits(rb_epoch_copy_t);
-  localparam int unsigned COMPARE_W = STATE_W + $bits(rb_epoch_pins_t);
+  localparam int unsigned COMPARE_W = STATE_W + $bits(rb_epoch_pins_t) + $bits(rb_epoch_report_t);
 
   logic [COMPARE_W-1:0] compare_a;
   logic [COMPARE_W-1:0] compare_b;
@@ -92,8 +97,8 @@ module pdl_rb_epoch
   logic [1:0] compare_pair;
   logic copy_error_q;
 
-  assign compare_a = {stored_a, pins_a};
-  assign compare_b = {stored_b, pins_b};
+  assign compare_a = {stored_a, pins_a, report_a};
+  assign compare_b = {stored_b, pins_b, ~report_b};
 
   for (genvar i = 0; i < COMPARE_W; i++) begin : gen_compare_pair
     assign compare_pairs[i] = {compare_a[i], compare_b[i]};
@@ -146,16 +151,16 @@ module pdl_rb_epoch
           irrevocable_seen: stored_a.irrevocable_seen,
           commit_done: stored_a.commit_done,
           rollback: stored_a.rollback,
-          overflow: stored_a.overflow
+          overflow: report_a.overflow
       };
 
   // Own errors
   always_comb begin
     epoch_regs_err_o = '0;
     epoch_regs_err_o[RB_ERR_CTRL_EPOCH] = copy_error_q;
-    epoch_regs_err_o[RB_ERR_LOCK_CODE] = stored_a.lock_code_error;
-    epoch_regs_err_o[RB_ERR_EVENT_CODE] = stored_a.event_code_error;
-    epoch_regs_err_o[RB_ERR_PHASE] = stored_a.phase_error;
+    epoch_regs_err_o[RB_ERR_LOCK_CODE] = report_a.lock_code;
+    epoch_regs_err_o[RB_ERR_EVENT_CODE] = report_a.event_code;
+    epoch_regs_err_o[RB_ERR_PHASE] = report_a.phase;
   end
 
 endmodule

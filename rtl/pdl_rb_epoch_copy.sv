@@ -10,29 +10,30 @@ module pdl_rb_epoch_copy
     parameter bit          COMPLEMENT     = 1'b0,
     parameter int unsigned CONFIRM_CYCLES = RB_CONFIRM_CYCLES
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
     // Frame pins
-    input  logic            [1:0] frame_epoch_lock_i,
-    input  logic            [1:0] frame_epoch_phase_i,
-    input  logic            [1:0] frame_epoch_event_i,
+    input  logic             [1:0] frame_epoch_lock_i,
+    input  logic             [1:0] frame_epoch_phase_i,
+    input  logic             [1:0] frame_epoch_event_i,
     // Registers; the shared configuration also carries the window base, the vector and
     // the drain attributes
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rb_cfg_t               regs_epoch_cfg_i,
+    input  rb_cfg_t                regs_epoch_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  regs_epoch_err_active_i,
+    input  logic                   regs_epoch_err_active_i,
     // Unit state. A passed irrevocable access shows as its waiting flag falling, and the
     // forced drain's boundary is its start command, so neither the front's passed pulse
     // nor the drain's first-beat flag is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rb_front_stat_t        front_epoch_stat_i,
-    input  rb_drain_stat_t        drain_epoch_stat_i,
+    input  rb_front_stat_t         front_epoch_stat_i,
+    input  rb_drain_stat_t         drain_epoch_stat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  rb_buffer_stat_t       buffer_epoch_stat_i,
-    // This copy as stored
-    output rb_epoch_copy_t        stored_o,
-    output rb_epoch_pins_t        stored_pins_o
+    input  rb_buffer_stat_t        buffer_epoch_stat_i,
+    // This copy as stored, and its reports of this cycle
+    output rb_epoch_copy_t         stored_o,
+    output rb_epoch_pins_t         stored_pins_o,
+    output rb_epoch_report_t       report_o
 );
 
   localparam rb_epoch_copy_t STATE_FLIP = COMPLEMENT ? '1 : '0;
@@ -353,9 +354,6 @@ module pdl_rb_epoch_copy
     state_d.since_reset = (state.since_reset == CHECKS_ON) ? CHECKS_ON : state.since_reset + 2'd1;
     state_d.phase_last = pins.phase[1];
     state_d.locked = locked_now;
-    state_d.lock_code_error = lock_bad;
-    state_d.event_code_error = event_bad;
-    state_d.phase_error = !phase_ok;
 
     // Epoch
     state_d.before_revocable = before_revocable;
@@ -385,7 +383,6 @@ module pdl_rb_epoch_copy
                                && ((state.irrevocable_seen && !commit_done) || irrevocable);
     state_d.commit_done = commit_done;
     state_d.rollback = count_hit;
-    state_d.overflow = overflow_edge;
 
     // Controls
     state_d.ctrl.state = next;
@@ -427,6 +424,16 @@ module pdl_rb_epoch_copy
     state_d.empty = !buffered && !pass_d && !drain_epoch_stat_i.busy;
     state_d.phase = !state.phase;
   end
+
+  // The pin registers and the buffer's flag already stand before these reports, so they go
+  // to the register block as they are formed and reach ERR_STATUS, OVERFLOWS and IRQ_STATUS
+  // in the next cycle
+  assign report_o = '{
+          lock_code: lock_bad,
+          event_code: event_bad,
+          phase: !phase_ok,
+          overflow: overflow_edge
+      };
 
   assign stored_o = stored_q;
   assign stored_pins_o = stored_pins_q;

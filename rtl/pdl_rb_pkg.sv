@@ -314,13 +314,9 @@ package pdl_rb_pkg;
     logic irrevocable_seen;
     logic commit_done;
     logic rollback;
-    logic overflow;
     logic arm;
     logic empty;
     logic phase;
-    logic lock_code_error;
-    logic event_code_error;
-    logic phase_error;
   } rb_epoch_copy_t;
 
   // Lock, phase and event pairs as sampled
@@ -329,6 +325,15 @@ package pdl_rb_pkg;
     logic [1:0] phase;
     logic [1:0] event_code;
   } rb_epoch_pins_t;
+
+  // Pin code errors and the overflow of this cycle, which go to the register block without a
+  // register of their own
+  typedef struct packed {
+    logic lock_code;
+    logic event_code;
+    logic phase;
+    logic overflow;
+  } rb_epoch_report_t;
 
   // STATUS window word and the EPOCH register (bits 31:0)
   typedef struct packed {
