@@ -1260,55 +1260,63 @@ Buffer (``pdl_rb_buffer``)
    * - Cycle
      - Work
    * - S1 (t+1)
-     - Store request from the front. Tag compare over the set's ways, line state and
-       parity check. Hit on a dirty line: that way. Miss: the first invalid way, written
-       with the tag and the state dirty with an empty mask at the end of S1, so the next
-       beat of the same line hits. A hit on a clean copy, or a miss with no free way but a
-       clean copy, stalls the request. A miss with every way dirty reports an overflow and
-       stalls.
+     - Store request from the front. Tag, mask and state read of the set's ways, tag
+       compare, parity check. Hit on a dirty line: that way. Miss: the first invalid way.
+       A hit on a clean copy, or a miss with no free way but a clean copy, stalls the
+       request. A miss with every way dirty reports an overflow and stalls. A beat without
+       strobes is taken and stores nothing.
    * - S2 (t+2)
      - Encode the 16 bytes, check the byte parity, write the row bank of the way with
-       ``wmask_in`` set on the 13 code bits of each strobed byte. The mask flops OR in the
-       strobes at the end of S2. Store done.
+       ``wmask_in`` set on the 13 code bits of each strobed byte. At the end of S2 the mask
+       flops take the old mask with the strobes ORed in, and a new line also takes its tag
+       and the state dirty. Store done.
 
-Because a read issued at the edge that ends S2 returns the old word, the buffer keeps the
-last written beat for one cycle and merges it over the RAM data of a lookup of the same set
-and way (store-to-merge bypass).
+Every write of a store is made at the end of S2 from registers, so a store becomes
+visible to lookups and drain picks at one edge. The beat in S2 is forwarded to S1: a beat
+of the same line hits the way that S2 writes, with the mask that S2 leaves, and a new line
+in S2 holds its way as dirty for the other lines of the set.
 
 A store and a drain pick never meet on one line. A beat waits in S1 while the drain asks
-for a line, and the drain gets no line while a beat is in S2. With the epoch controller's
-holds, the only beat that can wait in S1 during a drain is an overflowing one.
+for a line, and the drain gets no line while a beat is in S2 or was in S2 in the last
+cycle. With the epoch controller's holds, the only beat that can wait in S1 during a drain
+is an overflowing one. The front should present the store request from its registers,
+because S1 spends most of the cycle on the tag read and compare.
 
 Merge lookups read all four row banks at the set in R1, so the lookup does not wait for a
-tag compare, and compare tags in R2 in parallel with the RAM access. Because a lookup reads
-every row bank, a drain pick waits in every cycle that has a lookup and takes the next free
-cycle. A clean copy is merged into a read whose generation is the copy's or older, both
-counted back from the current generation. The response carries zero with zero parity in the
-bytes outside the line's mask, and only a byte inside the mask that did not come from the
-bypass can be uncorrectable.
+tag compare. The tags, masks and states of the set are read into registers in R1 as well,
+at the same edge as the RAM read, and compared in R2 in parallel with the RAM access. A
+lookup therefore sees the stores finished before R1 whole and the store in S2 not at all,
+and no bypass is needed. Because a lookup reads every row bank, a drain pick waits in every
+cycle that has a lookup and takes the next free cycle. A clean copy is merged into a read
+whose generation is the copy's or older, both counted back from the current generation as
+it was in R1. That keeps the order, because the current generation moves only at the end of
+a pass and every read and clean copy in R2 is older than R1.
+The response carries zero with zero parity in the bytes outside the line's mask, and only a
+byte inside the mask can be uncorrectable.
 
-Drain reads pick the next dirty line by a find-first over the dirty bits in set order and
-read its row bank. The sets are cut into groups of eight. A register holds the first group
-that has a dirty line, and the pick searches only that group's 32 lines. In the same cycle
-the register takes the next group from the live dirty bits with the picked line left out,
-so the drain keeps one line per cycle across group boundaries and no cycle holds a
-512-input priority chain. The pick is exact in set order because no line turns dirty while
-the drain takes lines.
+Drain reads take the first dirty line in set order and read its row bank. A register holds
+the candidate line, so a pick drives the clean mark and the read addresses from flops. In
+the same cycle the next candidate is found among the live dirty bits with the taken line
+left out: first the lowest group of eight sets with a dirty line, then the first line in
+that group. Both searches are made with and without the current candidate, and the pick
+only selects between the results, so no cycle holds a 512-input priority chain and the
+drain keeps one line per cycle. The order is exact because no line turns dirty while the
+drain takes lines.
 
 The discard clears every line state at once and cancels the stores in S1 and S2: the beat
-in S1 is taken and dropped, and the write of the beat in S2 is not made. Both still report
+in S1 is taken and dropped, and the writes of the beat in S2 are not made. Both still report
 their completion, so the front sees one completion for every beat it sent. A retire pulse
 clears the clean states of its generation. It touches no dirty or invalid line, so it
 cancels no store.
 
 The buffer tells the epoch controller three levels, each registered from the last cycle:
-``dirty`` (a dirty line, or a beat in S2), ``overflow`` (the beat in S1 waits with every way
-of its set dirty and no line of its own) and ``wait_clean`` (the beat in S1 waits for a
-clean copy to retire). A beat raises ``overflow`` once, because no other beat enters its set
-while it waits, and the controller counts the rising edges. The own-error outputs are
-registered as well. Tags and masks are checked for valid lines only, because those of an
-invalid line are never written. Every line state is checked in every cycle, because the
-find-first reads them all.
+``dirty`` (a dirty line, or a beat in S2 in this cycle or the last), ``overflow`` (the beat
+in S1 waits with every way of its set dirty and no line of its own) and ``wait_clean`` (the
+beat in S1 waits for a clean copy to retire). A beat raises ``overflow`` once, because no
+other beat enters its set while it waits, and the controller counts the rising edges. The
+own-error outputs are registered as well. Tags and masks are checked for valid lines only,
+because those of an invalid line are never written. Every line state is checked in every
+cycle, because the find-first reads them all.
 
 Merge (``pdl_rb_merge``)
 ------------------------

@@ -66,11 +66,6 @@ module pdl_rb_buffer
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Generations before the current one, to order a read against a clean copy
-  function automatic rb_gen_t gen_age(rb_gen_t gen);
-    return merge_buffer_gen_i.current - gen;
-  endfunction
-
   rb_store_req_t  store;
   rb_lookup_req_t lookup;
   logic           discard;
@@ -79,16 +74,19 @@ module pdl_rb_buffer
   assign lookup  = merge_buffer_lookup_i;
   assign discard = epoch_buffer_discard_i;
 
-  // Store stage S2 and the beat written last, kept for the lookup bypass
+  // Store stage S2
   typedef struct packed {
     logic valid;
     logic write;
+    logic alloc;
     logic last;
   } store_ctrl_t;
 
   typedef struct packed {
     set_t set;
+    tag_t tag;
     way_t way;
+    mask_entry_t mask;
     axi_data_t data;
     axi_strb_t strb;
     rb_byte_par_t parity;
@@ -96,53 +94,69 @@ module pdl_rb_buffer
 
   store_ctrl_t s2_ctrl_q;
   store_beat_t s2_beat_q;
-  logic        s3_valid_q;
-  store_beat_t s3_beat_q;
+  logic        s2_done_q;
 
-  // Lookup stage R2 and drain stage D1 share the tag, mask and state read port
-  logic  r2_valid_q;
-  tag_t  r2_tag_q;
-  rb_gen_t r2_gen_q;
-  logic  d1_valid_q;
-  way_t  d1_way_q;
-  set_t  read_set_q;
+  // Lookup stage R2 and drain stage D1, with the entries read in R1 and D0
+  logic                          r2_valid_q;
+  tag_t                          r2_tag_q;
+  rb_gen_t                       r2_gen_q;
+  logic                          d1_valid_q;
+  way_t                          d1_way_q;
+  set_t                          read_set_q;
+  tag_entry_t    [BUFFER_WAYS-1:0] read_tag_q;
+  mask_entry_t   [BUFFER_WAYS-1:0] read_mask_q;
+  rb_line_stat_t [BUFFER_WAYS-1:0] read_stat_q;
 
   // Per-way arrays, one instance per way and block of 128 sets
   tag_entry_t    [BUFFER_WAYS-1:0][BLOCKS-1:0] way_store_tag;
+  mask_entry_t   [BUFFER_WAYS-1:0][BLOCKS-1:0] way_store_mask;
   rb_line_stat_t [BUFFER_WAYS-1:0][BLOCKS-1:0] way_store_stat;
-  logic          [BUFFER_WAYS-1:0][BLOCKS-1:0] way_fill_error;
   tag_entry_t    [BUFFER_WAYS-1:0][BLOCKS-1:0] way_read_tag;
   mask_entry_t   [BUFFER_WAYS-1:0][BLOCKS-1:0] way_read_mask;
   rb_line_stat_t [BUFFER_WAYS-1:0][BLOCKS-1:0] way_read_stat;
   logic          [BUFFER_WAYS-1:0][BLOCKS-1:0][RB_RAM_DEPTH-1:0] way_dirty;
   logic          [BUFFER_WAYS-1:0][BLOCKS-1:0] way_stat_error;
 
-  // S1: tag compare over the set's ways
+  // S1: tag compare over the set's ways. The line in S2 is written only at the end of S2,
+  // so it is forwarded: the same line hits its way, and a new line in the same set holds its
+  // way as dirty.
   set_t          s1_set;
   tag_t          s1_tag;
   block_t        s1_block;
   tag_entry_t    [BUFFER_WAYS-1:0] s1_tag_entry;
+  mask_entry_t   [BUFFER_WAYS-1:0] s1_mask_entry;
   rb_line_stat_t [BUFFER_WAYS-1:0] s1_stat;
   way_mask_t     s1_used;
   way_mask_t     s1_match;
   way_mask_t     s1_dirty;
-  way_mask_t     s1_tag_bad;
+  way_mask_t     s1_bad;
+  logic          s2_same_set;
+  logic          s2_same_line;
+  mask_entry_t   s2_mask_new;
 
   assign {s1_tag, s1_set} = store.line;
   assign s1_block = block_of(s1_set);
+  assign s2_same_set  = s2_ctrl_q.write && s2_beat_q.set == s1_set;
+  assign s2_same_line = s2_same_set && s2_beat_q.tag == s1_tag;
 
   for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_s1_way
-    assign s1_tag_entry[way] = way_store_tag[way][s1_block];
-    assign s1_stat[way]      = way_store_stat[way][s1_block];
-    assign s1_used[way]      = s1_stat[way].state != RB_LINE_INVALID;
-    assign s1_dirty[way]     = s1_stat[way].state == RB_LINE_DIRTY;
-    assign s1_match[way]     = s1_used[way] && s1_tag_entry[way][TAG_W-1:0] == s1_tag;
-    assign s1_tag_bad[way]   = s1_used[way] && ^s1_tag_entry[way];
+    logic forward;
+    logic used;
+
+    assign forward = s2_same_set && s2_beat_q.way == way_t'(way) && s2_ctrl_q.alloc;
+    assign s1_tag_entry[way]  = way_store_tag[way][s1_block];
+    assign s1_mask_entry[way] = way_store_mask[way][s1_block];
+    assign s1_stat[way]       = way_store_stat[way][s1_block];
+    assign used               = s1_stat[way].state != RB_LINE_INVALID;
+    assign s1_used[way]  = used || forward;
+    assign s1_dirty[way] = s1_stat[way].state == RB_LINE_DIRTY || forward;
+    assign s1_match[way] = (used && s1_tag_entry[way][TAG_W-1:0] == s1_tag)
+        || (s2_same_line && s2_beat_q.way == way_t'(way));
+    assign s1_bad[way] = used && (^s1_tag_entry[way] || ^s1_mask_entry[way]);
   end
 
   logic s1_hit;
   logic s1_hit_dirty;
-  logic s1_hit_found;
   way_t s1_hit_way;
   logic s1_free_found;
   way_t s1_free_way;
@@ -151,7 +165,7 @@ module pdl_rb_buffer
       .WIDTH(BUFFER_WAYS)
   ) u_hit_first (
       .bits_i (s1_match & s1_dirty),
-      .found_o(s1_hit_found),
+      .found_o(s1_hit_dirty),
       .index_o(s1_hit_way)
   );
 
@@ -163,49 +177,72 @@ module pdl_rb_buffer
       .index_o(s1_free_way)
   );
 
-  assign s1_hit       = |s1_match;
-  assign s1_hit_dirty = s1_hit_found;
+  assign s1_hit = |s1_match;
 
-  // A hit on a dirty line or a miss with a free way goes on. A store never meets a drain
-  // pick: it waits while the drain asks for lines, and the drain waits while a store is in S2.
-  logic s1_fits;
-  logic store_accept;
-  logic store_alloc;
-  way_t s1_way;
+  // A hit on a dirty line or a miss with a free way goes on, and a beat without strobes
+  // stores nothing. A store never meets a drain pick: it waits while the drain asks for
+  // lines, and the drain waits while a store is in S2.
+  logic        s1_empty;
+  logic        s1_fits;
+  logic        store_accept;
+  logic        store_alloc;
+  way_t        s1_way;
+  mask_entry_t s1_mask;
 
-  assign s1_fits      = s1_hit_dirty || (!s1_hit && s1_free_found);
+  assign s1_empty     = store.strb == '0;
+  assign s1_fits      = s1_empty || s1_hit_dirty || (!s1_hit && s1_free_found);
   assign buffer_front_store_ready_o = discard || (!drain_buffer_req_i.valid && s1_fits);
   assign store_accept = store.valid && buffer_front_store_ready_o;
-  assign store_alloc  = store_accept && !discard && !s1_hit_dirty;
+  assign store_alloc  = !s1_empty && !s1_hit_dirty;
   assign s1_way       = s1_hit_dirty ? s1_hit_way : s1_free_way;
 
-  // S2 registers
+  always_comb begin
+    if (s2_same_line) s1_mask = s2_mask_new;
+    else if (s1_hit_dirty) s1_mask = s1_mask_entry[s1_hit_way];
+    else s1_mask = '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_ctrl_q <= '0;
-    end else if (store_accept || s2_ctrl_q.valid) begin
-      s2_ctrl_q.valid <= store_accept;
-      s2_ctrl_q.write <= store_accept && !discard;
-      s2_ctrl_q.last  <= store_accept && store.last;
+      s2_done_q <= 1'b0;
+    end else begin
+      if (store_accept || s2_ctrl_q.valid) begin
+        s2_ctrl_q.valid <= store_accept;
+        s2_ctrl_q.write <= store_accept && !discard && !s1_empty;
+        s2_ctrl_q.alloc <= store_accept && !discard && store_alloc;
+        s2_ctrl_q.last  <= store_accept && store.last;
+      end
+      s2_done_q <= s2_ctrl_q.valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (store_accept) begin
       s2_beat_q.set    <= s1_set;
+      s2_beat_q.tag    <= s1_tag;
       s2_beat_q.way    <= s1_way;
+      s2_beat_q.mask   <= s1_mask;
       s2_beat_q.data   <= store.data;
       s2_beat_q.strb   <= store.strb;
       s2_beat_q.parity <= store.parity;
     end
   end
 
-  // S2: encode, check the byte parity, write the row bank and fill the mask
+  // S2: encode, check the byte parity, write the row bank, the mask and a new line's tag
+  // and state. The mask parity takes the bits the strobes add, so a flipped bit keeps its
+  // parity error.
   logic                         s2_write;
+  logic                         s2_alloc;
   rb_code_t [RB_LINE_BYTES-1:0] s2_code;
+  axi_strb_t                    s2_added;
   logic                         s2_parity_bad;
 
-  assign s2_write = s2_ctrl_q.valid && s2_ctrl_q.write && !discard;
+  assign s2_write = s2_ctrl_q.write && !discard;
+  assign s2_alloc = s2_ctrl_q.alloc && !discard;
+  assign s2_added = s2_beat_q.strb & ~s2_beat_q.mask[RB_LINE_BYTES-1:0];
+  assign s2_mask_new = {s2_beat_q.mask[RB_LINE_BYTES] ^ (^s2_added),
+                        s2_beat_q.mask[RB_LINE_BYTES-1:0] | s2_beat_q.strb};
 
   always_comb begin
     for (int unsigned i = 0; i < RB_LINE_BYTES; i++) begin
@@ -219,23 +256,12 @@ module pdl_rb_buffer
   assign buffer_front_store_done_o.valid = s2_ctrl_q.valid;
   assign buffer_front_store_done_o.last  = s2_ctrl_q.last;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else if (s2_write || s3_valid_q) begin
-      s3_valid_q <= s2_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_write) s3_beat_q <= s2_beat_q;
-  end
-
-  // R1 and D0: a lookup reads all row banks at its set, a drain pick reads its way's bank
-  logic                       pick_found;
-  set_t                       pick_set;
-  way_t                       pick_way;
-  logic                       drain_take;
+  // R1 and D0: a lookup reads all row banks at its set, a drain pick reads its way's bank.
+  // Both read the tags, masks and states of the set into registers.
+  logic                             pick_found;
+  set_t                             pick_set;
+  way_t                             pick_way;
+  logic                             drain_take;
   logic [SETS-1:0][BUFFER_WAYS-1:0] dirty;
 
   for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_dirty_way
@@ -259,17 +285,23 @@ module pdl_rb_buffer
       .way_o  (pick_way)
   );
 
-  assign buffer_drain_ready_o = pick_found && !lookup.valid && !s2_ctrl_q.valid && !discard;
+  // The candidate does not see a line that the store in the last cycle's S2 wrote
+  assign buffer_drain_ready_o = pick_found && !lookup.valid && !s2_ctrl_q.valid && !s2_done_q
+      && !discard;
   assign drain_take = drain_buffer_req_i.valid && buffer_drain_ready_o;
 
   tag_t      lookup_tag;
   set_t      lookup_set;
   set_t      read_set;
+  block_t    read_block;
   way_mask_t read_ways;
+  logic      read_any;
 
   assign {lookup_tag, lookup_set} = lookup.line;
-  assign read_set  = lookup.valid ? lookup_set : pick_set;
-  assign read_ways = lookup.valid ? '1 : (drain_take ? way_mask_t'(1) << pick_way : '0);
+  assign read_set   = lookup.valid ? lookup_set : pick_set;
+  assign read_block = block_of(read_set);
+  assign read_ways  = lookup.valid ? '1 : (drain_take ? way_mask_t'(1) << pick_way : '0);
+  assign read_any   = lookup.valid || drain_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +314,14 @@ module pdl_rb_buffer
   end
 
   always_ff @(posedge clk_i) begin
-    if (lookup.valid || drain_take) read_set_q <= read_set;
+    if (read_any) begin
+      read_set_q <= read_set;
+      for (int unsigned way = 0; way < BUFFER_WAYS; way++) begin
+        read_tag_q[way]  <= way_read_tag[way][read_block];
+        read_mask_q[way] <= way_read_mask[way][read_block];
+        read_stat_q[way] <= way_read_stat[way][read_block];
+      end
+    end
     if (lookup.valid) begin
       r2_tag_q <= lookup_tag;
       r2_gen_q <= lookup.gen;
@@ -293,14 +332,16 @@ module pdl_rb_buffer
   // Way arrays
   block_t s2_block;
   block_t pick_block;
-  block_t read_block_q;
 
-  assign s2_block     = block_of(s2_beat_q.set);
-  assign pick_block   = block_of(pick_set);
-  assign read_block_q = block_of(read_set_q);
+  assign s2_block   = block_of(s2_beat_q.set);
+  assign pick_block = block_of(pick_set);
 
   for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_way
     for (genvar block = 0; block < BLOCKS; block++) begin : gen_block
+      logic s2_here;
+
+      assign s2_here = s2_beat_q.way == way_t'(way) && s2_block == block_t'(block);
+
       pdl_rb_buffer_way #(
           .TAG_W(TAG_W)
       ) u_way (
@@ -308,14 +349,14 @@ module pdl_rb_buffer
           .rst_ni      (rst_ni),
           .store_set_i (row_of(s1_set)),
           .store_tag_o (way_store_tag[way][block]),
+          .store_mask_o(way_store_mask[way][block]),
           .store_stat_o(way_store_stat[way][block]),
-          .alloc_i     (store_alloc && s1_way == way_t'(way) && s1_block == block_t'(block)),
-          .alloc_tag_i (s1_tag),
-          .fill_i      (s2_write && s2_beat_q.way == way_t'(way) && s2_block == block_t'(block)),
-          .fill_set_i  (row_of(s2_beat_q.set)),
-          .fill_strb_i (s2_beat_q.strb),
-          .fill_error_o(way_fill_error[way][block]),
-          .read_set_i  (row_of(read_set_q)),
+          .write_i     (s2_write && s2_here),
+          .alloc_i     (s2_alloc && s2_here),
+          .write_set_i (row_of(s2_beat_q.set)),
+          .write_tag_i (s2_beat_q.tag),
+          .write_mask_i(s2_mask_new),
+          .read_set_i  (row_of(read_set)),
           .read_tag_o  (way_read_tag[way][block]),
           .read_mask_o (way_read_mask[way][block]),
           .read_stat_o (way_read_stat[way][block]),
@@ -350,27 +391,38 @@ module pdl_rb_buffer
       .read_code_o (ram_code)
   );
 
-  // R2 and D1: tag compare and generation rule, way select, decode
-  tag_entry_t    [BUFFER_WAYS-1:0] rd_tag;
-  mask_entry_t   [BUFFER_WAYS-1:0] rd_mask;
-  rb_line_stat_t [BUFFER_WAYS-1:0] rd_stat;
-  way_mask_t     rd_used;
-  way_mask_t     rd_bad;
-  way_mask_t     r2_match;
+  // R2 and D1: tag compare and generation rule on the registered entries, way select,
+  // decode. The RAM read and the entries are from the same edge, so a store is seen whole
+  // or not at all.
+  way_mask_t rd_used;
+  way_mask_t rd_bad;
+  way_mask_t r2_match;
+
+  // Generations before the current one order a read against a clean copy. The current
+  // generation is taken a cycle late: it moves only at the end of a pass, and every read and
+  // clean copy in R2 is older than that cycle.
+  rb_gen_t current_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) current_q <= '0;
+    else current_q <= merge_buffer_gen_i.current;
+  end
+
+  function automatic rb_gen_t gen_age(rb_gen_t gen);
+    return current_q - gen;
+  endfunction
 
   for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_read_way
     logic eligible;
 
-    assign rd_tag[way]  = way_read_tag[way][read_block_q];
-    assign rd_mask[way] = way_read_mask[way][read_block_q];
-    assign rd_stat[way] = way_read_stat[way][read_block_q];
-    assign rd_used[way] = rd_stat[way].state != RB_LINE_INVALID;
-    assign rd_bad[way]  = rd_used[way] && (^rd_tag[way] || ^rd_mask[way]);
+    assign rd_used[way] = read_stat_q[way].state != RB_LINE_INVALID;
+    assign rd_bad[way]  = rd_used[way] && (^read_tag_q[way] || ^read_mask_q[way]);
 
     // A dirty line merges into every read, a clean copy into reads of its generation or older
-    assign eligible = rd_stat[way].state == RB_LINE_DIRTY
-        || (rd_stat[way].state == RB_LINE_CLEAN && gen_age(r2_gen_q) >= gen_age(rd_stat[way].gen));
-    assign r2_match[way] = rd_used[way] && eligible && rd_tag[way][TAG_W-1:0] == r2_tag_q;
+    assign eligible = read_stat_q[way].state == RB_LINE_DIRTY
+        || (read_stat_q[way].state == RB_LINE_CLEAN
+            && gen_age(r2_gen_q) >= gen_age(read_stat_q[way].gen));
+    assign r2_match[way] = rd_used[way] && eligible && read_tag_q[way][TAG_W-1:0] == r2_tag_q;
   end
 
   logic r2_hit_found;
@@ -398,17 +450,11 @@ module pdl_rb_buffer
     for (int unsigned way = 0; way < BUFFER_WAYS; way++) begin
       if (rd_select[way]) begin
         rd_code      = rd_code | ram_code[way];
-        rd_mask_used = rd_mask_used | rd_mask[way][RB_LINE_BYTES-1:0];
-        rd_line_tag  = rd_line_tag | rd_tag[way][TAG_W-1:0];
+        rd_mask_used = rd_mask_used | read_mask_q[way][RB_LINE_BYTES-1:0];
+        rd_line_tag  = rd_line_tag | read_tag_q[way][TAG_W-1:0];
       end
     end
   end
-
-  // The beat written in the cycle of the lookup's RAM read is not in the read data yet
-  axi_strb_t bypass;
-
-  assign bypass = (r2_valid_q && s3_valid_q && s3_beat_q.set == read_set_q
-                   && rd_select[s3_beat_q.way]) ? s3_beat_q.strb : '0;
 
   axi_data_t    rd_data;
   rb_byte_par_t rd_parity;
@@ -418,14 +464,9 @@ module pdl_rb_buffer
     for (int unsigned i = 0; i < RB_LINE_BYTES; i++) begin
       rb_ecc_byte_t decoded;
       decoded = rb_ecc_decode(rd_code[i]);
-      if (bypass[i]) begin
-        rd_data[i*8+:8] = s3_beat_q.data[i*8+:8];
-        rd_parity[i]    = s3_beat_q.parity[i];
-      end else begin
-        rd_data[i*8+:8] = rd_mask_used[i] ? decoded.data : 8'h00;
-        rd_parity[i]    = rd_mask_used[i] && decoded.parity;
-      end
-      rd_uncorrectable[i] = rd_mask_used[i] && !bypass[i] && decoded.uncorrectable;
+      rd_data[i*8+:8]     = rd_mask_used[i] ? decoded.data : 8'h00;
+      rd_parity[i]        = rd_mask_used[i] && decoded.parity;
+      rd_uncorrectable[i] = rd_mask_used[i] && decoded.uncorrectable;
     end
   end
 
@@ -441,23 +482,24 @@ module pdl_rb_buffer
   assign buffer_drain_line_o.parity        = rd_parity;
   assign buffer_drain_line_o.uncorrectable = |rd_uncorrectable;
 
-  // Buffer state for the epoch controller, registered
+  // Buffer state for the epoch controller, registered. A line written in S2 shows in the
+  // dirty summary two cycles later, and the S2 flags cover the gap.
   rb_buffer_stat_t stat_q;
-  logic            dirty_any;
+  logic            s1_full;
 
-  assign dirty_any = |dirty;
+  assign s1_full = !s1_empty && !s1_hit && &s1_dirty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_q <= '0;
     end else begin
-      stat_q.dirty      <= dirty_any;
-      stat_q.overflow   <= store.valid && !discard && !s1_hit && &s1_dirty;
-      stat_q.wait_clean <= store.valid && !discard && !s1_fits && !(!s1_hit && &s1_dirty);
+      stat_q.dirty      <= |dirty;
+      stat_q.overflow   <= store.valid && !discard && s1_full;
+      stat_q.wait_clean <= store.valid && !discard && !s1_fits && !s1_full;
     end
   end
 
-  assign buffer_epoch_stat_o.dirty      = stat_q.dirty || s2_ctrl_q.valid;
+  assign buffer_epoch_stat_o.dirty      = stat_q.dirty || s2_ctrl_q.valid || s2_done_q;
   assign buffer_epoch_stat_o.overflow   = stat_q.overflow;
   assign buffer_epoch_stat_o.wait_clean = stat_q.wait_clean;
 
@@ -468,8 +510,8 @@ module pdl_rb_buffer
   always_comb begin
     err_d = '0;
     err_d[RB_ERR_ECC] = r2_valid_q && |rd_uncorrectable;
-    err_d[RB_ERR_TAG_PARITY] = (store.valid && |s1_tag_bad)
-        || ((r2_valid_q || d1_valid_q) && |rd_bad) || |way_fill_error || |way_stat_error;
+    err_d[RB_ERR_TAG_PARITY] = (store.valid && |s1_bad)
+        || ((r2_valid_q || d1_valid_q) && |rd_bad) || |way_stat_error;
     err_d[RB_ERR_DATA_PARITY] = s2_parity_bad;
   end
 

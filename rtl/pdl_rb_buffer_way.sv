@@ -1,76 +1,60 @@
 // Tags, byte masks and line states of one way for 128 sets, in flops. The store pipeline
-// reads tag and state in S1 and allocates at its end, and fills the mask in S2. Lookups and
-// drains share one read port. The drain marks a line clean, a retire clears the clean lines
-// of one generation and a discard clears every line.
+// reads a set in S1 and writes the line in S2, lookups and drain picks share a second read
+// port, and every write comes from registers. The drain marks a line clean, a retire
+// clears the clean lines of one generation and a discard clears every line.
 module pdl_rb_buffer_way
   import pdl_pkg::*;
   import pdl_rb_pkg::*;
   import pdl_rb_buffer_pkg::*;
 #(
-    parameter  int unsigned TAG_W   = 29,
-    localparam int unsigned TAG_P_W = TAG_W + 1,
+    parameter  int unsigned TAG_W    = 29,
+    localparam int unsigned TAG_P_W  = TAG_W + 1,
     localparam int unsigned MASK_P_W = RB_LINE_BYTES + 1
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    // Store lookup in S1, allocation at its end
-    input  rb_ram_addr_t              store_set_i,
-    output logic         [TAG_P_W-1:0] store_tag_o,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // Store read in S1
+    input  rb_ram_addr_t               store_set_i,
+    output logic          [ TAG_P_W-1:0] store_tag_o,
+    output logic          [MASK_P_W-1:0] store_mask_o,
     output rb_line_stat_t              store_stat_o,
-    input  logic                      alloc_i,
-    input  logic         [  TAG_W-1:0] alloc_tag_i,
-    // Mask fill in S2
-    input  logic                      fill_i,
-    input  rb_ram_addr_t              fill_set_i,
-    input  axi_strb_t                 fill_strb_i,
-    output logic                      fill_error_o,
+    // Store write in S2: the mask, and for a new line its tag and state
+    input  logic                       write_i,
+    input  logic                       alloc_i,
+    input  rb_ram_addr_t               write_set_i,
+    input  logic          [   TAG_W-1:0] write_tag_i,
+    input  logic          [MASK_P_W-1:0] write_mask_i,
     // Lookup and drain read port
-    input  rb_ram_addr_t              read_set_i,
-    output logic         [TAG_P_W-1:0] read_tag_o,
-    output logic        [MASK_P_W-1:0] read_mask_o,
+    input  rb_ram_addr_t               read_set_i,
+    output logic          [ TAG_P_W-1:0] read_tag_o,
+    output logic          [MASK_P_W-1:0] read_mask_o,
     output rb_line_stat_t              read_stat_o,
     // Drain pick
-    input  logic                      clean_i,
-    input  rb_ram_addr_t              clean_set_i,
-    input  rb_gen_t                   clean_gen_i,
+    input  logic                       clean_i,
+    input  rb_ram_addr_t               clean_set_i,
+    input  rb_gen_t                    clean_gen_i,
     // Flash clears
-    input  logic                      retire_i,
-    input  rb_gen_t                   retire_gen_i,
-    input  logic                      discard_i,
+    input  logic                       retire_i,
+    input  rb_gen_t                    retire_gen_i,
+    input  logic                       discard_i,
     // Line summary
-    output logic [RB_RAM_DEPTH-1:0]   dirty_o,
-    output logic                      stat_error_o
+    output logic [RB_RAM_DEPTH-1:0]    dirty_o,
+    output logic                       stat_error_o
 );
 
   logic          [ TAG_P_W-1:0] tag_q [RB_RAM_DEPTH];
   logic          [MASK_P_W-1:0] mask_q[RB_RAM_DEPTH];
   rb_line_stat_t                stat_q[RB_RAM_DEPTH];
 
-  // Tags
+  // Tags and masks
   always_ff @(posedge clk_i) begin
-    if (alloc_i) tag_q[store_set_i] <= {^alloc_tag_i, alloc_tag_i};
+    if (alloc_i) tag_q[write_set_i] <= {^write_tag_i, write_tag_i};
+    if (write_i) mask_q[write_set_i] <= write_mask_i;
   end
 
-  assign store_tag_o = tag_q[store_set_i];
-  assign read_tag_o  = tag_q[read_set_i];
-
-  // Masks: cleared at allocation, filled by the strobes in S2. The fill updates the parity
-  // with the bits it sets, so a flipped bit keeps its parity error.
-  logic [MASK_P_W-1:0] fill_old;
-  logic [MASK_P_W-1:0] fill_new;
-  axi_strb_t           fill_added;
-
-  assign fill_old   = mask_q[fill_set_i];
-  assign fill_added = fill_strb_i & ~fill_old[RB_LINE_BYTES-1:0];
-  assign fill_new   = {fill_old[MASK_P_W-1] ^ (^fill_added), fill_old[RB_LINE_BYTES-1:0] | fill_strb_i};
-
-  // Two write ports: a beat in S1 never allocates the line that the beat in S2 fills
-  always_ff @(posedge clk_i) begin
-    if (fill_i) mask_q[fill_set_i] <= fill_new;
-    if (alloc_i) mask_q[store_set_i] <= '0;
-  end
-
-  assign fill_error_o = fill_i && ^fill_old;
+  assign store_tag_o  = tag_q[store_set_i];
+  assign store_mask_o = mask_q[store_set_i];
+  assign read_tag_o   = tag_q[read_set_i];
   assign read_mask_o  = mask_q[read_set_i];
 
   // Line states
@@ -79,7 +63,8 @@ module pdl_rb_buffer_way
     logic          enable;
     rb_line_stat_t stat_d;
 
-    assign retired = retire_i && stat_q[set].state == RB_LINE_CLEAN && stat_q[set].gen == retire_gen_i;
+    assign retired = retire_i && stat_q[set].state == RB_LINE_CLEAN
+        && stat_q[set].gen == retire_gen_i;
 
     always_comb begin
       stat_d = stat_q[set];
@@ -87,7 +72,7 @@ module pdl_rb_buffer_way
       if (discard_i || retired) begin
         stat_d = RB_LINE_STAT_RESET;
         enable = 1'b1;
-      end else if (alloc_i && store_set_i == RB_RAM_ADDR_W'(set)) begin
+      end else if (alloc_i && write_set_i == RB_RAM_ADDR_W'(set)) begin
         stat_d = rb_line_stat(RB_LINE_DIRTY, '0);
         enable = 1'b1;
       end else if (clean_i && clean_set_i == RB_RAM_ADDR_W'(set)) begin
