@@ -133,9 +133,12 @@ module tb_rb_buffer #(
   rb_gen_t       take_gen_last;
   bit            lookup_last;
   rb_lookup_req_t lookup_req_last;
+  bit            snapshot_exists;
+  model_line_t   snapshot;
+  rb_gen_t       snapshot_current;
   bit            s1_taken_last;
   bit            s1_last_last;
-  bit            s2_pending;
+  bit            s2_done_last;
   bit            s2_write;
   rb_line_addr_t s2_line;
   axi_data_t     s2_data;
@@ -174,14 +177,17 @@ module tb_rb_buffer #(
     end
   end
 
-  // Model and checks, sampled at the rising edge
+  // Model and checks, sampled at the rising edge. The model holds what the arrays hold:
+  // a store enters it at the end of S2, and the store in S2 is forwarded to S1 as in the
+  // buffer.
   always @(posedge clk) begin
     if (!rst_n) begin
       store_taken_last = 1'b0;
       take_last = 1'b0;
       lookup_last = 1'b0;
       s1_taken_last = 1'b0;
-      s2_pending = 1'b0;
+      s2_done_last = 1'b0;
+      s2_write = 1'b0;
       expect_overflow = 1'b0;
       expect_wait = 1'b0;
       dirty_last = 1'b0;
@@ -189,6 +195,9 @@ module tb_rb_buffer #(
       bit fits;
       bit expect_ready;
       bit store_taken;
+      bit pending_alloc;
+      int unsigned used;
+      int unsigned dirty_ways;
 
       // The line picked in the last cycle: the lowest dirty set, then clean
       if (take_last) begin
@@ -214,9 +223,18 @@ module tb_rb_buffer #(
         check(!drain_line.valid, "no drain line expected");
       end
 
-      // Store acceptance
-      if (model.exists(store.line)) fits = model[store.line].state == MODEL_DIRTY;
-      else fits = lines_in_set(set_of(store.line), 1'b0) < WAYS;
+      // Store acceptance, with the store in S2 forwarded
+      pending_alloc = s2_write && !model.exists(s2_line);
+      used = lines_in_set(set_of(store.line), 1'b0);
+      dirty_ways = lines_in_set(set_of(store.line), 1'b1);
+      if (pending_alloc && set_of(s2_line) == set_of(store.line)) begin
+        used++;
+        dirty_ways++;
+      end
+      if (store.strb == '0) fits = 1'b1;
+      else if (s2_write && s2_line == store.line) fits = 1'b1;
+      else if (model.exists(store.line)) fits = model[store.line].state == MODEL_DIRTY;
+      else fits = used < WAYS;
       expect_ready = discard || (!drain_req.valid && fits);
       if (store.valid) check(store_ready == expect_ready, "store ready");
       store_taken = store.valid && store_ready;
@@ -224,9 +242,9 @@ module tb_rb_buffer #(
       // Registered state of the last cycle's S1
       check(stat.overflow == expect_overflow, "overflow state");
       check(stat.wait_clean == expect_wait, "wait-clean state");
-      check(stat.dirty == (dirty_last || s1_taken_last), "dirty state");
-      expect_overflow = store.valid && !discard && !model.exists(store.line)
-          && lines_in_set(set_of(store.line), 1'b1) == WAYS;
+      check(stat.dirty == (dirty_last || s1_taken_last || s2_done_last), "dirty state");
+      expect_overflow = store.valid && !discard && store.strb != '0 && !model.exists(store.line)
+          && !(s2_write && s2_line == store.line) && dirty_ways == WAYS;
       expect_wait = store.valid && !discard && !fits && !expect_overflow;
       if (expect_overflow && !stat.overflow) overflows++;
       if (expect_wait && !stat.wait_clean) waits++;
@@ -235,25 +253,23 @@ module tb_rb_buffer #(
       check(store_done.valid == s1_taken_last, "store done");
       if (s1_taken_last) check(store_done.last == s1_last_last, "store done last");
 
-      // Lookup in R2
+      // Lookup in R2, from the entries and data read in R1 and the generation of that cycle
       check(lookup_rsp.valid == lookup_last, "lookup response valid");
       if (lookup_last) begin
         automatic axi_strb_t expect_mask = '0;
         automatic axi_data_t expect_data = '0;
-        if (model.exists(lookup_req_last.line)) begin
-          automatic model_line_t line = model[lookup_req_last.line];
-          automatic rb_gen_t read_age = gen.current - lookup_req_last.gen;
-          automatic rb_gen_t line_age = gen.current - line.gen;
-          if (line.state == MODEL_DIRTY || read_age >= line_age) begin
-            expect_mask = line.mask;
-            expect_data = masked(line.data, line.mask);
-            if (line.state == MODEL_DIRTY) dirty_hits++;
+        if (snapshot_exists) begin
+          automatic rb_gen_t read_age = snapshot_current - lookup_req_last.gen;
+          automatic rb_gen_t line_age = snapshot_current - snapshot.gen;
+          if (snapshot.state == MODEL_DIRTY || read_age >= line_age) begin
+            expect_mask = snapshot.mask;
+            expect_data = masked(snapshot.data, snapshot.mask);
+            if (snapshot.state == MODEL_DIRTY) dirty_hits++;
             else clean_hits++;
           end else begin
             clean_skipped++;
           end
         end
-        if (dut.bypass != '0) lookups_bypassed++;
         if (expect_mask != 0) lookups_hit++;
         check(lookup_rsp.mask == expect_mask,
               $sformatf("lookup %h mask %h, expected %h", lookup_req_last.line, lookup_rsp.mask,
@@ -261,10 +277,14 @@ module tb_rb_buffer #(
         check(lookup_rsp.data == expect_data, $sformatf("lookup %h data", lookup_req_last.line));
         check(lookup_rsp.parity == rb_data_parity(lookup_rsp.data), "lookup parity");
       end
+      snapshot_exists = lookup.valid && model.exists(lookup.line);
+      if (snapshot_exists) snapshot = model[lookup.line];
+      snapshot_current = gen.current;
+      if (lookup.valid && s2_write && s2_line == lookup.line) lookups_bypassed++;
 
       // Drain readiness
-      check(drain_ready == (any_dirty() && !lookup.valid && !s1_taken_last && !discard),
-            "drain ready");
+      check(drain_ready == (any_dirty() && !lookup.valid && !s1_taken_last && !s2_done_last
+                            && !discard), "drain ready");
       check(err == '0, $sformatf("own error %h", err));
 
       // This cycle's changes, in the order the buffer makes them
@@ -273,14 +293,14 @@ module tb_rb_buffer #(
         model.delete();
         discards++;
       end else begin
-        if (s2_pending && s2_write && model.exists(s2_line)) begin
+        if (s2_write) begin
+          if (!model.exists(s2_line)) begin
+            model[s2_line] = '{state: MODEL_DIRTY, gen: '0, mask: '0, data: '0};
+          end
           for (int i = 0; i < RB_LINE_BYTES; i++) begin
             if (s2_strb[i]) model[s2_line].data[i*8+:8] = s2_data[i*8+:8];
           end
           model[s2_line].mask |= s2_strb;
-        end
-        if (store_taken && !model.exists(store.line)) begin
-          model[store.line] = '{state: MODEL_DIRTY, gen: '0, mask: '0, data: '0};
         end
         if (gen.retire) begin
           foreach (model[line]) begin
@@ -293,8 +313,8 @@ module tb_rb_buffer #(
       end
       if (store_taken) stores_taken++;
 
-      s2_pending = store_taken;
-      s2_write = store_taken && !discard;
+      s2_done_last = s1_taken_last;
+      s2_write = store_taken && !discard && store.strb != '0;
       s2_line = store.line;
       s2_data = store.data;
       s2_strb = store.strb;
@@ -503,7 +523,7 @@ module tb_rb_buffer #(
     random_on = 1'b0;
     checking = 1'b0;
 
-    $display("stores %0d, lookups hitting %0d (bypassed %0d, dirty %0d, clean %0d, clean skipped %0d)",
+    $display("stores %0d, lookups hitting %0d (beside a store in S2 %0d, dirty %0d, clean %0d, clean skipped %0d)",
              stores_taken, lookups_hit, lookups_bypassed, dirty_hits, clean_hits, clean_skipped);
     $display("drained %0d, overflows %0d, waits %0d, retired lines %0d, discards %0d",
              lines_drained, overflows, waits, retires, discards);

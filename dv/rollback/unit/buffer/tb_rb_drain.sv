@@ -213,6 +213,8 @@ module tb_rb_drain;
         store_line(line, {$urandom, $urandom, $urandom, $urandom}, 16'($urandom));
       end
     end
+    // A pass starts only after the last store, as the epoch controller starts it
+    repeat (2) @(negedge clk);
   endtask
 
   // One pass, from the start pulse to the finish
@@ -254,6 +256,7 @@ module tb_rb_drain;
   endtask
 
   task automatic reset_all();
+    @(negedge clk);
     store = '0;
     cmd = '0;
     gen = '0;
@@ -269,6 +272,7 @@ module tb_rb_drain;
   initial begin
     int unsigned start_cycle;
     rb_line_addr_t line;
+    rst_n = 1'b0;
     reset_all();
 
     // Timing with an always-ready subordinate and B in the next cycle
@@ -318,6 +322,7 @@ module tb_rb_drain;
     cmd = '0;
     repeat (10) @(posedge clk);
     check(drain_stat.busy && !drain_req.valid && beats == 0, "pass waits for a free generation");
+    @(negedge clk);
     gen.next_free = 1'b1;
     while (finishes == 0) @(posedge clk);
     check_written();
