@@ -275,7 +275,8 @@ select is a register, and the readys toward the group and the valids toward the
 interconnect are gated by one registered hold bit. No added cycle, no sorting, no window
 decode, no parity. The unit counts the transactions outstanding on the pass-through (reads
 until the last R beat, writes until the B, and W bursts partly passed), only to know when it
-may switch paths.
+may switch paths. Each count holds 255 transactions, and a channel whose count is full is held
+until one of them ends. A frame port allows 16, so this never shows behind the frame.
 
 When the decoded lock turns to locked, the hold bit is set. Hold takes effect on a channel
 once a transfer already presented there has been accepted, so no valid toward the
@@ -329,6 +330,9 @@ that is, taken in an earlier cycle or in the same cycle, and WREADY is low until
 unit keeps the destination of each taken AW in order (buffer, irrevocable, window, sink) and
 routes each beat by it. At most 8 AWs wait for their W beats (``RB_ROUTE_DEPTH``) and at
 most 8 writes wait for their B (``RB_BQUEUE_DEPTH``). AWREADY is low when either is full.
+Both counts include the AWs taken but not yet sorted, and because every write waits for its
+B at least as long as for its beats, the unit keeps one count of the writes taken and not
+yet answered.
 
 Confirmation
 ------------
@@ -344,6 +348,13 @@ modifiable memory, which have no effect.
 - A drain presents its first beat in cycle c + CONFIRM_CYCLES + 3 at the earliest, where c
   is the cycle of the last handshake of a write it contains (for a commit, the COMMIT
   write's).
+
+The W beats of an irrevocable write follow its AW as soon as the AW is presented, because
+a subordinate may wait for WVALID before it takes the AW. An AW once presented stays
+presented until it is taken, and its burst must then be completed. If an error event
+revokes beats of that burst that were not yet presented, they leave with every strobe low
+and zero data, so the burst ends without writing anything of the revoked epoch. The
+write's B is passed to the group as the interconnect gives it.
 
 Order of answers
 ----------------
@@ -555,10 +566,22 @@ An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an 
 move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
 confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
-are held from the cycle FORCE is entered, reads keep flowing. When the last B has
+are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
+flowing. When the last B has
 returned, the state becomes FIXED. Then the overflowing beat is stored in the empty
 buffer, or the irrevocable access is passed once it is itself confirmed. An irrevocable
-access sorted in FIXED with no dirty line only waits for its confirmation.
+access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
+waiting for a clean copy only waits for its confirmation.
+
+An irrevocable access taken in cycle t is sorted in t+1 and waits from t+2. The state is
+FORCE from t+3, the arm pair shows not armed from t+3, and the drain of an armed epoch
+starts in t+7 at the earliest.
+
+A started pass cannot be recalled, so "before the first drain beat" in the table below
+means before the drain's start command. The drain starts no earlier than d+5, so an event
+that answers a judgment made while armed still comes before it. An uncorrectable byte in a
+forced drain keeps the unit from starting another forced drain until reset, so the
+waiting access or the overflowing beat stays held.
 
 Overflow
 --------
@@ -576,8 +599,11 @@ An error event sampled in cycle e discards the buffer: the state is DISCARD from
 line is invalid from e+3, and every store still in flight is dropped. Nothing goes to
 memory. From e+2 the unit takes everything the group presents and answers it: writes with B
 OKAY (data dropped, window writes included), reads with SLVERR, and held irrevocable
-accesses that were not yet presented with SLVERR. Reads already at the interconnect
-complete, and their answers go to the group side, where the frame sinks them.
+accesses that were not yet presented with SLVERR. A STATUS read still waiting for its
+answer also gets SLVERR, because it would otherwise wait through the discard, and so does a
+COMMIT write not yet answered. Buffered writes whose stores were dropped are answered OKAY.
+Reads already at the interconnect complete, and their answers go to the group side, where
+the frame sinks them.
 
 DISCARD ends after ``RB_QUIET_CYCLES`` (8) consecutive cycles in which the group presents no
 AW, W or AR, no W burst is open, nothing of the group is outstanding at the manager port
@@ -706,19 +732,21 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - COMMIT
    * - COMMIT
      - overflow, COMMIT
-     - Cannot occur: writes are held.
+     - Cannot occur with the software protocol: writes are held, and the fence before
+       COMMIT waits for every earlier store. A beat of an earlier write that overflows all
+       the same does not hold the commit's drain back and is stored after it.
      -
    * - COMMIT
      - unlock
      - The commit finishes first.
      - UNLOCK
    * - FORCE
-     - error event before the first drain beat is presented
+     - error event before the drain starts
      - Discard. Held irrevocable access answered SLVERR, overflowing beat sunk (B OKAY).
        Count if the state before was REVOCABLE.
      - DISCARD
    * - FORCE
-     - error event after the first drain beat
+     - error event after the drain started
      - The drain finishes (its lines were confirmed), then discard. No count: the frame
        saw the unit disarmed.
      - DISCARD
@@ -728,7 +756,12 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
        access held until reset.
      - FIXED
    * - FORCE
-     - COMMIT, overflow, further irrevocable access
+     - COMMIT
+     - A COMMIT whose AW was taken as FORCE was entered waits until the forced drain
+       ends, and is then taken as in FIXED (or answered SLVERR on a discard or unlock).
+     - FORCE
+   * - FORCE
+     - overflow, further irrevocable access
      - Cannot occur or held: writes and the next request of the kind are held.
      -
    * - FORCE
@@ -753,7 +786,18 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - UNLOCK
    * - UNLOCK
      - error event
-     - Dirty lines not yet drained are discarded.
+     - Dirty lines not yet drained are discarded, at once or when a running pass ends.
+       W beats the group still hands over are sunk.
+     - UNLOCK
+   * - UNLOCK
+     - uncorrectable byte
+     - The drain stops, RB_ERR_DRAIN_ECC. The lines it left are discarded, so the port can
+       be freed.
+     - UNLOCK
+   * - UNLOCK
+     - COMMIT
+     - A COMMIT taken as the lock dropped is answered SLVERR. The unlock drains the
+       buffer.
      - UNLOCK
    * - UNLOCK
      - lock
@@ -981,13 +1025,15 @@ All other offsets are unmapped.
        set.
    * - BUS_ERR_INFO
      - The record holds the first drain bus error while valid is clear. Writing 1 to bit
-       31 clears valid and re-arms it.
+       31 clears valid and re-arms it. A bus error in the cycle of that write is recorded.
    * - ERR_STATUS
      - Writing 1 clears a bit. While any bit is set the integrity pair is 00 and the unit is
        not armed, so clearing all bits returns the pair to healthy within two cycles.
    * - ERR_FIRST
-     - Holds the first own error while valid is clear. Writing 1 to bit 31 re-arms it. When
-       several errors occur in one cycle the lowest source is recorded.
+     - Holds the first own error while valid is clear. Writing 1 to bit 31 re-arms it, and
+       an error in the cycle of that write is recorded. When several errors occur in one
+       cycle the lowest source is recorded. The stamp is the cycle in which the register
+       block receives the error.
    * - CYCLE_LO
      - The counter is 0 in the first cycle after ``rst_ni`` is released and wraps after
        2^48 cycles.
@@ -1072,7 +1118,8 @@ Reset
 =====
 
 ``rst_ni`` resets the whole unit. All control state is reset, every line is invalid, and
-the data array is not cleared. While ``rst_ni`` is low, every valid and ready that the unit
+the data array is not cleared. The pin registers of the epoch controller sample during
+reset, so ``rst_ni`` must be low for at least one rising edge of ``clk_i``. While ``rst_ni`` is low, every valid and ready that the unit
 drives is low on both sides (AWREADY, WREADY, ARREADY, RVALID and BVALID toward the group,
 AWVALID, WVALID, ARVALID, RREADY and BREADY toward the interconnect), the arm pair is 01,
 the empty pair 10, the integrity and phase pairs 01 and the interrupt low.
@@ -1240,15 +1287,96 @@ Locked path, per channel:
 
 The confirmation delay line holds the irrevocable AW or AR (one per kind, because the next
 request of the kind is held) and up to 8 W beats (``RB_HOLD_W_DEPTH``), each with an age
-counter that saturates at CONFIRM_CYCLES + 1. The head leaves when its age is reached, the
-epoch controller has released the kind, and for W when its AW has been presented. An error
-event before that turns the access into a local SLVERR answer. The B queue holds one entry
+counter that saturates at CONFIRM_CYCLES + 1. The age starts at 2 when the access is
+sorted, which is at least one cycle after its handshake, so the count never runs ahead of
+the confirmation. The head leaves when its age is reached, the epoch controller has
+released the kind, and for W when its AW has been presented. An error event before that
+turns the access into a local SLVERR answer. The B queue holds one entry
 per taken AW in order, with its ID, its kind and its response once known. The R output to
 the group is the merge unit's output or a local read answer, the latter only when no read is
 outstanding.
 
 The front's sort results, hold bits, route queue pointers and B queue pointers are its
 control copy, held twice and compared.
+
+The epoch controller drives the front with the controls below, all from registers. The
+front reads the state only through them.
+
+.. list-table:: Controls of the front (``rb_epoch_ctrl_t``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``locked_path``
+     - Selects the locked path. It may rise only at the end of a cycle with ``pass_idle``
+       and fall only at the end of a cycle with ``locked_idle``.
+   * - ``hold``
+     - The pass-through's hold bit. On the locked path AWREADY and ARREADY are low, while W
+       beats owed to AWs already taken are still taken. Set in the first cycle after reset,
+       in FREE while the lock is decoded, and in UNLOCK.
+   * - ``hold_write``
+     - AWREADY and WREADY low on the locked path. Set from the cycle COMMIT or FORCE is
+       entered and while a drain runs, so that no beat is stored during a pass.
+   * - ``release_read``, ``release_write``
+     - The confirmation delay line may present the head of that kind once its age is
+       reached.
+   * - ``discard``
+     - One-cycle pulse in the first cycle of a discard (e+2 for an event sampled in e). The
+       W beats queued for the buffer are dropped and the pending answers are settled as
+       `Discard`_ gives.
+   * - ``sink``
+     - New requests are sorted as sunk. Set in DISCARD, and in UNLOCK from an error event
+       until FREE.
+   * - ``commit_answer``, ``commit_error``
+     - One-cycle pulse that answers the pending COMMIT write, with SLVERR when
+       ``commit_error`` is set. Exactly one follows each ``commit``, unless a discard came
+       first.
+   * - ``stable``
+     - A waiting STATUS read may be answered: FIXED, REVOCABLE and UNLOCK, except in the
+       cycle in which COMMITS takes a successful commit, so the answer never shows the new
+       state with the old count.
+
+.. list-table:: State of the front (``rb_front_stat_t``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``write_seen``
+     - An AW or W handshake on the locked path in this cycle.
+   * - ``request_seen``
+     - An AW, W or AR handshake on the locked path in this cycle.
+   * - ``commit``
+     - One-cycle pulse when the COMMIT write's beat is routed, in h+1 for its later
+       handshake in h.
+   * - ``irrevocable_read``
+     - An irrevocable read is sorted and not yet presented.
+   * - ``irrevocable_write``
+     - An irrevocable write is sorted and its AW or one of its W beats, taken or not, is
+       not yet presented.
+   * - ``irrevocable_passed``
+     - An irrevocable access was presented at the manager port and is not complete: a
+       write until its B arrives, a read until its last beat is handed over.
+   * - ``pass_idle``
+     - Nothing is outstanding on the pass-through and no request is presented there in this
+       cycle.
+   * - ``locked_idle``
+     - The locked path holds nothing: no request in an input register or slot, no W beat
+       owed, no answer pending, no store in flight, no read outstanding.
+   * - ``quiet``
+     - ``locked_idle``, and the group presents no AW, W or AR in this cycle.
+   * - ``store_pending``
+     - A W beat is on its way into the buffer: its store is requested in this cycle, or it
+       was taken by the buffer and has not completed. Beats waiting behind a stalled store
+       are not counted, so an overflowing beat shows here until it is stored.
+
+The buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle,
+and a request stays until taken unless a discard drops it. The buffer reports every store
+once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
+of the writes whose stores are in flight, so the front ignores the completions that arrive
+for them afterwards. The drain owns AW, W and BREADY of the manager port while its pass is
+active, and its BREADY reaches the port only then.
 
 Buffer (``pdl_rb_buffer``)
 --------------------------
@@ -1321,10 +1449,12 @@ cycle, because the find-first reads them all.
 Merge (``pdl_rb_merge``)
 ------------------------
 
-The tracker holds ``RB_TRACK_DEPTH`` (16) reads, each with its ID, next beat address, beats
-left, size, burst, generation and a no-merge flag for irrevocable reads. When it is full the
-front takes no further AR. An age matrix gives the oldest entry per ID, so each R beat is
-matched to the oldest read of its ID, which keeps AXI's per-ID order.
+The tracker holds ``RB_TRACK_DEPTH`` (16) reads, each with its ID, next beat address,
+length, size, burst, generation and a no-merge flag for irrevocable reads. When it is full
+the front takes no further AR. An age matrix gives the oldest entry per ID, so each R beat
+is matched to the oldest read of its ID, which keeps AXI's per-ID order. An entry retires
+with the beat that carries RLAST. A beat whose ID matches no tracked read leaves unmerged,
+and RREADY toward the interconnect is low while no read is tracked.
 
 .. list-table:: Merge pipeline (one R beat per cycle)
    :header-rows: 1
@@ -1337,7 +1467,7 @@ matched to the oldest read of its ID, which keeps AXI's per-ID order.
    * - R1 (r+1)
      - Registered beat with byte parity generated. ID match, oldest entry, its registered
        beat address. Lookup request (line, generation) drives the RAM read address of all
-       row banks. The entry's address and count advance.
+       row banks. The entry's address advances.
    * - R2 (r+2)
      - Tag compare, mask and generation rule, way select, ECC decode, byte parity, merge
        of the buffered bytes over the beat. Result into the output queue.
@@ -1346,9 +1476,13 @@ matched to the oldest read of its ID, which keeps AXI's per-ID order.
 
 The output queue has ``RB_ROUT_DEPTH`` (4) entries, and RREADY toward the interconnect is
 high only while its free entries exceed the beats in R1 and R2, so the pipeline never
-stalls. The merge also keeps the generation counter and a read count per generation, and
-it sends the retire pulses. Its entry valid bits, counts, age matrix and generation
-counts are its control copy.
+stalls. The buffer answers a lookup in R2, the cycle after the request.
+
+The merge also keeps the generation counter and a read count per generation, and it sends
+the retire pulses. The generation advances in the cycle after the drain's ``finish`` pulse.
+Each generation that has ended waits until no read of it is left and no older generation
+waits, and then retires with a one-cycle pulse. Its entry valid bits, counts, age matrix and
+generation counts are its control copy.
 
 Drain (``pdl_rb_drain``)
 ------------------------
@@ -1409,6 +1543,63 @@ the rollback count and the flags of STATUS. It drives the controls of the front,
 discard pulse, the drain commands and the arm, empty, integrity and phase pins, all from
 registers. The whole state is held twice, the second copy in complement form, and the arm
 and empty rails come one from each copy.
+
+Each copy (``pdl_rb_epoch_copy``) samples the pins itself and forms its next state from its
+own flops only. A two-rail tree compares every flop of the two copies, the sampled pins
+included, and a mismatch is registered as RB_ERR_CTRL_EPOCH in the next cycle. The
+integrity pair is a pair of flops loaded from the phase bit of each copy and from
+ERR_STATUS. The pin registers take no reset and sample during reset as well, so the first
+cycle after release decodes the pins of the last reset cycle (see `Reset`_). The phase
+pair is checked for alternation from the third cycle after release, because the frame's
+phase pair is 01 in reset and in the first cycle after it.
+
+The confirmation count restarts at 0 in a cycle with a write handshake or a decoded event.
+For a write handshake in cycle h it reaches CONFIRM_CYCLES at the end of h+5 (the decode of
+the pins of h+4), and the drain command registered then is seen in h+6. The arm-settle
+count restarts while the arm pair shows armed. With d the last armed cycle it reaches
+``RB_ARM_SETTLE_CYCLES`` at the end of d+4, so a release or a drain command registered then
+takes effect in d+5.
+
+The controller reads the front's state, given with the front above, and these signals of
+the buffer and the drain. A pulse is high for one cycle.
+
+.. list-table:: Buffer and drain inputs of the epoch controller
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``buffer.dirty``
+     - A line is dirty, or a beat is in S2.
+   * - ``buffer.overflow``
+     - A beat waits because its set has every way dirty. Each rise counts one overflow.
+   * - ``buffer.wait_clean``
+     - A beat waits for a clean copy to retire.
+   * - ``drain.busy``
+     - A pass runs.
+   * - ``drain.presented``
+     - The pass has presented its first beat. Not read by the controller, whose boundary
+       in FORCE is the start command.
+   * - ``drain.finish``
+     - Pulse in the cycle after the pass's last B, or after the start command when no
+       line is dirty.
+   * - ``drain.bus_error``
+     - Pulse with each drain B answered SLVERR or DECERR. The bus-error record to the
+       registers carries the same pulse as its valid.
+   * - ``drain.ecc_stop``
+     - The pass stopped at an uncorrectable byte (a pulse or a level until it ends).
+
+The controller does not read the front's ``irrevocable_passed``, because a passed access
+shows as its waiting flag falling.
+
+A drain command (``rb_drain_cmd_t``) is a one-cycle ``start`` with the kind of the pass. A
+pass counts as a drain running from its start command to its finish, also when it finds no
+dirty line, so the empty pair shows not empty for the two cycles of a commit of an empty
+buffer.
+The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
+stored, except a beat held by an overflow. The STATUS bit ``revocable`` is set in
+REVOCABLE only. An irrevocable access counts as sorted "with dirty lines" in FIXED also
+while a W beat of the buffer is on its way or waits for a clean copy.
 
 Registers (``pdl_rb_regs``)
 ---------------------------

@@ -285,6 +285,51 @@ package pdl_rb_pkg;
     logic overflow;
   } rb_epoch_stat_t;
 
+  // Epoch controller counts
+  localparam int unsigned RB_SETTLE_W = $clog2(RB_ARM_SETTLE_CYCLES + 1);
+  localparam int unsigned RB_QUIET_W = $clog2(RB_QUIET_CYCLES + 1);
+
+  // One copy of the epoch controller's state, in true form. The controls, the drain command
+  // and the pins are flops of this record.
+  typedef struct packed {
+    logic [1:0] since_reset;
+    logic phase_last;
+    logic locked;
+    rb_epoch_ctrl_t ctrl;
+    rb_drain_cmd_t drain;
+    logic before_revocable;
+    logic target_revocable;
+    logic pass;
+    logic pass_bus_error;
+    logic pass_ecc;
+    logic discard_after;
+    logic commit_pending;
+    logic blocked;
+    logic overflow_last;
+    logic [RB_CONFIRM_W-1:0] confirm;
+    logic [RB_SETTLE_W-1:0] settle;
+    logic [RB_QUIET_W-1:0] quiet;
+    logic [RB_COUNT_W-1:0] count;
+    logic overflow_seen;
+    logic irrevocable_seen;
+    logic commit_done;
+    logic rollback;
+    logic overflow;
+    logic arm;
+    logic empty;
+    logic phase;
+    logic lock_code_error;
+    logic event_code_error;
+    logic phase_error;
+  } rb_epoch_copy_t;
+
+  // Lock, phase and event pairs as sampled
+  typedef struct packed {
+    logic [1:0] lock;
+    logic [1:0] phase;
+    logic [1:0] event_code;
+  } rb_epoch_pins_t;
+
   // STATUS window word and the EPOCH register (bits 31:0)
   typedef struct packed {
     logic [31:0] reserved_high;
@@ -353,9 +398,11 @@ package pdl_rb_pkg;
   endfunction
 
   // Line of a byte address
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic rb_line_addr_t rb_line(axi_addr_t addr);
     return addr[AXI_ADDR_W-1:RB_OFFSET_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SECDED(13,8) code of one byte: Hamming check bits at positions 1, 2, 4 and 8 of
   // the 12-bit word, the overall parity in bit 12
@@ -377,6 +424,23 @@ package pdl_rb_pkg;
     word[8] = word[9] ^ word[10] ^ word[11] ^ word[12];
     code = {^word, word};
     return code;
+  endfunction
+
+  // Address of the next beat of a burst. A burst never crosses 4 KiB, so only bits 11:0
+  // step, and a WRAP burst's length is a power of two.
+  function automatic axi_addr_t rb_next_beat(axi_addr_t addr, logic [7:0] len, logic [2:0] size,
+                                             logic [1:0] burst);
+    logic [11:0] size_mask;
+    logic [11:0] wrap_mask;
+    logic [11:0] step;
+    axi_addr_t next;
+    size_mask = ~(12'hFFF << size);
+    wrap_mask = (12'(len) << size) | size_mask;
+    step = (addr[11:0] & ~size_mask) + (12'd1 << size);
+    next = addr;
+    if (burst == AXI_BURST_INCR) next[11:0] = step;
+    else if (burst == AXI_BURST_WRAP) next[11:0] = (addr[11:0] & ~wrap_mask) | (step & wrap_mask);
+    return next;
   endfunction
 
 endpackage
