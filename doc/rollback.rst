@@ -305,7 +305,9 @@ modifiable, AxLOCK set means exclusive.
      - Answered by the unit (see `Window`_). Checked first, whatever its attributes.
    * - Write, modifiable, not exclusive
      - Buffered: each W beat is stored in the epoch buffer, the bytes its strobes select.
-       The unit answers B OKAY once the last beat is stored.
+       The unit answers B OKAY once the last beat is stored. A beat with no strobe set
+       stores nothing and allocates no line, and if it is the last beat, the B waits
+       until the write's earlier beats are stored.
    * - Read, modifiable, not exclusive
      - Passed to the interconnect and tracked. Each returned R beat leaves with the bytes
        that the epoch buffer holds for its line in place of the returned ones (read
@@ -364,7 +366,9 @@ request. A local read answer (STATUS, an illegal window read, or a SLVERR read w
 discarding) is given only when no read is outstanding at the manager port, and a local
 window write answer only when no write is outstanding there. While a window access or an
 irrevocable access of one kind is pending, the unit takes no further request of that kind
-(ARREADY or AWREADY low) until its response has been handed over to the group.
+(ARREADY or AWREADY low) until its response has been handed over to the group. It is
+pending from its handshake, so the ready of its kind is low from the next cycle, in which
+it is sorted.
 
 Buffered writes are answered locally too, but they do not hold later requests. Their B
 responses leave in AW order together with the other write answers, so a buffered write's B
@@ -1347,10 +1351,11 @@ front reads the state only through them.
      - One-cycle pulse when the COMMIT write's beat is routed, in h+1 for its later
        handshake in h.
    * - ``irrevocable_read``
-     - An irrevocable read is sorted and not yet presented.
+     - An irrevocable read is sorted and not yet presented. Raised in the cycle of the sort,
+       so FORCE follows in the next one, as COMMIT does.
    * - ``irrevocable_write``
      - An irrevocable write is sorted and its AW or one of its W beats, taken or not, is
-       not yet presented.
+       not yet presented. Raised in the cycle of the sort.
    * - ``irrevocable_passed``
      - An irrevocable access was presented at the manager port and is not complete: a
        write until its B arrives, a read until its last beat is handed over.

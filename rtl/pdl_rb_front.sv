@@ -145,11 +145,13 @@ module pdl_rb_front
   logic ar_take;
   logic b_take;
   logic b_valid;
+  logic write_head_holds;
+  logic read_head_holds;
 
-  assign aw_ready = aw_input_ready && !hold && !epoch_front_ctrl_i.hold_write;
+  assign aw_ready = aw_input_ready && !hold && !epoch_front_ctrl_i.hold_write && !write_head_holds;
   assign w_ready = w_input_ready && !epoch_front_ctrl_i.hold_write &&
       (control_q.beats_owed != '0 || (frame_front_req_i.aw_valid && aw_ready));
-  assign ar_ready = ar_input_ready && !hold && !merge_front_stat_i.full;
+  assign ar_ready = ar_input_ready && !hold && !merge_front_stat_i.full && !read_head_holds;
 
   assign aw_take = locked && frame_front_req_i.aw_valid && aw_ready;
   assign w_take = locked && frame_front_req_i.w_valid && w_ready;
@@ -288,6 +290,7 @@ module pdl_rb_front
       .local_r_valid_o(local_r_valid),
       .local_r_o      (local_r),
       .local_r_ready_i(locked && frame_front_req_i.r_ready),
+      .head_holds_o   (read_head_holds),
       .block_o        (read_block),
       .pending_o      (read_pending),
       .irrevocable_o  (read_irrevocable),
@@ -312,6 +315,7 @@ module pdl_rb_front
   index_t resp_index;
   logic [1:0] resp;
   logic answer_clear;
+  logic stores_open;
   logic hold_push;
   logic hold_zero_beat;
   logic hold_ready;
@@ -364,6 +368,7 @@ module pdl_rb_front
       .resp_index_o     (resp_index),
       .resp_o           (resp),
       .answer_clear_i   (answer_clear),
+      .stores_open_i    (stores_open),
       .hold_push_o      (hold_push),
       .hold_zero_beat_o (hold_zero_beat),
       .hold_ready_i     (hold_ready),
@@ -378,6 +383,7 @@ module pdl_rb_front
       .port_b_resp_i    (port_front_rsp_i.b.resp),
       .port_b_ready_o   (port_b_ready),
       .commit_o         (commit),
+      .head_holds_o     (write_head_holds),
       .block_o          (write_block),
       .pending_o        (write_pending),
       .irrevocable_o    (write_irrevocable),
@@ -420,7 +426,6 @@ module pdl_rb_front
   // B queue
   axi_b_t b;
   logic   answer_empty;
-  logic   stores_open;
   logic   answer_error;
 
   pdl_rb_front_answer #(

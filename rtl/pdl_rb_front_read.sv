@@ -35,6 +35,7 @@ module pdl_rb_front_read
     output axi_r_t         local_r_o,
     input  logic           local_r_ready_i,
     // State
+    output logic           head_holds_o,
     output logic           block_o,
     output logic           pending_o,
     output logic           irrevocable_o,
@@ -188,10 +189,14 @@ module pdl_rb_front_read
     if (launch) status_q <= status_i;
   end
 
+  // A head that goes to the slot holds the next read from the cycle after its handshake
+  assign head_holds_o = ar_valid_i && head_kind != RB_SORT_PASS;
   assign block_o = control_d.valid;
   assign pending_o = control_q.valid;
-  assign irrevocable_o = control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE &&
-      !control_q.accepted && !control_q.presented;
+  // Raised in the cycle of the sort, so the epoch controller acts on it in the next one
+  assign irrevocable_o = (slot_load && head_kind == RB_SORT_IRREVOCABLE) ||
+      (control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE && !control_q.accepted &&
+       !control_q.presented);
   assign passed_o = control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE &&
       (control_q.accepted || control_q.presented);
   assign presented_o = control_q.presented;

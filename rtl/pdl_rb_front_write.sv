@@ -46,6 +46,7 @@ module pdl_rb_front_write
     output logic          [INDEX_W-1:0] resp_index_o,
     output logic          [        1:0] resp_o,
     input  logic                        answer_clear_i,
+    input  logic                        stores_open_i,
     // Confirmation delay line of W beats
     output logic                        hold_push_o,
     output logic                        hold_zero_beat_o,
@@ -63,6 +64,7 @@ module pdl_rb_front_write
     output logic                        port_b_ready_o,
     // State
     output logic                        commit_o,
+    output logic                        head_holds_o,
     output logic                        block_o,
     output logic                        pending_o,
     output logic                        irrevocable_o,
@@ -204,14 +206,26 @@ module pdl_rb_front_write
       !control_q.slot_presented;
   assign slot_open = control_q.slot_valid && !slot_void;
 
+  // A beat with no strobe stores nothing and so allocates no line. If it ends its write, the
+  // write is answered once the stores of its earlier beats have completed.
+  logic no_bytes;
+
+  assign no_bytes = w_i.strb == '0;
+
   always_comb begin
     store_valid = 1'b0;
     hold_push_o = 1'b0;
     advance = beat;
     unique case (source_kind.dest)
       RB_SORT_BUFFER: begin
-        store_valid = beat && !buffer_drop;
-        advance = beat && (buffer_drop || store_ready_i);
+        if (buffer_drop) begin
+          advance = beat;
+        end else if (no_bytes) begin
+          advance = beat && (!last || !stores_open_i);
+        end else begin
+          store_valid = beat;
+          advance = beat && store_ready_i;
+        end
       end
       RB_SORT_IRREVOCABLE: begin
         hold_push_o = beat && slot_open && hold_ready_i;
@@ -339,10 +353,13 @@ module pdl_rb_front_write
     end
   end
 
+  // A head that holds later AWs does so from the cycle after its handshake
+  assign head_holds_o = aw_valid_i && sort_blocking;
   assign block_o = control_d.pending;
   assign pending_o = control_q.pending;
-  assign irrevocable_o = control_q.slot_valid &&
-      !(control_q.slot_accepted && control_q.slot_last_in && hold_empty_i);
+  // Raised in the cycle of the sort, so the epoch controller acts on it in the next one
+  assign irrevocable_o = slot_load || (control_q.slot_valid &&
+      !(control_q.slot_accepted && control_q.slot_last_in && hold_empty_i));
   assign passed_o = control_q.slot_valid && (control_q.slot_accepted || control_q.slot_presented);
   assign route_empty_o = control_q.count == '0;
   assign copy_error_o = control_q != ~control_c_q;
