@@ -424,6 +424,26 @@ module tb;
     check(group_r[r_seen].data == {status, status} && group_r[r_seen].resp == AXI_RESP_OKAY &&
           group_r[r_seen].id == 6'd5, $sformatf("STATUS answer %p", group_r[r_seen]));
 
+    // A read right behind a STATUS read waits until the STATUS answer has been handed over
+    r_seen = group_r.size();
+    begin
+      longint unsigned next_taken;
+      send_ar(make_ax(6'd5, {RB_WIN_BASE_RESET, 12'h008}, 0, 4'b0000, 1'b0, 3'd3), ar_taken);
+      send_ar(make_ax(6'd5, 40'h20_0000, 0, 4'b0011, 1'b0), next_taken);
+      wait_r(r_seen + 2);
+      check(next_taken >= group_r_cycle[r_seen], $sformatf(
+            "read taken in %0d, behind the STATUS answer in %0d", next_taken,
+            group_r_cycle[r_seen]));
+    end
+
+    // A buffered write with no strobe set stores nothing and is answered
+    b_seen = group_b.size();
+    write(make_ax(6'd11, 40'h50_0000, 0, 4'b0011, 1'b0), '{128'hFF}, '0, aw_taken, w_taken);
+    wait_b(b_seen + 1);
+    check(!buffer_mask.exists(36'h5_0000), "no line for a beat without strobes");
+    check(group_b[b_seen].id == 6'd11 && group_b[b_seen].resp == AXI_RESP_OKAY,
+          "write without strobes answered");
+
     // Illegal window read burst: SLVERR on every beat
     r_seen = group_r.size();
     send_ar(make_ax(6'd6, {RB_WIN_BASE_RESET, 12'h040}, 2, 4'b0000, 1'b0), ar_taken);
