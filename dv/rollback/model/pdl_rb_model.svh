@@ -287,8 +287,9 @@ class rb_model;
     return total;
   endfunction
 
+  // A pass that waits for the arm settle has not started, so it leaves the buffer empty
   function bit empty();
-    return !dirty() && !pass_active && !overflow_waiting;
+    return !dirty() && !overflow_waiting && !(pass_active && drain_out != 0);
   endfunction
 
   function bit window_hit(axi_addr_t addr);

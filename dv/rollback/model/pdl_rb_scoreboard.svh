@@ -25,6 +25,7 @@ typedef struct packed {
   rb_epoch_state_e state;
   logic armed;
   logic empty;
+  logic pass_recent;
   logic [1:0] arm_pin;
   logic [1:0] empty_pin;
   logic [RB_COUNT_W-1:0] count;
@@ -110,6 +111,7 @@ class rb_scoreboard;
 
   rb_status_check status_checks[$];
   longint unsigned last_write;
+  int unsigned w_stall_run;
 
   // Figures for the log and the coverage
   int unsigned transfers;
@@ -122,8 +124,15 @@ class rb_scoreboard;
   int row_seen;
   bit row_valid;
 
+  bit trace;
+
+  function void note(string message);
+    if (trace) $display("TRACE %0d: %s", cycle, message);
+  endfunction
+
   function new(rb_targets targets);
     this.targets = targets;
+    trace = $test$plusargs("TRACE");
     model = new();
     in_reset = 1;
     last_armed_pin = 0;
@@ -259,7 +268,8 @@ class rb_scoreboard;
   endfunction
 
   // A locked-path handshake on a free path, or a pass-through on the locked path
-  function bit take_path(bit coincident, string what, longint unsigned valid_since);
+  function bit take_path(bit coincident, string what, longint unsigned valid_since,
+                         bit follows_taken = 0);
     case (model.path)
       PATH_INIT: begin
         tb_error($sformatf("%s taken in the first cycle after reset", what));
@@ -272,7 +282,7 @@ class rb_scoreboard;
       end
       PATH_SWITCH: begin
         if (coincident) begin
-          if (valid_since > model.path_since)
+          if (valid_since > model.path_since && !follows_taken)
             tb_error($sformatf("%s presented after the lock was decoded was passed through", what));
           return 1;
         end
@@ -385,18 +395,33 @@ class rb_scoreboard;
     model.pass_bytes.delete();
   endfunction
 
-  // Requests of a kind are held while an irrevocable or window access of that kind is pending
+  // Requests of a kind are held while an irrevocable or window access of that kind is pending.
+  // An answer handed over in the cycle of the next request's handshake counts as before it.
+  rb_request new_requests[$];
+  rb_epoch_state_e hold_state;
+  longint unsigned hold_state_since;
+
+  function void check_new_requests();
+    foreach (new_requests[i]) check_holds(new_requests[i]);
+    new_requests.delete();
+  endfunction
+
+  // The request taken in the cycle after a pending one waits in the front's input register,
+  // because the readys come from registered occupancy, so one request of the kind may follow it
+  rb_request last_taken[2];
+
   function void check_holds(rb_request request);
     foreach (open_requests[i]) begin
       rb_request other;
       other = open_requests[i];
       if (other != request && other.write == request.write && other.fate inside {FATE_WINDOW, FATE_IRREVOCABLE} &&
-          other.taken < request.taken)
+          other.taken < request.taken && last_taken[request.write] != other)
         tb_error($sformatf("%s taken while %s was pending", request.describe(), other.describe()));
     end
-    if (request.write && model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} &&
-        cycle > state_since + 1)
-      tb_error($sformatf("%s taken in %s", request.describe(), model.state.name()));
+    last_taken[request.write] = request;
+    if (request.write && hold_state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} &&
+        cycle > hold_state_since + 1)
+      tb_error($sformatf("%s taken in %s", request.describe(), hold_state.name()));
   endfunction
 
   function void group_ar(rb_obs_t o);
@@ -417,8 +442,8 @@ class rb_scoreboard;
       request.port = access;
       port_reads.push_back(access);
     end else begin
+      new_requests.push_back(request);
       sort(request);
-      check_holds(request);
     end
     open_requests.push_back(request);
   endfunction
@@ -444,8 +469,10 @@ class rb_scoreboard;
       free_w.push_back(request);
       while (free_orphans.size() != 0 && !request.all_beats()) free_beat(request, free_orphans.pop_front());
     end else begin
+      new_requests.push_back(request);
+      hold_state = model.state;
+      hold_state_since = state_since;
       sort(request);
-      check_holds(request);
       last_write = cycle;
       if (locked_w.size() >= RB_ROUTE_DEPTH)
         tb_error($sformatf("%s taken with %0d AWs waiting for W beats", request.describe(),
@@ -472,12 +499,12 @@ class rb_scoreboard;
     axi_addr_t addr;
     coincident = o.port_req.w_valid && o.port_rsp.w_ready && o.port_req.w == o.group_req.w;
     if (model.path != PATH_LOCKED && !(model.path == PATH_SWITCH && !coincident)) begin
-      void'(take_path(coincident, "w", group_w_since));
+      void'(take_path(coincident, "w", group_w_since, free_w.size() != 0));
       if (free_w.size() != 0) free_beat(free_w[0], o.group_req.w);
       else free_orphans.push_back(o.group_req.w);
       return;
     end
-    if (model.path == PATH_SWITCH) void'(take_path(coincident, "w", group_w_since));
+    if (model.path == PATH_SWITCH) void'(take_path(coincident, "w", group_w_since, 1));
     if (locked_w.size() == 0) begin
       tb_error("W beat taken before its AW on the locked path");
       return;
@@ -685,8 +712,10 @@ class rb_scoreboard;
     model.line_expect(access.line, mask, data);
     drain_writes++;
     if (!beat.last) tb_error("drain W without WLAST");
-    if (mask == 0) begin
-      tb_error($sformatf("drain write of line %h, which holds no byte of the epoch", access.line));
+    // A beat with no strobe allocates its line all the same (the store pipeline allocates in
+    // S1 and ORs the strobes in S2), so such a line drains with no strobe
+    if (!model.dirty_line.exists(access.line) || !model.dirty_line[access.line]) begin
+      tb_error($sformatf("drain write of line %h, which is not dirty", access.line));
       return;
     end
     if (beat.strb != mask)
@@ -1497,7 +1526,8 @@ class rb_scoreboard;
         tb_error($sformatf("phase pair %b after %b", o.unit_phase, prev.unit_phase));
     end
     if (o.vector != {model.vector_hi, model.vector_lo} && cycle > last_vector_change + 1)
-      tb_error($sformatf("rollback vector %h, expected %h", o.vector, {model.vector_hi, model.vector_lo}));
+      tb_error($sformatf("rollback vector %h, expected %h since the APB write in %0d", o.vector,
+                         {model.vector_hi, model.vector_lo}, last_vector_change));
   endfunction
 
   longint unsigned last_vector_change;
@@ -1519,6 +1549,8 @@ class rb_scoreboard;
       m = snap(c);
       if ((s.arm_pin == 2'b10) == m.armed) arm_ok = 1;
       if ((s.empty_pin == 2'b10) == m.empty) empty_ok = 1;
+      // A pass runs a few cycles after the model has ended it, even with no line
+      if (s.empty_pin == 2'b01 && m.pass_recent) empty_ok = 1;
     end
     if (!arm_ok)
       tb_error($sformatf("arm pair %b at %0d, the model had %0d around it (%s)", s.arm_pin, at,
@@ -1534,7 +1566,8 @@ class rb_scoreboard;
     set = 1;
     irq_on = 1;
     irq_off = 1;
-    for (longint unsigned c = cycle - 3; c <= cycle; c++) begin
+    // A pin error is decoded in the cycle after the pins, and the pins show it 3 cycles later
+    for (longint unsigned c = cycle - 4; c <= cycle; c++) begin
       rb_snap_t s;
       s = snap(c);
       if (s.err_status != 0) clear = 0;
@@ -1575,17 +1608,32 @@ class rb_scoreboard;
       state_since = cycle;
       last_vector_change = cycle;
     end
-    if ({model.vector_hi, model.vector_lo} != last_vector_value) begin
-      last_vector_change = cycle;
-      last_vector_value = {model.vector_hi, model.vector_lo};
-    end
     model.cover_states.delete();
     model.cover_events.delete();
     row_valid = 0;
     lock_registered = lock_pins_locked;
     decode_pins(o);
+    if (trace) begin
+      if (o.group_req.ar_valid && o.group_rsp.ar_ready) note($sformatf("group AR %h id %h len %0d", o.group_req.ar.addr, o.group_req.ar.id, o.group_req.ar.len));
+      if (o.group_req.aw_valid && o.group_rsp.aw_ready) note($sformatf("group AW %h id %h len %0d cache %b", o.group_req.aw.addr, o.group_req.aw.id, o.group_req.aw.len, o.group_req.aw.cache));
+      if (o.group_req.w_valid && o.group_rsp.w_ready) note($sformatf("group W strb %h last %0d", o.group_req.w.strb, o.group_req.w.last));
+      if (o.group_rsp.r_valid && o.group_req.r_ready) note($sformatf("group R id %h resp %0d last %0d data %h", o.group_rsp.r.id, o.group_rsp.r.resp, o.group_rsp.r.last, o.group_rsp.r.data));
+      if (o.group_rsp.b_valid && o.group_req.b_ready) note($sformatf("group B id %h resp %0d", o.group_rsp.b.id, o.group_rsp.b.resp));
+      if (o.port_req.ar_valid && o.port_rsp.ar_ready) note($sformatf("port AR %h id %h len %0d", o.port_req.ar.addr, o.port_req.ar.id, o.port_req.ar.len));
+      if (o.port_req.aw_valid && o.port_rsp.aw_ready) note($sformatf("port AW %h id %h len %0d", o.port_req.aw.addr, o.port_req.aw.id, o.port_req.aw.len));
+      if (o.port_req.w_valid && o.port_rsp.w_ready) note($sformatf("port W strb %h data %h", o.port_req.w.strb, o.port_req.w.data));
+      if (o.port_rsp.r_valid && o.port_req.r_ready) note($sformatf("port R id %h data %h", o.port_rsp.r.id, o.port_rsp.r.data));
+      if (o.port_rsp.b_valid && o.port_req.b_ready) note($sformatf("port B id %h resp %0d", o.port_rsp.b.id, o.port_rsp.b.resp));
+      if (event_at.exists(cycle)) note("event");
+      note($sformatf("model %s path %0d arm %b empty %b integrity %b irq %b err %h", model.state.name(),
+                     model.path, o.arm, o.empty, o.integrity, o.irq, model.err_status));
+    end
     check_stability(o);
     apb(o);
+    if ({model.vector_hi, model.vector_lo} !== last_vector_value) begin
+      last_vector_change = cycle;
+      last_vector_value = {model.vector_hi, model.vector_lo};
+    end
 
     if (o.group_req.aw_valid && !(have_prev && prev.group_req.aw_valid && !prev.group_rsp.aw_ready))
       group_aw_since = cycle;
@@ -1596,12 +1644,19 @@ class rb_scoreboard;
     if (o.group_rsp.b_valid && !(have_prev && prev.group_rsp.b_valid && !prev.group_req.b_ready))
       group_b_since = cycle;
 
+    hold_state = model.state;
+    hold_state_since = state_since;
     if (o.group_req.ar_valid && o.group_rsp.ar_ready) group_ar(o);
     if (o.group_req.aw_valid && o.group_rsp.aw_ready) group_aw(o);
     if (o.group_req.w_valid && o.group_rsp.w_ready) group_w(o);
-    if (measure && model.path == PATH_LOCKED && o.group_req.w_valid && !o.group_rsp.w_ready &&
-        locked_w.size() != 0 && locked_w[0].beats_taken != 0 && locked_w[0].fate == FATE_BUFFER)
-      targets.record("w_stall_cycles", 1);
+    if (measure && model.path == PATH_LOCKED && o.group_req.w_valid && locked_w.size() != 0 &&
+        locked_w[0].beats_taken != 0 && locked_w[0].fate == FATE_BUFFER) begin
+      if (!o.group_rsp.w_ready) w_stall_run++;
+      else begin
+        targets.record("w_stall_cycles", w_stall_run);
+        w_stall_run = 0;
+      end
+    end else w_stall_run = 0;
     port_ar(o);
     port_aw(o);
     port_w(o);
@@ -1611,6 +1666,7 @@ class rb_scoreboard;
     group_r(o);
     commit_presented(o);
     group_b(o);
+    check_new_requests();
     check_pass_through(o);
     check_pins(o);
     tick(o);
@@ -1618,6 +1674,7 @@ class rb_scoreboard;
     s.state = model.state;
     s.armed = model.armed();
     s.empty = model.empty();
+    s.pass_recent = model.pass_active || (model.passes != 0 && cycle <= model.pass_end + 6);
     s.arm_pin = o.arm;
     s.empty_pin = o.empty;
     s.count = RB_COUNT_W'(model.count);

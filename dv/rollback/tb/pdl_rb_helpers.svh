@@ -95,6 +95,20 @@ task automatic wait_state(rb_epoch_state_e state, int unsigned limit = 2000);
     tb_error($sformatf("the epoch did not reach %s (still %s)", state.name(), model.state.name()));
 endtask
 
+// An error event, then the discard it causes and its end
+task automatic discard_round(int unsigned delay = 1, rb_pin_fault_e kind = PIN_EVENT);
+  int unsigned waited;
+  error_event(delay, kind);
+  cycles(delay + 1);
+  wait_state(RB_EPOCH_DISCARD, 40);
+  waited = 0;
+  while (model.state == RB_EPOCH_DISCARD && waited < 2000) begin
+    @(negedge clk);
+    waited++;
+  end
+  cycles(2);
+endtask
+
 task automatic wait_idle(int unsigned limit = 20000);
   int unsigned waited;
   waited = 0;

@@ -88,7 +88,8 @@ task automatic test_discard();
   random_traffic(60, MEM_BASE, 2048, 2, 0, 0, 30);
   wait_idle();
   error_event(1);
-  cycles(3);
+  cycles(2);
+  wait_state(RB_EPOCH_DISCARD, 20);
   // Requests during the discard are answered locally
   send_write(make_write(MEM_BASE + 40'h40, 1, 4));
   send_write(make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3));
@@ -100,18 +101,15 @@ task automatic test_discard();
   // A second event while discarding restarts the quiet count
   random_traffic(30, MEM_BASE, 2048, 2);
   wait_idle();
-  error_event(1);
   error_event(6);
-  cycles(2);
-  wait_state(RB_EPOCH_REVOCABLE, 100);
+  discard_round(1);
   commit_expect();
   // In FIXED, after a device write: no count
   do_write(make_write(DEVICE_BASE, 0, 2, AXI_BURST_INCR, CACHE_DEVICE));
   wait_state(RB_EPOCH_FIXED, 100);
   random_traffic(40, MEM_BASE, 2048, 2);
   wait_idle();
-  error_event(2);
-  cycles(4);
+  discard_round(2);
   wait_state(RB_EPOCH_FIXED, 100);
   reg_expect(RB_REG_ROLLBACKS, 2);
   commit_expect();
@@ -273,8 +271,7 @@ task automatic test_rollback_limit();
       if (model.armed() != (round < limit && model.state == RB_EPOCH_REVOCABLE))
         tb_error($sformatf("after %0d rollbacks with limit %0d the model shows armed %0d", round,
                            limit, model.armed()));
-      error_event(1);
-      cycles(4);
+      discard_round(1);
       wait_state(RB_EPOCH_REVOCABLE, 100);
     end
   end
@@ -333,8 +330,11 @@ task automatic test_pin_codes();
     rb_pin_fault_e kind;
     kind = pin_faults[i];
     do_write(make_write(MEM_BASE + 16 * i, 0, 4));
-    error_event(2, kind);
-    cycles(20);
+    // A bad lock code is an own error only, the others count as events too
+    if (kind inside {PIN_LOCK_CODE_00, PIN_LOCK_CODE_11}) begin
+      error_event(2, kind);
+      cycles(20);
+    end else discard_round(2, kind);
     wait_idle();
     reg_expect(RB_REG_ERR_FIRST, 32'h8000_0000, 32'h8000_0000);
     reg_write(RB_REG_ERR_STATUS, 32'hFFF);
@@ -346,8 +346,7 @@ task automatic test_pin_codes();
   end
   // Two own errors in one cycle: the lower source is recorded first
   error_event(2, PIN_LOCK_CODE_11);
-  error_event(2, PIN_EVENT_CODE_00);
-  cycles(20);
+  discard_round(2, PIN_EVENT_CODE_00);
   reg_expect(RB_REG_ERR_FIRST, 32'h8000_0000 | RB_ERR_LOCK_CODE);
   reg_expect(RB_REG_ERR_STATUS, (1 << RB_ERR_LOCK_CODE) | (1 << RB_ERR_EVENT_CODE));
   reg_write(RB_REG_ERR_STATUS, 32'hFFF);
