@@ -1525,7 +1525,8 @@ has returned. Each B with SLVERR or DECERR gives the registers a one-cycle recor
 response and the address of its write, so the register block keeps the first one. The
 state for the epoch controller is ``busy`` from the cycle after ``start`` until the end,
 ``presented`` from the first cycle a beat is presented, ``finish`` for one cycle after the
-end, and ``bus_error`` and ``ecc_stop``, which hold until the next ``start``.
+end, and ``bus_error`` and ``ecc_stop`` from the cycle after the pass meets the error until
+the ``finish`` cycle, so a flag of one pass never shows in the first cycle of the next.
 
 An uncorrectable line is not written. The drain stops requesting lines and ends the pass
 once the lines ahead of it have their B. The stopping line and the one picked in the same

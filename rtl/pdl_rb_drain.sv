@@ -271,12 +271,17 @@ module pdl_rb_drain
     drain_front_port_o.b_ready  = b_ready;
   end
 
-  // Pass state
+  // Pass state. The error flags of a pass show until its finish, so that the controller
+  // never reads an old pass's flag in the first cycle of the next one.
+  logic pass_shown;
+
+  assign pass_shown = ctrl_q.busy || ctrl_q.finish;
+
   assign drain_epoch_stat_o.busy      = ctrl_q.busy;
   assign drain_epoch_stat_o.presented = ctrl_q.presented || decode.present;
   assign drain_epoch_stat_o.finish    = ctrl_q.finish;
-  assign drain_epoch_stat_o.bus_error = ctrl_q.bus_error;
-  assign drain_epoch_stat_o.ecc_stop  = ctrl_q.stop;
+  assign drain_epoch_stat_o.bus_error = ctrl_q.bus_error && pass_shown;
+  assign drain_epoch_stat_o.ecc_stop  = ctrl_q.stop && pass_shown;
 
   assign drain_merge_pass_o.active = decode.running;
   assign drain_merge_pass_o.finish = ctrl_q.finish;

@@ -92,6 +92,7 @@ module tb_rb_drain;
   logic [1:0]      b_resp[$];
   rb_line_addr_t   b_line[$];
   int unsigned     beats, first_beat_cycle, last_b_cycle, finish_cycle, finishes;
+  bit              finish_bus_error, finish_ecc_stop;
   int unsigned     bus_errors_seen, bus_errors_sent;
   rb_line_addr_t   error_lines[$];
   int unsigned     lookup_percent = 0;
@@ -167,7 +168,12 @@ module tb_rb_drain;
       end
       if (drain_stat.finish) begin
         finish_cycle = cycle;
+        finish_bus_error = drain_stat.bus_error;
+        finish_ecc_stop = drain_stat.ecc_stop;
         finishes++;
+      end
+      if (!drain_stat.busy && !drain_stat.finish) begin
+        check(!drain_stat.bus_error && !drain_stat.ecc_stop, "pass flags shown outside a pass");
       end
       check(pass.finish == drain_stat.finish, "merge sees the finish");
     end
@@ -302,7 +308,7 @@ module tb_rb_drain;
       cfg.drain_prot = 3'($urandom);
       run_pass(start_cycle);
       check_written();
-      check(drain_stat.bus_error == (bus_errors_sent != 0), "bus error flag of the pass");
+      check(finish_bus_error == (bus_errors_sent != 0), "bus error flag of the pass");
       check(bus_errors_seen == bus_errors_sent, "one bus error pulse per SLVERR or DECERR");
       bus_errors_seen = 0;
       bus_errors_sent = 0;
@@ -339,7 +345,7 @@ module tb_rb_drain;
     u_buffer.u_data.gen_way[0].gen_block[0].gen_column[0].u_ram.u_macro.memory[line[6:0]][1] ^= 1'b1;
     buffered.delete();
     run_pass(start_cycle);
-    check(beats == 0 && drain_stat.ecc_stop, "uncorrectable line stops the pass");
+    check(beats == 0 && finish_ecc_stop, "uncorrectable line stops the pass");
     check(err_seen == rb_err_vec_t'(1) << RB_ERR_DRAIN_ECC, "uncorrectable line reported");
     err_seen = '0;
     retire_all();
@@ -365,11 +371,11 @@ module tb_rb_drain;
       u_buffer.u_data.gen_way[0].gen_block[0].gen_column[1].u_ram.u_macro.memory[bad[6:0]][1] ^= 1'b1;
       foreach (lines[i]) if (lines[i][6:0] >= bad[6:0]) buffered.delete(lines[i]);
       run_pass(start_cycle);
-      check(drain_stat.ecc_stop && beats == below && written.size() == below,
+      check(finish_ecc_stop && beats == below && written.size() == below,
             $sformatf("stop in a pass: %0d lines written, %0d below the stopping line", beats,
                       below));
       check(buffer_stat.dirty, "lines after the stopping one stay dirty");
-      check(err_seen == rb_err_vec_t'(1) << RB_ERR_DRAIN_ECC, $sformatf("stop in a pass reported %h ecc_stop %0d bad %h", err_seen, drain_stat.ecc_stop, bad));
+      check(err_seen == rb_err_vec_t'(1) << RB_ERR_DRAIN_ECC, $sformatf("stop in a pass reported, own errors %h", err_seen));
       err_seen = '0;
       // Leave the buffer empty: reset
       reset_all();
