@@ -1238,7 +1238,10 @@ Simulation and lint use a behavioural model of the macro written from the librar
 with the testbench and never in the synthesis file list, because the platform's Verilog
 model has other pins and no mask. The library does not give the polarity of ``ren_in``,
 ``wen_in`` and ``wmask_in``. We take all three as active high, so a mask bit of 1 writes
-its data bit.
+its data bit. Byte k of a line is held in column bank c = k div 4, at macro bits 13j+12 to
+13j with j = k mod 4. The macro of way w and column bank c for sets 0 to 127 is instance
+``u_buffer.u_data.gen_way[w].gen_block[0].gen_column[c].u_ram.u_macro`` of
+``pdl_rollback``, where tests that force its pins find it.
 
 Tags (29 bits and parity), byte-valid masks (16 bits and parity) and line states (state,
 generation and parity) are flops, one array per way, each under 4,096 bits (128 x 30,
