@@ -275,8 +275,8 @@ select is a register, and the readys toward the group and the valids toward the
 interconnect are gated by one registered hold bit. No added cycle, no sorting, no window
 decode, no parity. The unit counts the transactions outstanding on the pass-through (reads
 until the last R beat, writes until the B, and W bursts partly passed), only to know when it
-may switch paths. Each count holds 255 transactions, and a channel whose count is full is held
-until one of them ends. A frame port allows 16, so this never shows behind the frame.
+may switch paths. Each count holds 255 transactions, and a channel whose count is full is
+held until one of them ends. A frame port allows 16, so this never shows behind the frame.
 
 When the decoded lock turns to locked, the hold bit is set. Hold takes effect on a channel
 once a transfer already presented there has been accepted, so no valid toward the
@@ -571,11 +571,14 @@ move the epoch to FORCE. The unit disarms at once. The drain starts once all of 
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
 confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
 are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
-flowing. When the last B has
-returned, the state becomes FIXED. Then the overflowing beat is stored in the empty
-buffer, or the irrevocable access is passed once it is itself confirmed. An irrevocable
-access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
-waiting for a clean copy only waits for its confirmation.
+flowing. One exception keeps the port live: while an irrevocable write whose AW was
+already presented at the manager port still waits for W beats, the W beats of the group
+are taken, because that burst must complete and its beats follow the earlier bursts'. A
+write presented at the manager port always has its B before a drain uses the port. When
+the last B has returned, the state becomes FIXED. Then the overflowing beat is stored in the
+empty buffer, or the irrevocable access is passed once it is itself confirmed. An
+irrevocable access sorted in FIXED with no dirty line, no W beat of the buffer on its way
+and no beat waiting for a clean copy only waits for its confirmation.
 
 A started pass cannot be recalled, so "before the first drain beat" in the table below
 means before the drain's start command. The drain starts no earlier than d+5, so an event
@@ -1015,7 +1018,7 @@ All other offsets are unmapped.
      - Used for the arm value from the next cycle, so the arm pair follows two cycles after
        the access phase.
    * - WIN_BASE
-     - Decodes requests sorted from the next cycle. Pending window accesses are not
+     - Decodes requests taken from the next cycle. Requests already taken are not
        affected.
    * - VECTOR_LO, VECTOR_HI
      - Drive ``rb_frame_vector_o`` from the next cycle. Software must not change them
@@ -1269,14 +1272,16 @@ Locked path, per channel:
      - Work
    * - t
      - AW, W or AR handshake into a two-entry input register per channel, so the readys
-       come from registered occupancy. Byte parity of W data is generated here.
+       come from registered occupancy. The window hit (address bits 39:12 against
+       WIN_BASE), the window offset, AxCACHE[1] and AxLOCK are decoded into the register,
+       and for an AW also the step of its beat addresses. Byte parity of W data is
+       generated here.
    * - t+1
-     - Sort from the registered request: window hit (address bits 39:12 against
-       WIN_BASE), AxCACHE[1], AxLOCK, then the window offset. A passed read is presented
-       at the manager port from this register and sent to the merge tracker at its
-       handshake there. A buffered or sunk AW enters the route queue, an irrevocable one
-       the confirmation delay line, a window access the local-answer slot of its kind. W
-       beats are routed by the route queue head, or by a bypass from the sort when the AW
+     - Sort from the registered decode, with a discard's sink applied. A passed read is
+       presented at the manager port from this register and sent to the merge tracker at
+       its handshake there. A buffered or sunk AW enters the route queue, an irrevocable
+       one the confirmation delay line, a window access the local-answer slot of its kind.
+       W beats are routed by the route queue head, or by a bypass from the sort when the AW
        was taken in the same cycle, and the beat's line address is formed from the head's
        running address. A buffered beat goes to the buffer as a store request.
    * - t+2, t+3
@@ -1316,8 +1321,9 @@ front reads the state only through them.
        beats owed to AWs already taken are still taken. Set in the first cycle after reset,
        in FREE while the lock is decoded, and in UNLOCK.
    * - ``hold_write``
-     - AWREADY and WREADY low on the locked path. Set from the cycle COMMIT or FORCE is
-       entered and while a drain runs, so that no beat is stored during a pass.
+     - AWREADY and WREADY low on the locked path, except that W beats are taken while an
+       irrevocable write presented at the manager port still waits for them. Set from the
+       cycle COMMIT or FORCE is entered and while a drain runs.
    * - ``release_read``, ``release_write``
      - The confirmation delay line may present the head of that kind once its age is
        reached.
@@ -1376,8 +1382,19 @@ The buffer may make ``buffer_front_store_ready_i`` depend on the request of the 
 and a request stays until taken unless a discard drops it. The buffer reports every store
 once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
 of the writes whose stores are in flight, so the front ignores the completions that arrive
-for them afterwards. The drain owns AW, W and BREADY of the manager port while its pass is
-active, and its BREADY reaches the port only then.
+for them afterwards. A last beat without strobes whose write stored an earlier beat is sent
+with no strobe to that beat's line, which it hits, so its completion keeps the store order.
+
+While a pass runs, WREADY is low, so no beat reaches the buffer during it. The drain takes
+AW, W and BREADY of the manager port once no write of the group is outstanding there, and
+keeps them to the end of its pass. If the epoch controller starts a pass while an
+irrevocable write is still outstanding, the drain waits for that write's B, so its beats
+are never taken as that write's data. The drain's BREADY reaches the port only while it
+owns it.
+
+The marks that complete a B queue entry (beats routed, the port's B, a discard's SLVERR)
+are registered before they are applied, and only a store completion counts in its own
+cycle, so a local or irrevocable write's B leaves one cycle later than a buffered one's.
 
 Buffer (``pdl_rb_buffer``)
 --------------------------
@@ -1456,11 +1473,13 @@ and RREADY toward the interconnect is low while no read is tracked.
    * - Cycle
      - Work
    * - r
-     - R beat at the manager port.
+     - R beat at the manager port. ID match against the entries that stay valid, oldest
+       entry by the age matrix, registered as a one-hot select.
    * - R1 (r+1)
-     - Registered beat with byte parity generated. ID match, oldest entry, its registered
-       beat address. Lookup request (line, generation) drives the RAM read address of all
-       row banks. The entry's address advances.
+     - Registered beat with byte parity generated. The selected entry's registered beat
+       address and generation form the lookup request, which drives the RAM read address
+       of all row banks. The entry's address advances to its next beat, which every
+       entry forms ahead from its stored step.
    * - R2 (r+2)
      - Tag compare, mask and generation rule, way select, ECC decode, byte parity, merge
        of the buffered bytes over the beat. Result into the output queue.

@@ -49,15 +49,39 @@ module pdl_rb_front
   localparam int unsigned WRITES_W = $clog2(RB_BQUEUE_DEPTH + 1);
 
   typedef logic [PASS_W-1:0] pass_count_t;
+  typedef logic [PASS_W:0] lead_t;
   typedef logic [WRITES_W-1:0] writes_t;
   typedef logic [INDEX_W-1:0] index_t;
 
   localparam pass_count_t PASS_MAX = '1;
+  localparam lead_t LEAD_MAX = lead_t'(PASS_MAX);
+
+  // Requests as the input registers hold them, decoded as they are taken
+  typedef struct packed {
+    axi_ax_t ax;
+    logic window;
+    logic commit;
+    logic buffer;
+    rb_beat_step_t step;
+  } aw_entry_t;
 
   typedef struct packed {
     axi_w_t w;
     rb_byte_par_t parity;
   } w_entry_t;
+
+  typedef struct packed {
+    axi_ax_t ax;
+    logic window;
+    logic status;
+    logic pass;
+  } ar_entry_t;
+
+  // A defined window access is one beat of at most 8 bytes at its offset
+  function automatic logic window_offset(logic [11:3] offset, logic [7:0] len, logic [2:0] size,
+                                         logic [11:3] expected);
+    return offset == expected && len == '0 && size <= 3'd3;
+  endfunction
 
   typedef struct packed {
     logic live;
@@ -66,15 +90,16 @@ module pdl_rb_front
     logic ar_presented;
     pass_count_t reads;
     pass_count_t writes;
-    pass_count_t bursts;
+    lead_t lead;
     logic burst_open;
     logic burst_ahead;
     logic burst_owed;
     logic reads_full;
     logic writes_full;
-    logic bursts_full;
+    logic lead_full;
     writes_t writes_open;
     writes_t beats_owed;
+    logic drain_owns;
   } control_t;
 
   control_t control_q;
@@ -83,11 +108,15 @@ module pdl_rb_front
 
   logic locked;
   logic hold;
+  logic drain_pass;
   logic drain_active;
+  logic write_passed;
+  logic write_beats_owed;
 
   assign locked = epoch_front_ctrl_i.locked_path;
   assign hold = epoch_front_ctrl_i.hold;
-  assign drain_active = locked && drain_front_port_i.active;
+  assign drain_pass = locked && drain_front_port_i.active;
+  assign drain_active = control_q.drain_owns;
 
   // Free path. A hold takes effect on a channel only once nothing shown there waits, and W
   // and AW keep their bursts paired so the interconnect never waits for a held half.
@@ -99,7 +128,7 @@ module pdl_rb_front
 
   assign aw_open = control_q.live && !((hold || control_q.writes_full) &&
       !control_q.aw_presented && !control_q.burst_ahead);
-  assign w_open = control_q.live && !((hold || control_q.bursts_full) && !control_q.w_presented &&
+  assign w_open = control_q.live && !((hold || control_q.lead_full) && !control_q.w_presented &&
       !control_q.burst_open && !control_q.burst_owed);
   assign ar_open = control_q.live && !((hold || control_q.reads_full) && !control_q.ar_presented);
 
@@ -149,7 +178,8 @@ module pdl_rb_front
   logic read_head_holds;
 
   assign aw_ready = aw_input_ready && !hold && !epoch_front_ctrl_i.hold_write && !write_head_holds;
-  assign w_ready = w_input_ready && !epoch_front_ctrl_i.hold_write &&
+  assign w_ready = w_input_ready && !drain_pass &&
+      (!epoch_front_ctrl_i.hold_write || write_beats_owed) &&
       (control_q.beats_owed != '0 || (frame_front_req_i.aw_valid && aw_ready));
   assign ar_ready = ar_input_ready && !hold && !merge_front_stat_i.full && !read_head_holds;
 
@@ -158,9 +188,9 @@ module pdl_rb_front
   assign ar_take = locked && frame_front_req_i.ar_valid && ar_ready;
   assign b_take = locked && b_valid && frame_front_req_i.b_ready;
 
-  // Counts
+  // Counts. The lead is the W bursts started less the AWs passed, in two's complement: above
+  // zero a burst waits for its AW, below zero an AW waits for its beats.
   always_comb begin
-    logic [PASS_W:0] started;
     control_d = control_q;
     control_d.live = 1'b1;
 
@@ -169,18 +199,20 @@ module pdl_rb_front
     control_d.ar_presented = !locked && free_req.ar_valid && !port_front_rsp_i.ar_ready;
     control_d.reads = control_q.reads + PASS_W'(ar_pass) - PASS_W'(r_done);
     control_d.writes = control_q.writes + PASS_W'(aw_pass) - PASS_W'(b_done);
-    control_d.bursts = control_q.bursts + PASS_W'(w_pass && frame_front_req_i.w.last) -
-        PASS_W'(b_done);
+    control_d.lead = control_q.lead + lead_t'(w_pass && !control_q.burst_open) - lead_t'(aw_pass);
     if (w_pass) control_d.burst_open = !frame_front_req_i.w.last;
-    started = {1'b0, control_d.bursts} + (PASS_W + 1)'(control_d.burst_open);
-    control_d.burst_ahead = started > {1'b0, control_d.writes};
-    control_d.burst_owed = control_d.writes > control_d.bursts;
+    control_d.burst_ahead = !control_d.lead[PASS_W] && control_d.lead != '0;
+    control_d.burst_owed = control_d.lead[PASS_W];
     control_d.reads_full = control_d.reads == PASS_MAX;
     control_d.writes_full = control_d.writes == PASS_MAX;
-    control_d.bursts_full = control_d.bursts == PASS_MAX;
+    control_d.lead_full = control_d.lead == LEAD_MAX;
 
     // Writes open on the locked path bound the route queue and the B queue alike
     control_d.writes_open = control_q.writes_open + WRITES_W'(aw_take) - WRITES_W'(b_take);
+    // The drain takes the port only once no group write is outstanding there, and keeps it
+    // to the end of its pass
+    control_d.drain_owns = drain_pass && (control_q.drain_owns || !write_passed);
+
     control_d.beats_owed = control_q.beats_owed + WRITES_W'(aw_take) -
         WRITES_W'(w_take && frame_front_req_i.w.last);
   end
@@ -195,15 +227,51 @@ module pdl_rb_front
     end
   end
 
-  // Input registers
+  // Input registers. The window and the attributes are decoded here, with the window base of
+  // the handshake's cycle, so the sort in the next cycle starts from flops.
+  aw_entry_t aw_taken;
+  ar_entry_t ar_taken;
+
+  assign aw_taken = '{
+          ax: frame_front_req_i.aw,
+          window: window_hit(frame_front_req_i.aw.addr, regs_front_cfg_i.win_base),
+          commit:
+          window_offset
+          (
+              frame_front_req_i.aw.addr[11:3],
+              frame_front_req_i.aw.len,
+              frame_front_req_i.aw.size,
+              RB_WIN_OFS_COMMIT[11:3]
+          ),
+          buffer: frame_front_req_i.aw.cache[1] && !frame_front_req_i.aw.lock,
+          step:
+          rb_beat_step
+          (
+              frame_front_req_i.aw.len, frame_front_req_i.aw.size, frame_front_req_i.aw.burst
+          )
+      };
+  assign ar_taken = '{
+          ax: frame_front_req_i.ar,
+          window: window_hit(frame_front_req_i.ar.addr, regs_front_cfg_i.win_base),
+          status:
+          window_offset
+          (
+              frame_front_req_i.ar.addr[11:3],
+              frame_front_req_i.ar.len,
+              frame_front_req_i.ar.size,
+              RB_WIN_OFS_STATUS[11:3]
+          ),
+          pass: frame_front_req_i.ar.cache[1] && !frame_front_req_i.ar.lock
+      };
+
   logic aw_input_valid;
-  axi_ax_t aw_input;
+  aw_entry_t aw_input;
   logic aw_pop;
   logic w_input_valid;
   w_entry_t w_input;
   logic w_pop;
   logic ar_input_valid;
-  axi_ax_t ar_input;
+  ar_entry_t ar_input;
   logic ar_pop;
   logic write_block;
   logic read_block;
@@ -212,12 +280,12 @@ module pdl_rb_front
   logic ar_input_error;
 
   pdl_rb_front_input #(
-      .entry_t(axi_ax_t)
+      .entry_t(aw_entry_t)
   ) u_aw_input (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (aw_take),
-      .entry_i     (frame_front_req_i.aw),
+      .entry_i     (aw_taken),
       .room_i      (control_d.writes_open < WRITES_W'(RB_BQUEUE_DEPTH) && !write_block),
       .ready_o     (aw_input_ready),
       .pop_i       (aw_pop),
@@ -242,12 +310,12 @@ module pdl_rb_front
   );
 
   pdl_rb_front_input #(
-      .entry_t(axi_ax_t)
+      .entry_t(ar_entry_t)
   ) u_ar_input (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (ar_take),
-      .entry_i     (frame_front_req_i.ar),
+      .entry_i     (ar_taken),
       .room_i      (!read_block),
       .ready_o     (ar_input_ready),
       .pop_i       (ar_pop),
@@ -273,13 +341,15 @@ module pdl_rb_front
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ar_valid_i     (ar_input_valid),
-      .ar_i           (ar_input),
+      .ar_i           (ar_input.ax),
+      .ar_window_i    (ar_input.window),
+      .ar_status_i    (ar_input.status),
+      .ar_pass_i      (ar_input.pass),
       .ar_pop_o       (ar_pop),
       .sink_i         (epoch_front_ctrl_i.sink),
       .discard_i      (epoch_front_ctrl_i.discard),
       .release_i      (epoch_front_ctrl_i.release_read),
       .stable_i       (epoch_front_ctrl_i.stable),
-      .win_base_i     (regs_front_cfg_i.win_base),
       .status_i       (regs_front_status_i),
       .port_ar_valid_o(port_ar_valid),
       .port_ar_o      (port_ar),
@@ -329,7 +399,6 @@ module pdl_rb_front
   logic commit;
   logic write_pending;
   logic write_irrevocable;
-  logic write_passed;
   logic route_empty;
   logic write_error;
 
@@ -340,7 +409,11 @@ module pdl_rb_front
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .aw_valid_i       (aw_input_valid),
-      .aw_i             (aw_input),
+      .aw_i             (aw_input.ax),
+      .aw_window_i      (aw_input.window),
+      .aw_commit_i      (aw_input.commit),
+      .aw_buffer_i      (aw_input.buffer),
+      .aw_step_i        (aw_input.step),
       .aw_pop_o         (aw_pop),
       .w_valid_i        (w_input_valid),
       .w_i              (w_input.w),
@@ -349,8 +422,7 @@ module pdl_rb_front
       .sink_i           (epoch_front_ctrl_i.sink),
       .discard_i        (epoch_front_ctrl_i.discard),
       .release_i        (epoch_front_ctrl_i.release_write),
-      .win_base_i       (regs_front_cfg_i.win_base),
-      .drain_active_i   (drain_active),
+      .drain_active_i   (drain_pass),
       .store_o          (front_buffer_store_o),
       .store_ready_i    (buffer_front_store_ready_i),
       .answer_push_o    (answer_push),
@@ -368,7 +440,6 @@ module pdl_rb_front
       .resp_index_o     (resp_index),
       .resp_o           (resp),
       .answer_clear_i   (answer_clear),
-      .stores_open_i    (stores_open),
       .hold_push_o      (hold_push),
       .hold_zero_beat_o (hold_zero_beat),
       .hold_ready_i     (hold_ready),
@@ -388,6 +459,7 @@ module pdl_rb_front
       .pending_o        (write_pending),
       .irrevocable_o    (write_irrevocable),
       .passed_o         (write_passed),
+      .beats_owed_o     (write_beats_owed),
       .route_empty_o    (route_empty),
       .copy_error_o     (write_error)
   );
@@ -511,8 +583,15 @@ module pdl_rb_front
   assign front_port_req_o = locked ? locked_req : free_req;
   assign front_frame_rsp_o = locked ? locked_rsp : free_rsp;
 
-  // State for the epoch controller
+  // State for the epoch controller. With no write and no lead, no W burst was passed either.
   logic locked_idle;
+  logic pass_idle;
+  logic quiet;
+
+  assign pass_idle = control_q.reads == '0 && control_q.writes == '0 && control_q.lead == '0 &&
+      !control_q.burst_open && !free_req.aw_valid && !free_req.w_valid && !free_req.ar_valid;
+  assign quiet = locked_idle && !frame_front_req_i.aw_valid && !frame_front_req_i.w_valid &&
+      !frame_front_req_i.ar_valid;
 
   assign locked_idle = !aw_input_valid && !w_input_valid && !ar_input_valid && route_empty &&
       control_q.beats_owed == '0 && !read_pending && !read_presented && !write_pending &&
@@ -525,29 +604,9 @@ module pdl_rb_front
           irrevocable_read: read_irrevocable,
           irrevocable_write: write_irrevocable,
           irrevocable_passed: read_passed || write_passed,
-          pass_idle:
-          control_q.reads
-          == '0 &&
-          control_q.writes
-          == '0 &&
-          control_q.bursts
-          == '0 && !
-          control_q.burst_open
-          && !
-          free_req.aw_valid
-          && !
-          free_req.w_valid
-          && !
-          free_req.ar_valid,
+          pass_idle: pass_idle,
           locked_idle: locked_idle,
-          quiet:
-          locked_idle
-          && !
-          frame_front_req_i.aw_valid
-          && !
-          frame_front_req_i.w_valid
-          && !
-          frame_front_req_i.ar_valid,
+          quiet: quiet,
           store_pending: front_buffer_store_o.valid || stores_open
       };
 

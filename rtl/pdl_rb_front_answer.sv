@@ -1,7 +1,8 @@
 // B queue of a locked port: one entry per sorted AW in AW order, ready once its beats are
 // done and its response is known. A buffered write's beats are done when the store of its
 // last beat completes, which a small queue of B entry numbers maps in store order. The head
-// moves to the B register in the cycle it becomes ready.
+// moves to the B register in the cycle it becomes ready. The marks of the W routing and the
+// manager port's B are registered first, so those paths end in flops here.
 module pdl_rb_front_answer
   import pdl_pkg::*;
   import pdl_rb_pkg::*;
@@ -68,6 +69,11 @@ module pdl_rb_front_answer
     logic [STORES_W-1:0] stores;
     logic b_valid;
     logic b_blocking;
+    logic beats_mark;
+    index_t beats_mark_index;
+    logic resp_mark;
+    index_t resp_mark_index;
+    logic [1:0] resp_mark_value;
   } control_t;
 
   control_t control_q;
@@ -80,11 +86,15 @@ module pdl_rb_front_answer
   logic store_done_counted;
   logic b_take;
   logic load;
+  logic head_ready;
 
   assign store_done_last = store_done_i.valid && store_done_i.last &&
       control_q.store_valid[control_q.store_head];
   assign store_done_counted = store_done_i.valid && control_q.stores != '0;
   assign b_take = control_q.b_valid && b_ready_i;
+  assign head_ready = control_q.entry[control_q.head].known &&
+      (control_q.entry[control_q.head].beats ||
+       (store_done_last && control_q.store_entry[control_q.store_head] == control_q.head));
 
   always_comb begin
     control_d = control_q;
@@ -105,11 +115,18 @@ module pdl_rb_front_answer
       end
     end
 
-    // Completion marks
-    if (beats_done_i) control_d.entry[beats_index_i].beats = 1'b1;
+    // Completion marks, from the last cycle
+    control_d.beats_mark = beats_done_i;
+    control_d.resp_mark  = resp_valid_i;
+    if (beats_done_i) control_d.beats_mark_index = beats_index_i;
     if (resp_valid_i) begin
-      control_d.entry[resp_index_i].known = 1'b1;
-      control_d.entry[resp_index_i].resp  = resp_i;
+      control_d.resp_mark_index = resp_index_i;
+      control_d.resp_mark_value = resp_i;
+    end
+    if (control_q.beats_mark) control_d.entry[control_q.beats_mark_index].beats = 1'b1;
+    if (control_q.resp_mark) begin
+      control_d.entry[control_q.resp_mark_index].known = 1'b1;
+      control_d.entry[control_q.resp_mark_index].resp  = control_q.resp_mark_value;
     end
     if (commit_answer_i && control_q.commit_wait) begin
       control_d.entry[control_q.commit_index].known = 1'b1;
@@ -148,9 +165,9 @@ module pdl_rb_front_answer
       end
     end
 
-    // Head into the B register
-    if (control_q.count != '0 && control_d.entry[control_q.head].beats &&
-        control_d.entry[control_q.head].known && (!control_q.b_valid || b_ready_i)) begin
+    // Head into the B register. Only a store completion counts in its own cycle, so a
+    // buffered write's B follows its last store at once and the other marks stay off the path.
+    if (control_q.count != '0 && head_ready && (!control_q.b_valid || b_ready_i)) begin
       load = 1'b1;
       control_d.head = control_q.head + 1'b1;
       control_d.b_blocking = control_q.entry[control_q.head].blocking;
@@ -171,7 +188,7 @@ module pdl_rb_front_answer
 
   always_ff @(posedge clk_i) begin
     if (push_i) id_q[control_q.tail] <= push_id_i;
-    if (load) b_q <= '{id: id_q[control_q.head], resp: control_d.entry[control_q.head].resp};
+    if (load) b_q <= '{id: id_q[control_q.head], resp: control_q.entry[control_q.head].resp};
   end
 
   assign tail_o = control_q.tail;

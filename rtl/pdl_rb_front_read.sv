@@ -20,7 +20,9 @@ module pdl_rb_front_read
     input  logic           discard_i,
     input  logic           release_i,
     input  logic           stable_i,
-    input  granule_t       win_base_i,
+    input  logic           ar_window_i,
+    input  logic           ar_status_i,
+    input  logic           ar_pass_i,
     input  rb_status_t     status_i,
     // Manager port AR
     output logic           port_ar_valid_o,
@@ -81,11 +83,10 @@ module pdl_rb_front_read
       head_kind = RB_SORT_PASS;
     end else if (sinking) begin
       head_kind = RB_SORT_LOCAL;
-    end else if (window_hit(ar_i.addr, win_base_i)) begin
-      head_kind = RB_SORT_LOCAL;
-      head_status = ar_i.addr[11:3] == RB_WIN_OFS_STATUS[11:3] && ar_i.len == '0 &&
-          ar_i.size <= 3'd3;
-    end else if (ar_i.cache[1] && !ar_i.lock) begin
+    end else if (ar_window_i) begin
+      head_kind   = RB_SORT_LOCAL;
+      head_status = ar_status_i;
+    end else if (ar_pass_i) begin
       head_kind = RB_SORT_PASS;
     end else begin
       head_kind = RB_SORT_IRREVOCABLE;

@@ -25,7 +25,10 @@ module pdl_rb_front_write
     input  logic                        sink_i,
     input  logic                        discard_i,
     input  logic                        release_i,
-    input  granule_t                    win_base_i,
+    input  logic                        aw_window_i,
+    input  logic                        aw_commit_i,
+    input  logic                        aw_buffer_i,
+    input  rb_beat_step_t               aw_step_i,
     input  logic                        drain_active_i,
     // Epoch buffer stores
     output rb_store_req_t               store_o,
@@ -46,7 +49,6 @@ module pdl_rb_front_write
     output logic          [INDEX_W-1:0] resp_index_o,
     output logic          [        1:0] resp_o,
     input  logic                        answer_clear_i,
-    input  logic                        stores_open_i,
     // Confirmation delay line of W beats
     output logic                        hold_push_o,
     output logic                        hold_zero_beat_o,
@@ -69,6 +71,7 @@ module pdl_rb_front_write
     output logic                        pending_o,
     output logic                        irrevocable_o,
     output logic                        passed_o,
+    output logic                        beats_owed_o,
     output logic                        route_empty_o,
     output logic                        copy_error_o
 );
@@ -90,10 +93,9 @@ module pdl_rb_front_write
 
   typedef struct packed {
     answer_index_t answer;
-    axi_addr_t addr;
-    logic [7:0] len;
-    logic [2:0] size;
-    logic [1:0] burst;
+    rb_line_addr_t line;
+    rb_beat_step_t step;
+    logic [11:0]   second;
   } route_t;
 
   typedef struct packed {
@@ -102,6 +104,7 @@ module pdl_rb_front_write
     route_index_t tail;
     logic [ROUTE_IDX_W:0] count;
     logic started;
+    logic stored;
     logic pending;
     logic slot_valid;
     logic slot_presented;
@@ -116,6 +119,9 @@ module pdl_rb_front_write
   control_t control_d;
   route_t route_q[RB_ROUTE_DEPTH];
   axi_addr_t beat_addr_q;
+  rb_beat_step_t beat_step_q;
+  route_t sorted;
+  rb_line_addr_t stored_line_q;
   axi_ax_t slot_aw_q;
   answer_index_t slot_answer_q;
 
@@ -127,11 +133,7 @@ module pdl_rb_front_write
   route_kind_t sort_kind;
   logic [1:0] sort_resp;
   logic sort_blocking;
-  logic sort_commit;
   logic sort_fire;
-
-  assign sort_commit = aw_i.addr[11:3] == RB_WIN_OFS_COMMIT[11:3] && aw_i.len == '0 &&
-      aw_i.size <= 3'd3;
 
   always_comb begin
     sort_kind = '{dest: RB_SORT_LOCAL, commit: 1'b0, dropped: 1'b0};
@@ -139,11 +141,11 @@ module pdl_rb_front_write
     sort_blocking = 1'b0;
     if (sinking) begin
       sort_kind.dest = RB_SORT_LOCAL;
-    end else if (window_hit(aw_i.addr, win_base_i)) begin
-      sort_kind.commit = sort_commit;
-      sort_resp = sort_commit ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+    end else if (aw_window_i) begin
+      sort_kind.commit = aw_commit_i;
+      sort_resp = aw_commit_i ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
       sort_blocking = 1'b1;
-    end else if (aw_i.cache[1] && !aw_i.lock) begin
+    end else if (aw_buffer_i) begin
       sort_kind.dest = RB_SORT_BUFFER;
     end else begin
       sort_kind.dest = RB_SORT_IRREVOCABLE;
@@ -161,13 +163,27 @@ module pdl_rb_front_write
   assign answer_resp_o = sort_resp;
   assign answer_blocking_o = sort_blocking;
 
+  // The second beat's address is formed at the sort, so the running address adds from flops
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits 39:12 of the second beat are the first beat's
+  axi_addr_t sorted_second;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign sorted_second = rb_next_beat(aw_i.addr, aw_step_i);
+  assign sorted = '{
+          answer: answer_tail_i,
+          line: aw_i.addr[AXI_ADDR_W-1:RB_OFFSET_W],
+          step: aw_step_i,
+          second: sorted_second[11:0]
+      };
+
   // Route source: the queue head, or the AW sorted in this cycle when the queue is empty.
   // An irrevocable AW is not bypassed, its slot is loaded only at the end of the cycle.
   logic bypass;
   logic source_valid;
   route_kind_t source_kind;
   route_t source;
-  axi_addr_t beat_addr;
+  rb_line_addr_t beat_line;
 
   assign bypass = control_q.count == '0 && sort_fire && sort_kind.dest != RB_SORT_IRREVOCABLE;
   assign source_valid = control_q.count != '0 || bypass;
@@ -178,17 +194,11 @@ module pdl_rb_front_write
       source = route_q[control_q.head];
     end else begin
       source_kind = sort_kind;
-      source = '{
-          answer: answer_tail_i,
-          addr: aw_i.addr,
-          len: aw_i.len,
-          size: aw_i.size,
-          burst: aw_i.burst
-      };
+      source = sorted;
     end
   end
 
-  assign beat_addr = control_q.started ? beat_addr_q : source.addr;
+  assign beat_line = control_q.started ? beat_addr_q[AXI_ADDR_W-1:RB_OFFSET_W] : source.line;
 
   // W routing
   logic beat;
@@ -206,11 +216,14 @@ module pdl_rb_front_write
       !control_q.slot_presented;
   assign slot_open = control_q.slot_valid && !slot_void;
 
-  // A beat with no strobe stores nothing and so allocates no line. If it ends its write, the
-  // write is answered once the stores of its earlier beats have completed.
+  // A beat with no strobe stores nothing and so allocates no line. A last beat without
+  // strobes still completes its write in store order: when an earlier beat of the write was
+  // stored, it goes to that beat's line, which it hits, and otherwise it is dropped.
   logic no_bytes;
+  logic empty_last;
 
-  assign no_bytes = w_i.strb == '0;
+  assign no_bytes   = w_i.strb == '0;
+  assign empty_last = no_bytes && last && control_q.stored;
 
   always_comb begin
     store_valid = 1'b0;
@@ -218,11 +231,7 @@ module pdl_rb_front_write
     advance = beat;
     unique case (source_kind.dest)
       RB_SORT_BUFFER: begin
-        if (buffer_drop) begin
-          advance = beat;
-        end else if (no_bytes) begin
-          advance = beat && (!last || !stores_open_i);
-        end else begin
+        if (!buffer_drop && (!no_bytes || empty_last)) begin
           store_valid = beat;
           advance = beat && store_ready_i;
         end
@@ -238,7 +247,7 @@ module pdl_rb_front_write
   assign store_o = '{
           valid: store_valid,
           last: last,
-          line: beat_addr[AXI_ADDR_W-1:RB_OFFSET_W],
+          line: empty_last ? stored_line_q : beat_line,
           data: w_i.data,
           strb: w_i.strb,
           parity: w_parity_i
@@ -302,6 +311,8 @@ module pdl_rb_front_write
       for (int unsigned i = 0; i < RB_ROUTE_DEPTH; i++) control_d.kind[i].dropped = 1'b1;
     end
     if (advance) control_d.started = !last;
+    if (store_valid && store_ready_i) control_d.stored = !last;
+    else if (advance && last) control_d.stored = 1'b0;
 
     if (sort_fire && sort_blocking) control_d.pending = 1'b1;
     if (answer_clear_i) control_d.pending = 1'b0;
@@ -336,17 +347,15 @@ module pdl_rb_front_write
   // Queued AWs, running beat address and slot payload
   always_ff @(posedge clk_i) begin
     if (sort_fire) begin
-      route_q[control_q.tail] <= '{
-          answer: answer_tail_i,
-          addr: aw_i.addr,
-          len: aw_i.len,
-          size: aw_i.size,
-          burst: aw_i.burst
-      };
+      route_q[control_q.tail] <= sorted;
     end
     if (advance && !last) begin
-      beat_addr_q <= rb_next_beat(beat_addr, source.len, source.size, source.burst);
+      beat_addr_q <= control_q.started ? rb_next_beat(
+          beat_addr_q, beat_step_q
+      ) : {source.line[RB_LINE_ADDR_W-1:12-RB_OFFSET_W], source.second};
+      if (!control_q.started) beat_step_q <= source.step;
     end
+    if (store_valid && store_ready_i) stored_line_q <= store_o.line;
     if (slot_load) begin
       slot_aw_q <= aw_i;
       slot_answer_q <= answer_tail_i;
@@ -361,6 +370,7 @@ module pdl_rb_front_write
   assign irrevocable_o = slot_load || (control_q.slot_valid &&
       !(control_q.slot_accepted && control_q.slot_last_in && hold_empty_i));
   assign passed_o = control_q.slot_valid && (control_q.slot_accepted || control_q.slot_presented);
+  assign beats_owed_o = passed_o && !control_q.slot_last_in;
   assign route_empty_o = control_q.count == '0;
   assign copy_error_o = control_q != ~control_c_q;
 

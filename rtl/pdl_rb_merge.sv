@@ -1,8 +1,8 @@
 // Read tracker and merge of a locked port. Every read issued at the manager port is kept
-// with its ID, next beat address and drain generation. Each registered R beat finds the
-// oldest read of its ID through an age matrix, looks its line up in the epoch buffer in the
-// same cycle and leaves one cycle later with the buffered bytes in place. Per-generation read
-// counts retire the clean copies of drains.
+// with its ID, next beat address and drain generation. An R beat finds the oldest read of
+// its ID through an age matrix as it is taken, so the registered beat looks its line up in
+// the epoch buffer from a one-hot select, and it leaves one cycle later with the buffered
+// bytes in place. Per-generation read counts retire the clean copies of drains.
 module pdl_rb_merge
   import pdl_pkg::*;
   import pdl_rb_pkg::*;
@@ -42,9 +42,7 @@ module pdl_rb_merge
   typedef struct packed {
     axi_id_t id;
     axi_addr_t addr;
-    logic [7:0] len;
-    logic [2:0] size;
-    logic [1:0] burst;
+    rb_beat_step_t step;
     rb_gen_t gen;
     logic merge;
   } track_t;
@@ -70,6 +68,7 @@ module pdl_rb_merge
     logic retire;
     rb_gen_t retire_gen;
     logic r1_valid;
+    track_mask_t r1_select;
     logic r2_valid;
     queue_index_t queue_head;
     queue_index_t queue_tail;
@@ -101,19 +100,29 @@ module pdl_rb_merge
       (QUEUE_IDX_W + 2)'(QUEUE_DEPTH);
   assign r_take = port_merge_r_valid_i && r_ready;
 
-  // R1: oldest read of the beat's ID, lookup of its line
+  // R: the oldest read of the beat's ID, among the entries still valid after this cycle. An
+  // entry allocated now is younger than any read that can answer, so it is left out.
+  track_mask_t retiring;
   track_mask_t match;
+  track_mask_t first;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      match[i] = control_q.valid[i] && !retiring[i] && track_q[i].id == port_merge_r_i.id;
+    end
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      first[i] = match[i] && (match & control_q.older[i]) == '0;
+    end
+  end
+
+  // R1: lookup of the selected entry's line
   track_mask_t select;
   track_t entry;
   rb_byte_par_t r1_parity;
 
+  assign select = control_q.r1_valid ? control_q.r1_select : '0;
+
   always_comb begin
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      match[i] = control_q.valid[i] && track_q[i].id == r1_q.id;
-    end
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      select[i] = match[i] && (match & control_q.older[i]) == '0;
-    end
     entry = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (select[i]) entry = entry | track_q[i];
@@ -170,7 +179,8 @@ module pdl_rb_merge
   // Tracker, generations and pipeline state
   logic retire_read;
 
-  assign retire_read = control_q.r1_valid && select != '0 && r1_q.last;
+  assign retire_read = select != '0 && r1_q.last;
+  assign retiring = r1_q.last ? select : '0;
 
   always_comb begin
     control_d = control_q;
@@ -183,7 +193,7 @@ module pdl_rb_merge
       end else begin
         control_d.older[i] = control_q.older[i] & ~alloc;
       end
-      if (retire_read && select[i]) control_d.valid[i] = 1'b0;
+      if (retiring[i]) control_d.valid[i] = 1'b0;
     end
 
     // Reads per generation
@@ -206,6 +216,7 @@ module pdl_rb_merge
 
     // Pipeline
     control_d.r1_valid = r_take;
+    if (r_take) control_d.r1_select = first;
     control_d.r2_valid = control_q.r1_valid;
     if (control_q.r2_valid) control_d.queue_tail = control_q.queue_tail + 1'b1;
     if (queue_pop) control_d.queue_head = control_q.queue_head + 1'b1;
@@ -223,6 +234,21 @@ module pdl_rb_merge
     end
   end
 
+  // Next beat address of every entry, formed ahead so the select only enables the update
+  axi_addr_t [DEPTH-1:0] next_addr;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      next_addr[i] = rb_next_beat(track_q[i].addr, track_q[i].step);
+    end
+  end
+
+  rb_beat_step_t issue_step;
+
+  assign issue_step = rb_beat_step(
+      front_merge_issue_i.ar.len, front_merge_issue_i.ar.size, front_merge_issue_i.ar.burst
+  );
+
   // Entry payloads, beat addresses and the data of the pipeline
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -230,14 +256,12 @@ module pdl_rb_merge
         track_q[i] <= '{
             id: front_merge_issue_i.ar.id,
             addr: front_merge_issue_i.ar.addr,
-            len: front_merge_issue_i.ar.len,
-            size: front_merge_issue_i.ar.size,
-            burst: front_merge_issue_i.ar.burst,
+            step: issue_step,
             gen: control_q.current,
             merge: front_merge_issue_i.merge
         };
-      end else if (control_q.r1_valid && select[i]) begin
-        track_q[i].addr <= rb_next_beat(entry.addr, entry.len, entry.size, entry.burst);
+      end else if (select[i]) begin
+        track_q[i].addr <= next_addr[i];
       end
     end
     if (r_take) r1_q <= port_merge_r_i;

@@ -426,20 +426,38 @@ package pdl_rb_pkg;
     return code;
   endfunction
 
+  // Step of a burst's beat address, formed once per burst so a beat needs only the add. A
+  // beat is at most the 16-byte data width, so a larger AxSIZE, which AXI does not allow on
+  // this bus, steps by 16. A WRAP window is at most 16 beats of 16 bytes.
+  typedef struct packed {
+    logic [1:0] burst;
+    logic [RB_OFFSET_W-1:0] size_mask;
+    logic [7:0] wrap_mask;
+    logic [RB_OFFSET_W:0] increment;
+  } rb_beat_step_t;
+
+  function automatic rb_beat_step_t rb_beat_step(logic [7:0] len, logic [2:0] size,
+                                                 logic [1:0] burst);
+    logic [2:0] beat_size;
+    rb_beat_step_t step;
+    beat_size = (size > 3'(RB_OFFSET_W)) ? 3'(RB_OFFSET_W) : size;
+    step.burst = burst;
+    step.size_mask = ~(RB_OFFSET_W'('1) << beat_size);
+    step.wrap_mask = (len << beat_size) | 8'(step.size_mask);
+    step.increment = (RB_OFFSET_W + 1)'(1) << beat_size;
+    return step;
+  endfunction
+
   // Address of the next beat of a burst. A burst never crosses 4 KiB, so only bits 11:0
   // step, and a WRAP burst's length is a power of two.
-  function automatic axi_addr_t rb_next_beat(axi_addr_t addr, logic [7:0] len, logic [2:0] size,
-                                             logic [1:0] burst);
-    logic [11:0] size_mask;
-    logic [11:0] wrap_mask;
-    logic [11:0] step;
+  function automatic axi_addr_t rb_next_beat(axi_addr_t addr, rb_beat_step_t step);
+    logic [11:0] after;
     axi_addr_t next;
-    size_mask = ~(12'hFFF << size);
-    wrap_mask = (12'(len) << size) | size_mask;
-    step = (addr[11:0] & ~size_mask) + (12'd1 << size);
-    next = addr;
-    if (burst == AXI_BURST_INCR) next[11:0] = step;
-    else if (burst == AXI_BURST_WRAP) next[11:0] = (addr[11:0] & ~wrap_mask) | (step & wrap_mask);
+    after = (addr[11:0] & ~12'(step.size_mask)) + 12'(step.increment);
+    next  = addr;
+    if (step.burst == AXI_BURST_INCR) next[11:0] = after;
+    else if (step.burst == AXI_BURST_WRAP)
+      next[7:0] = (addr[7:0] & ~step.wrap_mask) | (after[7:0] & step.wrap_mask);
     return next;
   endfunction
 

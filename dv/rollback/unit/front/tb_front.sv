@@ -99,7 +99,7 @@ module tb;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && (front_err != '0 || merge_err != '0)) begin
+    if (rst_n && (front_err !== '0 || merge_err !== '0)) begin
       failed++;
       $error("cycle %0d: own error front %b merge %b", cycle, front_err, merge_err);
     end
@@ -206,8 +206,8 @@ module tb;
         if (read_queue.size() != 0) read_addr = read_queue[0].addr;
         read_beat = 0;
       end else begin
-        read_addr = rb_next_beat(read_addr, read_queue[0].len, read_queue[0].size,
-                                 read_queue[0].burst);
+        read_addr = rb_next_beat(read_addr, rb_beat_step(read_queue[0].len, read_queue[0].size,
+                                                          read_queue[0].burst));
         read_beat++;
       end
     end
@@ -224,8 +224,8 @@ module tb;
         void'(write_queue.pop_front());
         if (write_queue.size() != 0) write_addr = write_queue[0].addr;
       end else begin
-        write_addr = rb_next_beat(write_addr, write_queue[0].len, write_queue[0].size,
-                                  write_queue[0].burst);
+        write_addr = rb_next_beat(write_addr, rb_beat_step(write_queue[0].len, write_queue[0].size,
+                                                            write_queue[0].burst));
       end
     end
     if (b_take) void'(b_queue.pop_front());
