@@ -64,6 +64,13 @@ localparam int RB_ROW_2_STATUS_BEHIND_READ = 4;
 localparam int RB_ROW_3_EMPTY_AFTER_COMMIT = 5;
 localparam int RB_ROW_5_LATENCY = 6;
 
+class rb_deferred_beat;
+  rb_request request;
+  axi_w_t beat;
+  axi_addr_t addr;
+  longint unsigned when;
+endclass
+
 class rb_status_check;
   longint unsigned at;
   rb_status_t word;
@@ -381,6 +388,7 @@ class rb_scoreboard;
   endfunction
 
   function void force_drain();
+    begin_hold();
     model.prior = model.state;
     model.state = RB_EPOCH_FORCE;
     start_pass(RB_DRAIN_FORCE);
@@ -398,6 +406,15 @@ class rb_scoreboard;
   // Requests of a kind are held while an irrevocable or window access of that kind is pending.
   // An answer handed over in the cycle of the next request's handshake counts as before it.
   rb_request new_requests[$];
+  longint unsigned hold_entry;
+  int unsigned held_aw;
+  int unsigned held_w;
+
+  function void begin_hold();
+    hold_entry = cycle;
+    held_aw = 0;
+    held_w = 0;
+  endfunction
   rb_epoch_state_e hold_state;
   longint unsigned hold_state_since;
 
@@ -406,22 +423,32 @@ class rb_scoreboard;
     new_requests.delete();
   endfunction
 
-  // The request taken in the cycle after a pending one waits in the front's input register,
-  // because the readys come from registered occupancy, so one request of the kind may follow it
-  rb_request last_taken[2];
+  // The front's input register has two entries and its readys come from their occupancy, so
+  // up to two requests of a kind are taken behind a hold and wait there until it ends
+  localparam int unsigned INPUT_DEPTH = 2;
 
   function void check_holds(rb_request request);
     foreach (open_requests[i]) begin
       rb_request other;
+      int unsigned behind;
       other = open_requests[i];
       if (other != request && other.write == request.write && other.fate inside {FATE_WINDOW, FATE_IRREVOCABLE} &&
-          other.taken < request.taken && last_taken[request.write] != other)
-        tb_error($sformatf("%s taken while %s was pending", request.describe(), other.describe()));
+          other.taken < request.taken) begin
+        behind = 0;
+        foreach (open_requests[k])
+          if (open_requests[k] != request && open_requests[k].write == request.write &&
+              open_requests[k].taken > other.taken)
+            behind++;
+        if (behind >= INPUT_DEPTH)
+          tb_error($sformatf("%s taken while %s was pending", request.describe(), other.describe()));
+      end
     end
-    last_taken[request.write] = request;
     if (request.write && hold_state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} &&
-        cycle > hold_state_since + 1)
-      tb_error($sformatf("%s taken in %s", request.describe(), hold_state.name()));
+        request.taken > hold_entry) begin
+      held_aw++;
+      if (held_aw > INPUT_DEPTH)
+        tb_error($sformatf("%s taken in %s", request.describe(), hold_state.name()));
+    end
   endfunction
 
   function void group_ar(rb_obs_t o);
@@ -513,8 +540,6 @@ class rb_scoreboard;
     addr = beat_address(request.ax, request.beats_taken);
     if (o.group_req.w.last != (request.beats_taken == request.ax.len))
       tb_error($sformatf("test stimulus: WLAST wrong for %s", request.describe()));
-    if (model.overflow_waiting && model.state == RB_EPOCH_FORCE)
-      tb_error("W beat taken while an overflowing beat waits for its drain");
     request.beats.push_back(o.group_req.w);
     request.beat_cycles.push_back(cycle);
     request.beats_taken++;
@@ -524,10 +549,20 @@ class rb_scoreboard;
 
     if (request.fate == FATE_BUFFER && model.state == RB_EPOCH_DISCARD) request.fate = FATE_SINK;
     if (request.fate == FATE_BUFFER) begin
-      if ((model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} && cycle > state_since + 1) ||
-          (model.pass_active && model.pass_first_beat != NEVER))
-        tb_error($sformatf("W beat of %s taken in %s", request.describe(), model.state.name()));
-      if (model.store_beat(request, o.group_req.w, addr, cycle)) overflow(request, o.group_req.w, addr);
+      // A beat taken after COMMIT or FORCE began waits in the front's input register and is
+      // stored when they end. No more than the register holds may be taken.
+      // A beat of a write whose AW was sorted before the hold is stored before the drain. The
+      // beats of a write taken behind the hold, and those after an overflowing beat, wait.
+      if ((model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} && request.taken > hold_entry) ||
+          model.overflow_waiting || deferred.size() != 0) begin
+        if (model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE}) begin
+          held_w++;
+          if (held_w > INPUT_DEPTH)
+            tb_error($sformatf("W beat of %s taken in %s", request.describe(), model.state.name()));
+        end
+        defer_beat(request, o.group_req.w, addr);
+      end else if (model.store_beat(request, o.group_req.w, addr, cycle))
+        overflow(request, o.group_req.w, addr);
     end
     if (request.fate == FATE_WINDOW && request.op == RB_WIN_COMMIT && request.all_beats()) begin
       if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
@@ -542,6 +577,7 @@ class rb_scoreboard;
   endfunction
 
   function void begin_commit(rb_request request, longint unsigned handshake);
+    begin_hold();
     model.commit_request = request;
     model.commit_h = handshake;
     model.prior = model.state;
@@ -552,6 +588,29 @@ class rb_scoreboard;
     model.commit_answer_due = 0;
     model.late_discard = 0;
     model.irrevocable_after_commit = 0;
+  endfunction
+
+  // Beats that wait in the front while COMMIT or FORCE runs
+  rb_deferred_beat deferred[$];
+
+  function void defer_beat(rb_request request, axi_w_t beat, axi_addr_t addr);
+    rb_deferred_beat entry;
+    entry = new();
+    entry.request = request;
+    entry.beat = beat;
+    entry.addr = addr;
+    entry.when = cycle;
+    deferred.push_back(entry);
+  endfunction
+
+  function void store_deferred();
+    while (deferred.size() != 0 && model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
+      rb_deferred_beat entry;
+      entry = deferred.pop_front();
+      if (entry.request.fate != FATE_BUFFER) continue;
+      if (model.store_beat(entry.request, entry.beat, entry.addr, cycle))
+        overflow(entry.request, entry.beat, entry.addr);
+    end
   endfunction
 
   function void overflow(rb_request request, axi_w_t beat, axi_addr_t addr);
@@ -1100,6 +1159,7 @@ class rb_scoreboard;
     end
     tb_info($sformatf("discard in %s, %s", model.state.name(), revocable ? "revocable" : "fixed"));
     model.drop_buffer();
+    deferred.delete();
     model.discards++;
     model.discard_found_revocable = revocable;
     model.state = RB_EPOCH_DISCARD;
@@ -1227,7 +1287,13 @@ class rb_scoreboard;
         model.path = PATH_SWITCH;
         model.path_since = cycle;
       end
-      PATH_SWITCH: if (free_outstanding() == 0 && cycle > model.path_since) switch_locked();
+      PATH_SWITCH: begin
+        // A lock that drops again before the switch leaves the port free
+        if (!lock_registered) begin
+          model.path = PATH_FREE;
+          model.path_since = cycle;
+        end else if (free_outstanding() == 0 && cycle > model.path_since) switch_locked();
+      end
       PATH_RETURN: if (cycle > model.path_since + 4) begin
         model.path = PATH_FREE;
         model.path_since = cycle;
@@ -1289,7 +1355,8 @@ class rb_scoreboard;
       check_image("unlock");
     end
 
-    if (model.state != last_state) begin
+    store_deferred();
+    if (model.state !== last_state) begin
       state_since = cycle;
       last_state = model.state;
     end
@@ -1566,12 +1633,15 @@ class rb_scoreboard;
     set = 1;
     irq_on = 1;
     irq_off = 1;
-    // A pin error is decoded in the cycle after the pins, and the pins show it 3 cycles later
-    for (longint unsigned c = cycle - 4; c <= cycle; c++) begin
+    // A pin error is decoded in the cycle after the pins, and the pins show it 3 cycles later.
+    // An overflow found in the store pipeline reaches the interrupt 5 cycles after its beat.
+    for (longint unsigned c = cycle - 6; c <= cycle; c++) begin
       rb_snap_t s;
       s = snap(c);
-      if (s.err_status != 0) clear = 0;
-      else set = 0;
+      if (c >= cycle - 4) begin
+        if (s.err_status != 0) clear = 0;
+        else set = 0;
+      end
       if ((s.irq_status & s.irq_enable) != 0) irq_off = 0;
       else irq_on = 0;
     end
