@@ -275,8 +275,8 @@ select is a register, and the readys toward the group and the valids toward the
 interconnect are gated by one registered hold bit. No added cycle, no sorting, no window
 decode, no parity. The unit counts the transactions outstanding on the pass-through (reads
 until the last R beat, writes until the B, and W bursts partly passed), only to know when it
-may switch paths. Each count holds 255 transactions, and a channel whose count is full is held
-until one of them ends. A frame port allows 16, so this never shows behind the frame.
+may switch paths. Each count holds 255 transactions, and a channel whose count is full is
+held until one of them ends. A frame port allows 16, so this never shows behind the frame.
 
 When the decoded lock turns to locked, the hold bit is set. Hold takes effect on a channel
 once a transfer already presented there has been accepted, so no valid toward the
@@ -305,7 +305,9 @@ modifiable, AxLOCK set means exclusive.
      - Answered by the unit (see `Window`_). Checked first, whatever its attributes.
    * - Write, modifiable, not exclusive
      - Buffered: each W beat is stored in the epoch buffer, the bytes its strobes select.
-       The unit answers B OKAY once the last beat is stored.
+       The unit answers B OKAY once the last beat is stored. A beat with no strobe set
+       stores nothing and allocates no line, and if it is the last beat, the B waits
+       until the write's earlier beats are stored.
    * - Read, modifiable, not exclusive
      - Passed to the interconnect and tracked. Each returned R beat leaves with the bytes
        that the epoch buffer holds for its line in place of the returned ones (read
@@ -364,7 +366,9 @@ request. A local read answer (STATUS, an illegal window read, or a SLVERR read w
 discarding) is given only when no read is outstanding at the manager port, and a local
 window write answer only when no write is outstanding there. While a window access or an
 irrevocable access of one kind is pending, the unit takes no further request of that kind
-(ARREADY or AWREADY low) until its response has been handed over to the group.
+(ARREADY or AWREADY low) until its response has been handed over to the group. It is
+pending from its handshake, so the ready of its kind is low from the next cycle, in which
+it is sorted.
 
 Buffered writes are answered locally too, but they do not hold later requests. Their B
 responses leave in AW order together with the other write answers, so a buffered write's B
@@ -567,11 +571,14 @@ move the epoch to FORCE. The unit disarms at once. The drain starts once all of 
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
 confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
 are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
-flowing. When the last B has
-returned, the state becomes FIXED. Then the overflowing beat is stored in the empty
-buffer, or the irrevocable access is passed once it is itself confirmed. An irrevocable
-access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
-waiting for a clean copy only waits for its confirmation.
+flowing. One exception keeps the port live: while an irrevocable write whose AW was
+already presented at the manager port still waits for W beats, the W beats of the group
+are taken, because that burst must complete and its beats follow the earlier bursts'. A
+write presented at the manager port always has its B before a drain uses the port. When
+the last B has returned, the state becomes FIXED. Then the overflowing beat is stored in the
+empty buffer, or the irrevocable access is passed once it is itself confirmed. An
+irrevocable access sorted in FIXED with no dirty line, no W beat of the buffer on its way
+and no beat waiting for a clean copy only waits for its confirmation.
 
 An irrevocable access taken in cycle t is sorted in t+1 and waits from t+2. The state is
 FORCE from t+3, the arm pair shows not armed from t+3, and the drain of an armed epoch
@@ -1015,7 +1022,7 @@ All other offsets are unmapped.
      - Used for the arm value from the next cycle, so the arm pair follows two cycles after
        the access phase.
    * - WIN_BASE
-     - Decodes requests sorted from the next cycle. Pending window accesses are not
+     - Decodes requests taken from the next cycle. Requests already taken are not
        affected.
    * - VECTOR_LO, VECTOR_HI
      - Drive ``rb_frame_vector_o`` from the next cycle. Software must not change them
@@ -1234,7 +1241,10 @@ Simulation and lint use a behavioural model of the macro written from the librar
 with the testbench and never in the synthesis file list, because the platform's Verilog
 model has other pins and no mask. The library does not give the polarity of ``ren_in``,
 ``wen_in`` and ``wmask_in``. We take all three as active high, so a mask bit of 1 writes
-its data bit.
+its data bit. Byte k of a line is held in column bank c = k div 4, at macro bits 13j+12 to
+13j with j = k mod 4. The macro of way w and column bank c for sets 0 to 127 is instance
+``u_buffer.u_data.gen_way[w].gen_block[0].gen_column[c].u_ram.u_macro`` of
+``pdl_rollback``, where tests that force its pins find it.
 
 Tags (29 bits and parity), byte-valid masks (16 bits and parity) and line states (state,
 generation and parity) are flops, one array per way, each under 4,096 bits (128 x 30,
@@ -1269,14 +1279,16 @@ Locked path, per channel:
      - Work
    * - t
      - AW, W or AR handshake into a two-entry input register per channel, so the readys
-       come from registered occupancy. Byte parity of W data is generated here.
+       come from registered occupancy. The window hit (address bits 39:12 against
+       WIN_BASE), the window offset, AxCACHE[1] and AxLOCK are decoded into the register,
+       and for an AW also the step of its beat addresses. Byte parity of W data is
+       generated here.
    * - t+1
-     - Sort from the registered request: window hit (address bits 39:12 against
-       WIN_BASE), AxCACHE[1], AxLOCK, then the window offset. A passed read is presented
-       at the manager port from this register and sent to the merge tracker at its
-       handshake there. A buffered or sunk AW enters the route queue, an irrevocable one
-       the confirmation delay line, a window access the local-answer slot of its kind. W
-       beats are routed by the route queue head, or by a bypass from the sort when the AW
+     - Sort from the registered decode, with a discard's sink applied. A passed read is
+       presented at the manager port from this register and sent to the merge tracker at
+       its handshake there. A buffered or sunk AW enters the route queue, an irrevocable
+       one the confirmation delay line, a window access the local-answer slot of its kind.
+       W beats are routed by the route queue head, or by a bypass from the sort when the AW
        was taken in the same cycle, and the beat's line address is formed from the head's
        running address. A buffered beat goes to the buffer as a store request.
    * - t+2, t+3
@@ -1316,8 +1328,9 @@ front reads the state only through them.
        beats owed to AWs already taken are still taken. Set in the first cycle after reset,
        in FREE while the lock is decoded, and in UNLOCK.
    * - ``hold_write``
-     - AWREADY and WREADY low on the locked path. Set from the cycle COMMIT or FORCE is
-       entered and while a drain runs, so that no beat is stored during a pass.
+     - AWREADY and WREADY low on the locked path, except that W beats are taken while an
+       irrevocable write presented at the manager port still waits for them. Set from the
+       cycle COMMIT or FORCE is entered and while a drain runs.
    * - ``release_read``, ``release_write``
      - The confirmation delay line may present the head of that kind once its age is
        reached.
@@ -1351,10 +1364,11 @@ front reads the state only through them.
      - One-cycle pulse when the COMMIT write's beat is routed, in h+1 for its later
        handshake in h.
    * - ``irrevocable_read``
-     - An irrevocable read is sorted and not yet presented.
+     - An irrevocable read is sorted and not yet presented. Raised in the cycle of the sort,
+       so FORCE follows in the next one, as COMMIT does.
    * - ``irrevocable_write``
      - An irrevocable write is sorted and its AW or one of its W beats, taken or not, is
-       not yet presented.
+       not yet presented. Raised in the cycle of the sort.
    * - ``irrevocable_passed``
      - An irrevocable access was presented at the manager port and is not complete: a
        write until its B arrives, a read until its last beat is handed over.
@@ -1375,8 +1389,19 @@ The buffer may make ``buffer_front_store_ready_i`` depend on the request of the 
 and a request stays until taken unless a discard drops it. The buffer reports every store
 once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
 of the writes whose stores are in flight, so the front ignores the completions that arrive
-for them afterwards. The drain owns AW, W and BREADY of the manager port while its pass is
-active, and its BREADY reaches the port only then.
+for them afterwards. A last beat without strobes whose write stored an earlier beat is sent
+with no strobe to that beat's line, which it hits, so its completion keeps the store order.
+
+While a pass runs, WREADY is low, so no beat reaches the buffer during it. The drain takes
+AW, W and BREADY of the manager port once no write of the group is outstanding there, and
+keeps them to the end of its pass. If the epoch controller starts a pass while an
+irrevocable write is still outstanding, the drain waits for that write's B, so its beats
+are never taken as that write's data. The drain's BREADY reaches the port only while it
+owns it.
+
+The marks that complete a B queue entry (beats routed, the port's B, a discard's SLVERR)
+are registered before they are applied, and only a store completion counts in its own
+cycle, so a local or irrevocable write's B leaves one cycle later than a buffered one's.
 
 Buffer (``pdl_rb_buffer``)
 --------------------------
@@ -1388,55 +1413,63 @@ Buffer (``pdl_rb_buffer``)
    * - Cycle
      - Work
    * - S1 (t+1)
-     - Store request from the front. Tag compare over the set's ways, line state and
-       parity check. Hit on a dirty line: that way. Miss: the first invalid way, written
-       with the tag and the state dirty with an empty mask at the end of S1, so the next
-       beat of the same line hits. A hit on a clean copy, or a miss with no free way but a
-       clean copy, stalls the request. A miss with every way dirty reports an overflow and
-       stalls.
+     - Store request from the front. Tag, mask and state read of the set's ways, tag
+       compare, parity check. Hit on a dirty line: that way. Miss: the first invalid way.
+       A hit on a clean copy, or a miss with no free way but a clean copy, stalls the
+       request. A miss with every way dirty reports an overflow and stalls. A beat without
+       strobes is taken and stores nothing.
    * - S2 (t+2)
      - Encode the 16 bytes, check the byte parity, write the row bank of the way with
-       ``wmask_in`` set on the 13 code bits of each strobed byte. The mask flops OR in the
-       strobes at the end of S2. Store done.
+       ``wmask_in`` set on the 13 code bits of each strobed byte. At the end of S2 the mask
+       flops take the old mask with the strobes ORed in, and a new line also takes its tag
+       and the state dirty. Store done.
 
-Because a read issued at the edge that ends S2 returns the old word, the buffer keeps the
-last written beat for one cycle and merges it over the RAM data of a lookup of the same set
-and way (store-to-merge bypass).
+Every write of a store is made at the end of S2 from registers, so a store becomes
+visible to lookups and drain picks at one edge. The beat in S2 is forwarded to S1: a beat
+of the same line hits the way that S2 writes, with the mask that S2 leaves, and a new line
+in S2 holds its way as dirty for the other lines of the set.
 
 A store and a drain pick never meet on one line. A beat waits in S1 while the drain asks
-for a line, and the drain gets no line while a beat is in S2. With the epoch controller's
-holds, the only beat that can wait in S1 during a drain is an overflowing one.
+for a line, and the drain gets no line while a beat is in S2 or was in S2 in the last
+cycle. With the epoch controller's holds, the only beat that can wait in S1 during a drain
+is an overflowing one. The front should present the store request from its registers,
+because S1 spends most of the cycle on the tag read and compare.
 
 Merge lookups read all four row banks at the set in R1, so the lookup does not wait for a
-tag compare, and compare tags in R2 in parallel with the RAM access. Because a lookup reads
-every row bank, a drain pick waits in every cycle that has a lookup and takes the next free
-cycle. A clean copy is merged into a read whose generation is the copy's or older, both
-counted back from the current generation. The response carries zero with zero parity in the
-bytes outside the line's mask, and only a byte inside the mask that did not come from the
-bypass can be uncorrectable.
+tag compare. The tags, masks and states of the set are read into registers in R1 as well,
+at the same edge as the RAM read, and compared in R2 in parallel with the RAM access. A
+lookup therefore sees the stores finished before R1 whole and the store in S2 not at all,
+and no bypass is needed. Because a lookup reads every row bank, a drain pick waits in every
+cycle that has a lookup and takes the next free cycle. A clean copy is merged into a read
+whose generation is the copy's or older, both counted back from the current generation as
+it was in R1. That keeps the order, because the current generation moves only at the end of
+a pass and every read and clean copy in R2 is older than R1.
+The response carries zero with zero parity in the bytes outside the line's mask, and only a
+byte inside the mask can be uncorrectable.
 
-Drain reads pick the next dirty line by a find-first over the dirty bits in set order and
-read its row bank. The sets are cut into groups of eight. A register holds the first group
-that has a dirty line, and the pick searches only that group's 32 lines. In the same cycle
-the register takes the next group from the live dirty bits with the picked line left out,
-so the drain keeps one line per cycle across group boundaries and no cycle holds a
-512-input priority chain. The pick is exact in set order because no line turns dirty while
-the drain takes lines.
+Drain reads take the first dirty line in set order and read its row bank. A register holds
+the candidate line, so a pick drives the clean mark and the read addresses from flops. In
+the same cycle the next candidate is found among the live dirty bits with the taken line
+left out: first the lowest group of eight sets with a dirty line, then the first line in
+that group. Both searches are made with and without the current candidate, and the pick
+only selects between the results, so no cycle holds a 512-input priority chain and the
+drain keeps one line per cycle. The order is exact because no line turns dirty while the
+drain takes lines.
 
 The discard clears every line state at once and cancels the stores in S1 and S2: the beat
-in S1 is taken and dropped, and the write of the beat in S2 is not made. Both still report
+in S1 is taken and dropped, and the writes of the beat in S2 are not made. Both still report
 their completion, so the front sees one completion for every beat it sent. A retire pulse
 clears the clean states of its generation. It touches no dirty or invalid line, so it
 cancels no store.
 
 The buffer tells the epoch controller three levels, each registered from the last cycle:
-``dirty`` (a dirty line, or a beat in S2), ``overflow`` (the beat in S1 waits with every way
-of its set dirty and no line of its own) and ``wait_clean`` (the beat in S1 waits for a
-clean copy to retire). A beat raises ``overflow`` once, because no other beat enters its set
-while it waits, and the controller counts the rising edges. The own-error outputs are
-registered as well. Tags and masks are checked for valid lines only, because those of an
-invalid line are never written. Every line state is checked in every cycle, because the
-find-first reads them all.
+``dirty`` (a dirty line, or a beat in S2 in this cycle or the last), ``overflow`` (the beat
+in S1 waits with every way of its set dirty and no line of its own) and ``wait_clean`` (the
+beat in S1 waits for a clean copy to retire). A beat raises ``overflow`` once, because no
+other beat enters its set while it waits, and the controller counts the rising edges. The
+own-error outputs are registered as well. Tags and masks are checked for valid lines only,
+because those of an invalid line are never written. Every line state is checked in every
+cycle, because the find-first reads them all.
 
 Merge (``pdl_rb_merge``)
 ------------------------
@@ -1455,11 +1488,13 @@ and RREADY toward the interconnect is low while no read is tracked.
    * - Cycle
      - Work
    * - r
-     - R beat at the manager port.
+     - R beat at the manager port. ID match against the entries that stay valid, oldest
+       entry by the age matrix, registered as a one-hot select.
    * - R1 (r+1)
-     - Registered beat with byte parity generated. ID match, oldest entry, its registered
-       beat address. Lookup request (line, generation) drives the RAM read address of all
-       row banks. The entry's address advances.
+     - Registered beat with byte parity generated. The selected entry's registered beat
+       address and generation form the lookup request, which drives the RAM read address
+       of all row banks. The entry's address advances to its next beat, which every
+       entry forms ahead from its stored step.
    * - R2 (r+2)
      - Tag compare, mask and generation rule, way select, ECC decode, byte parity, merge
        of the buffered bytes over the beat. Result into the output queue.
@@ -1512,7 +1547,8 @@ has returned. Each B with SLVERR or DECERR gives the registers a one-cycle recor
 response and the address of its write, so the register block keeps the first one. The
 state for the epoch controller is ``busy`` from the cycle after ``start`` until the end,
 ``presented`` from the first cycle a beat is presented, ``finish`` for one cycle after the
-end, and ``bus_error`` and ``ecc_stop``, which hold until the next ``start``.
+end, and ``bus_error`` and ``ecc_stop`` from the cycle after the pass meets the error until
+the ``finish`` cycle, so a flag of one pass never shows in the first cycle of the next.
 
 An uncorrectable line is not written. The drain stops requesting lines and ends the pass
 once the lines ahead of it have their B. The stopping line and the one picked in the same

@@ -20,7 +20,9 @@ module pdl_rb_front_read
     input  logic           discard_i,
     input  logic           release_i,
     input  logic           stable_i,
-    input  granule_t       win_base_i,
+    input  logic           ar_window_i,
+    input  logic           ar_status_i,
+    input  logic           ar_pass_i,
     input  rb_status_t     status_i,
     // Manager port AR
     output logic           port_ar_valid_o,
@@ -35,6 +37,7 @@ module pdl_rb_front_read
     output axi_r_t         local_r_o,
     input  logic           local_r_ready_i,
     // State
+    output logic           head_holds_o,
     output logic           block_o,
     output logic           pending_o,
     output logic           irrevocable_o,
@@ -80,11 +83,10 @@ module pdl_rb_front_read
       head_kind = RB_SORT_PASS;
     end else if (sinking) begin
       head_kind = RB_SORT_LOCAL;
-    end else if (window_hit(ar_i.addr, win_base_i)) begin
-      head_kind = RB_SORT_LOCAL;
-      head_status = ar_i.addr[11:3] == RB_WIN_OFS_STATUS[11:3] && ar_i.len == '0 &&
-          ar_i.size <= 3'd3;
-    end else if (ar_i.cache[1] && !ar_i.lock) begin
+    end else if (ar_window_i) begin
+      head_kind   = RB_SORT_LOCAL;
+      head_status = ar_status_i;
+    end else if (ar_pass_i) begin
       head_kind = RB_SORT_PASS;
     end else begin
       head_kind = RB_SORT_IRREVOCABLE;
@@ -188,10 +190,14 @@ module pdl_rb_front_read
     if (launch) status_q <= status_i;
   end
 
+  // A head that goes to the slot holds the next read from the cycle after its handshake
+  assign head_holds_o = ar_valid_i && head_kind != RB_SORT_PASS;
   assign block_o = control_d.valid;
   assign pending_o = control_q.valid;
-  assign irrevocable_o = control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE &&
-      !control_q.accepted && !control_q.presented;
+  // Raised in the cycle of the sort, so the epoch controller acts on it in the next one
+  assign irrevocable_o = (slot_load && head_kind == RB_SORT_IRREVOCABLE) ||
+      (control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE && !control_q.accepted &&
+       !control_q.presented);
   assign passed_o = control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE &&
       (control_q.accepted || control_q.presented);
   assign presented_o = control_q.presented;

@@ -99,7 +99,7 @@ module tb;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && (front_err != '0 || merge_err != '0)) begin
+    if (rst_n && (front_err !== '0 || merge_err !== '0)) begin
       failed++;
       $error("cycle %0d: own error front %b merge %b", cycle, front_err, merge_err);
     end
@@ -206,8 +206,8 @@ module tb;
         if (read_queue.size() != 0) read_addr = read_queue[0].addr;
         read_beat = 0;
       end else begin
-        read_addr = rb_next_beat(read_addr, read_queue[0].len, read_queue[0].size,
-                                 read_queue[0].burst);
+        read_addr = rb_next_beat(read_addr, rb_beat_step(read_queue[0].len, read_queue[0].size,
+                                                          read_queue[0].burst));
         read_beat++;
       end
     end
@@ -224,8 +224,8 @@ module tb;
         void'(write_queue.pop_front());
         if (write_queue.size() != 0) write_addr = write_queue[0].addr;
       end else begin
-        write_addr = rb_next_beat(write_addr, write_queue[0].len, write_queue[0].size,
-                                  write_queue[0].burst);
+        write_addr = rb_next_beat(write_addr, rb_beat_step(write_queue[0].len, write_queue[0].size,
+                                                            write_queue[0].burst));
       end
     end
     if (b_take) void'(b_queue.pop_front());
@@ -423,6 +423,26 @@ module tb;
     wait_r(r_seen + 1);
     check(group_r[r_seen].data == {status, status} && group_r[r_seen].resp == AXI_RESP_OKAY &&
           group_r[r_seen].id == 6'd5, $sformatf("STATUS answer %p", group_r[r_seen]));
+
+    // A read right behind a STATUS read waits until the STATUS answer has been handed over
+    r_seen = group_r.size();
+    begin
+      longint unsigned next_taken;
+      send_ar(make_ax(6'd5, {RB_WIN_BASE_RESET, 12'h008}, 0, 4'b0000, 1'b0, 3'd3), ar_taken);
+      send_ar(make_ax(6'd5, 40'h20_0000, 0, 4'b0011, 1'b0), next_taken);
+      wait_r(r_seen + 2);
+      check(next_taken >= group_r_cycle[r_seen], $sformatf(
+            "read taken in %0d, behind the STATUS answer in %0d", next_taken,
+            group_r_cycle[r_seen]));
+    end
+
+    // A buffered write with no strobe set stores nothing and is answered
+    b_seen = group_b.size();
+    write(make_ax(6'd11, 40'h50_0000, 0, 4'b0011, 1'b0), '{128'hFF}, '0, aw_taken, w_taken);
+    wait_b(b_seen + 1);
+    check(!buffer_mask.exists(36'h5_0000), "no line for a beat without strobes");
+    check(group_b[b_seen].id == 6'd11 && group_b[b_seen].resp == AXI_RESP_OKAY,
+          "write without strobes answered");
 
     // Illegal window read burst: SLVERR on every beat
     r_seen = group_r.size();
