@@ -135,7 +135,7 @@ module pdl_rb_buffer
   mask_entry_t   s2_mask_new;
 
   assign {s1_tag, s1_set} = store.line;
-  assign s1_block = block_of(s1_set);
+  assign s1_block = BLOCKS > 1 ? block_of(s1_set) : '0;
   assign s2_same_set  = s2_ctrl_q.write && s2_beat_q.set == s1_set;
   assign s2_same_line = s2_same_set && s2_beat_q.tag == s1_tag;
 
@@ -143,11 +143,22 @@ module pdl_rb_buffer
     logic forward;
     logic used;
 
+    // Block select without an index past the last block
+    always_comb begin
+      s1_tag_entry[way]  = '0;
+      s1_mask_entry[way] = '0;
+      s1_stat[way]       = RB_LINE_STAT_RESET;
+      for (int unsigned block = 0; block < BLOCKS; block++) begin
+        if (s1_block == block_t'(block)) begin
+          s1_tag_entry[way]  = way_store_tag[way][block];
+          s1_mask_entry[way] = way_store_mask[way][block];
+          s1_stat[way]       = way_store_stat[way][block];
+        end
+      end
+    end
+
     assign forward = s2_same_set && s2_beat_q.way == way_t'(way) && s2_ctrl_q.alloc;
-    assign s1_tag_entry[way]  = way_store_tag[way][s1_block];
-    assign s1_mask_entry[way] = way_store_mask[way][s1_block];
-    assign s1_stat[way]       = way_store_stat[way][s1_block];
-    assign used               = s1_stat[way].state != RB_LINE_INVALID;
+    assign used    = s1_stat[way].state != RB_LINE_INVALID;
     assign s1_used[way]  = used || forward;
     assign s1_dirty[way] = s1_stat[way].state == RB_LINE_DIRTY || forward;
     assign s1_match[way] = (used && s1_tag_entry[way][TAG_W-1:0] == s1_tag)
@@ -299,7 +310,7 @@ module pdl_rb_buffer
 
   assign {lookup_tag, lookup_set} = lookup.line;
   assign read_set   = lookup.valid ? lookup_set : pick_set;
-  assign read_block = block_of(read_set);
+  assign read_block = BLOCKS > 1 ? block_of(read_set) : '0;
   assign read_ways  = lookup.valid ? '1 : (drain_take ? way_mask_t'(1) << pick_way : '0);
   assign read_any   = lookup.valid || drain_take;
 
@@ -313,14 +324,31 @@ module pdl_rb_buffer
     end
   end
 
+  tag_entry_t    [BUFFER_WAYS-1:0] read_tag;
+  mask_entry_t   [BUFFER_WAYS-1:0] read_mask;
+  rb_line_stat_t [BUFFER_WAYS-1:0] read_stat;
+
+  always_comb begin
+    read_tag  = '0;
+    read_mask = '0;
+    read_stat = {BUFFER_WAYS{RB_LINE_STAT_RESET}};
+    for (int unsigned block = 0; block < BLOCKS; block++) begin
+      if (read_block == block_t'(block)) begin
+        for (int unsigned way = 0; way < BUFFER_WAYS; way++) begin
+          read_tag[way]  = way_read_tag[way][block];
+          read_mask[way] = way_read_mask[way][block];
+          read_stat[way] = way_read_stat[way][block];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (read_any) begin
-      read_set_q <= read_set;
-      for (int unsigned way = 0; way < BUFFER_WAYS; way++) begin
-        read_tag_q[way]  <= way_read_tag[way][read_block];
-        read_mask_q[way] <= way_read_mask[way][read_block];
-        read_stat_q[way] <= way_read_stat[way][read_block];
-      end
+      read_set_q  <= read_set;
+      read_tag_q  <= read_tag;
+      read_mask_q <= read_mask;
+      read_stat_q <= read_stat;
     end
     if (lookup.valid) begin
       r2_tag_q <= lookup_tag;
@@ -408,8 +436,8 @@ module pdl_rb_buffer
     else current_q <= merge_buffer_gen_i.current;
   end
 
-  function automatic rb_gen_t gen_age(rb_gen_t gen);
-    return current_q - gen;
+  function automatic rb_gen_t gen_age(rb_gen_t current, rb_gen_t gen);
+    return current - gen;
   endfunction
 
   for (genvar way = 0; way < BUFFER_WAYS; way++) begin : gen_read_way
@@ -421,7 +449,7 @@ module pdl_rb_buffer
     // A dirty line merges into every read, a clean copy into reads of its generation or older
     assign eligible = read_stat_q[way].state == RB_LINE_DIRTY
         || (read_stat_q[way].state == RB_LINE_CLEAN
-            && gen_age(r2_gen_q) >= gen_age(read_stat_q[way].gen));
+            && gen_age(current_q, r2_gen_q) >= gen_age(current_q, read_stat_q[way].gen));
     assign r2_match[way] = rd_used[way] && eligible && read_tag_q[way][TAG_W-1:0] == r2_tag_q;
   end
 

@@ -40,8 +40,8 @@ module pdl_rb_buffer_data
   block_t write_block;
   block_t read_block;
 
-  assign write_block = block_of(write_set_i);
-  assign read_block  = block_of(read_set_i);
+  assign write_block = BLOCKS > 1 ? block_of(write_set_i) : '0;
+  assign read_block  = BLOCKS > 1 ? block_of(read_set_i) : '0;
 
   // Block of the last read, to select its macros' outputs
   block_t read_block_q;
@@ -74,10 +74,7 @@ module pdl_rb_buffer_data
 
   // Macros
   for (genvar way = 0; way < WAYS; way++) begin : gen_way
-    // verilator lint_off UNUSEDSIGNAL
-    // Bits above the four codes of a column bank are never written
     rb_ram_word_t [BLOCKS-1:0][RB_COLUMN_BANKS-1:0] word;
-    // verilator lint_on UNUSEDSIGNAL
 
     for (genvar block = 0; block < BLOCKS; block++) begin : gen_block
       for (genvar column = 0; column < RB_COLUMN_BANKS; column++) begin : gen_column
@@ -95,10 +92,23 @@ module pdl_rb_buffer_data
       end
     end
 
+    // Block of the last read, without an index past the last block. Bits above the four
+    // codes of a column bank are never written.
+    // verilator lint_off UNUSEDSIGNAL
+    rb_ram_word_t [RB_COLUMN_BANKS-1:0] read_word;
+    // verilator lint_on UNUSEDSIGNAL
+
+    always_comb begin
+      read_word = '0;
+      for (int unsigned block = 0; block < BLOCKS; block++) begin
+        if (read_block_q == block_t'(block)) read_word = word[block];
+      end
+    end
+
     for (genvar column = 0; column < RB_COLUMN_BANKS; column++) begin : gen_read
       for (genvar slot = 0; slot < RB_BANK_BYTES; slot++) begin : gen_slot
         assign read_code_o[way][column*RB_BANK_BYTES+slot] =
-            word[read_block_q][column][slot*RB_CODE_W+:RB_CODE_W];
+            read_word[column][slot*RB_CODE_W+:RB_CODE_W];
       end
     end
   end
