@@ -149,10 +149,12 @@ module pdl_rb_epoch_copy
   logic pass_ecc;
   logic pass_failed;
 
-  // The beat held by an overflow waits for the drain, so it does not hold the drain back
   assign buffered = buffer_epoch_stat_i.dirty || buffer_epoch_stat_i.wait_clean
                     || front_epoch_stat_i.store_pending;
+
+  // The beat held by an overflow waits for the drain, so it does not hold the drain back
   assign stores_done = !front_epoch_stat_i.store_pending || buffer_epoch_stat_i.overflow;
+
   assign irrevocable = front_epoch_stat_i.irrevocable_read || front_epoch_stat_i.irrevocable_write;
   assign unreleased = (front_epoch_stat_i.irrevocable_read && !state.ctrl.release_read)
                       || (front_epoch_stat_i.irrevocable_write && !state.ctrl.release_write);
@@ -325,8 +327,8 @@ module pdl_rb_epoch_copy
         end else begin
           discard_after = state.discard_after || event_now;
           if (finish) begin
-            // Lines that an uncorrectable byte kept from the drain are dropped, so the port
-            // can be freed; the own error reports it
+            // Lines that an uncorrectable byte kept from the drain are dropped so that the
+            // port can be freed. The own error reports the loss.
             pass_end = 1'b1;
             discard_after = 1'b0;
             discard = state.discard_after || event_now || pass_ecc;
