@@ -69,7 +69,22 @@ class rb_request;
   bit resp_any;
   bit expect_slverr;
   bit commit_finished;
+  logic [1:0] commit_resp;
+  longint unsigned commit_h;
+  int unsigned commit_lines;
+  bit commit_presented;
+  longint unsigned commit_presented_cycle;
   longint unsigned last_beat_cycle;
+  longint unsigned valid_since;
+  // Decoded at the handshake into the front's input register, sorted from the next cycle
+  bit holds_kind;
+  bit taken_sunk;
+  bit sorted;
+  longint unsigned sort_cycle;
+  int unsigned beats_routed;
+  // Beats with a strobe set, taken and stored: a beat without strobes never reaches the buffer
+  int unsigned strobed_taken;
+  int unsigned strobed_stored;
 
   function bit all_beats();
     return beats_taken == int'(ax.len) + 1;
@@ -292,9 +307,10 @@ class rb_model;
     return !dirty() && !overflow_waiting && !(pass_active && drain_out != 0);
   endfunction
 
-  function bit window_hit(axi_addr_t addr);
+  // WIN_BASE decodes the requests taken from the cycle after its write
+  function bit window_hit(axi_addr_t addr, longint unsigned taken);
     if (addr[AXI_ADDR_W-1:12] == win_base) return 1;
-    return cycle <= win_changed + 1 && addr[AXI_ADDR_W-1:12] == win_base_old;
+    return taken <= win_changed + 1 && addr[AXI_ADDR_W-1:12] == win_base_old;
   endfunction
 
   function bit window_sure(axi_addr_t addr);
@@ -342,6 +358,8 @@ class rb_model;
     int unsigned set;
     line = line_of(addr);
     set = set_of(addr);
+    // A beat without strobes stores nothing and allocates no line
+    if (beat.strb == '0) return 0;
     if (!dirty_line.exists(line) || !dirty_line[line]) begin
       if (!dirty_count.exists(set)) dirty_count[set] = 0;
       if (dirty_count[set] >= ways) return 1;

@@ -195,6 +195,10 @@ class rb_scoreboard;
             if (open_requests[i].beats[k].strb[b]) model.discarded_byte[line_of(addr) * 16 + b] = 1;
         end
     open_requests.delete();
+    ar_unsorted.delete();
+    aw_unsorted.delete();
+    w_unrouted.delete();
+    deferred.delete();
     locked_w.delete();
     free_w.delete();
     free_orphans.delete();
@@ -328,7 +332,7 @@ class rb_scoreboard;
   // ---------------------------------------------------------------------------------------------
   // Group requests
 
-  function rb_request new_request(bit write, axi_ax_t ax);
+  function rb_request new_request(bit write, axi_ax_t ax, longint unsigned valid_since);
     rb_request request;
     request = new();
     request.serial = serial++;
@@ -336,6 +340,7 @@ class rb_scoreboard;
     request.ax = ax;
     request.taken = cycle;
     request.complete = cycle;
+    request.valid_since = valid_since;
     request.check_data = 1;
     request.discards_at_issue = model.discards;
     request.sorted_in = model.state;
@@ -343,19 +348,40 @@ class rb_scoreboard;
     return request;
   endfunction
 
-  // Sorting on the locked path, from the model's state
+  // The front decodes the window hit, AxCACHE[1] and AxLOCK into its input register, so a
+  // window or irrevocable access holds its kind from the handshake
+  function bit decode_holds(rb_request request);
+    return model.window_hit(request.ax.addr, request.taken) || !request.ax.cache[1] ||
+        request.ax.lock;
+  endfunction
+
+  function bit holding(rb_request request);
+    if (request.answered || request.fate == FATE_FREE) return 0;
+    if (!request.sorted) return request.holds_kind;
+    return request.fate inside {FATE_WINDOW, FATE_IRREVOCABLE};
+  endfunction
+
+  // Sorting on the locked path, in the cycle after the handshake at the earliest, from the
+  // state of that cycle
   function void sort(rb_request request);
     bit near_event;
-    near_event = event_between(cycle > 5 ? cycle - 5 : 0, cycle);
-    if (model.state == RB_EPOCH_DISCARD) begin
+    request.sorted = 1;
+    request.sort_cycle = cycle;
+    request.sorted_in = model.state;
+    near_event = event_between(cycle > 6 ? cycle - 6 : 0, cycle);
+    // A request taken while the unit sinks stays sunk when it is sorted after the discard
+    if (model.state == RB_EPOCH_DISCARD || unlock_sink || request.taken_sunk) begin
       request.fate = FATE_SINK;
       request.local_allowed = 1;
+      // A COMMIT taken before the discard and sorted in it may be answered as waiting
+      if (request.write && request.holds_kind && request.taken <= model.discard_entered &&
+          model.window_hit(request.ax.addr, request.taken) &&
+          model.window_op(1, request.ax) == RB_WIN_COMMIT)
+        request.resp_any = 1;
       model.quiet = 0;
       return;
     end
-    if (model.state == RB_EPOCH_UNLOCK && cycle > state_since + 1)
-      tb_error($sformatf("%s taken in UNLOCK", request.describe()));
-    if (model.window_hit(request.ax.addr)) begin
+    if (model.window_hit(request.ax.addr, request.taken)) begin
       request.fate = FATE_WINDOW;
       request.op = model.window_op(request.write, request.ax);
       request.local_allowed = 1;
@@ -367,7 +393,7 @@ class rb_scoreboard;
       request.pass_allowed = 1;
       irrevocable(request);
     end
-    // An event in this cycle or the last one may have put the unit in DISCARD first
+    // An event in the last cycles may have put the unit in DISCARD first
     if (near_event) begin
       request.local_allowed = 1;
       request.sink_allowed = 1;
@@ -381,16 +407,20 @@ class rb_scoreboard;
     model.irrevocable_seen = 1;
     case (model.state)
       RB_EPOCH_REVOCABLE: force_drain();
-      RB_EPOCH_FIXED: if (model.dirty()) force_drain();
+      RB_EPOCH_FIXED: if (model.dirty() || unstored_beats()) force_drain();
       RB_EPOCH_COMMIT: model.irrevocable_after_commit = 1;
       default: ;
     endcase
   endfunction
 
+  longint unsigned force_entered = NEVER;
+  bit force_after_commit;
+  longint unsigned commit_finish_cycle;
+
   function void force_drain();
-    begin_hold();
     model.prior = model.state;
     model.state = RB_EPOCH_FORCE;
+    force_entered = cycle;
     start_pass(RB_DRAIN_FORCE);
   endfunction
 
@@ -403,51 +433,76 @@ class rb_scoreboard;
     model.pass_bytes.delete();
   endfunction
 
-  // Requests of a kind are held while an irrevocable or window access of that kind is pending.
-  // An answer handed over in the cycle of the next request's handshake counts as before it.
-  rb_request new_requests[$];
-  longint unsigned hold_entry;
-  int unsigned held_aw;
-  int unsigned held_w;
+  // Requests and W beats taken on the locked path and not yet sorted or routed
+  rb_request ar_unsorted[$];
+  rb_request aw_unsorted[$];
+  rb_request w_unrouted[$];
 
-  function void begin_hold();
-    hold_entry = cycle;
-    held_aw = 0;
-    held_w = 0;
+  // Two entries per channel in the front's input register
+  localparam int unsigned INPUT_DEPTH = 2;
+
+  // New AWs wait in the input register from the cycle COMMIT or FORCE is entered and while a
+  // drain runs, as the state was when the cycle began
+  rb_epoch_state_e cycle_state;
+  bit cycle_pass_active;
+
+  function bit writes_held();
+    return cycle_state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} || cycle_pass_active;
   endfunction
-  rb_epoch_state_e hold_state;
-  longint unsigned hold_state_since;
+
+  // A passed read is presented at the manager port from the input register from the cycle of
+  // its sort and leaves it at its handshake there, so the next read is sorted in the cycle
+  // after. Reads are sorted before the cycle's handshakes.
+  function void sort_reads();
+    cycle_state = model.state;
+    cycle_pass_active = model.pass_active;
+    if (ar_unsorted.size() != 0 && ar_unsorted[0].sorted) begin
+      if (ar_unsorted[0].fate != FATE_PASS || (ar_unsorted[0].port != null && ar_unsorted[0].port.is_taken) ||
+          ar_unsorted[0].answered)
+        void'(ar_unsorted.pop_front());
+    end
+    if (ar_unsorted.size() != 0 && !ar_unsorted[0].sorted && ar_unsorted[0].taken < cycle) begin
+      sort(ar_unsorted[0]);
+      if (ar_unsorted[0].fate != FATE_PASS) void'(ar_unsorted.pop_front());
+    end
+  endfunction
+
+  // A W beat of a buffered write taken and not yet stored keeps the buffer from being empty
+  function bit unstored_beats();
+    foreach (open_requests[i])
+      if (open_requests[i].write && open_requests[i].fate == FATE_BUFFER &&
+          open_requests[i].strobed_stored < open_requests[i].strobed_taken)
+        return 1;
+    foreach (aw_unsorted[i])
+      if (aw_unsorted[i].strobed_taken != 0 && !aw_unsorted[i].holds_kind) return 1;
+    return 0;
+  endfunction
+
+  function void sort_and_route();
+    while (aw_unsorted.size() != 0 && aw_unsorted[0].taken < cycle && !writes_held())
+      sort(aw_unsorted.pop_front());
+    while (w_unrouted.size() != 0 && w_unrouted[0].sorted &&
+           w_unrouted[0].beat_cycles[w_unrouted[0].beats_routed] < cycle)
+      route_beat(w_unrouted.pop_front());
+  endfunction
+
+  // An answer handed over in the cycle of the next request's handshake counts as before it
+  rb_request new_requests[$];
 
   function void check_new_requests();
     foreach (new_requests[i]) check_holds(new_requests[i]);
     new_requests.delete();
   endfunction
 
-  // The front's input register has two entries and its readys come from their occupancy, so
-  // up to two requests of a kind are taken behind a hold and wait there until it ends
-  localparam int unsigned INPUT_DEPTH = 2;
-
+  // The ready of a kind is low from the cycle after a window or irrevocable handshake of that
+  // kind until its answer is handed over
   function void check_holds(rb_request request);
     foreach (open_requests[i]) begin
       rb_request other;
-      int unsigned behind;
       other = open_requests[i];
-      if (other != request && other.write == request.write && other.fate inside {FATE_WINDOW, FATE_IRREVOCABLE} &&
-          other.taken < request.taken) begin
-        behind = 0;
-        foreach (open_requests[k])
-          if (open_requests[k] != request && open_requests[k].write == request.write &&
-              open_requests[k].taken > other.taken)
-            behind++;
-        if (behind >= INPUT_DEPTH)
-          tb_error($sformatf("%s taken while %s was pending", request.describe(), other.describe()));
-      end
-    end
-    if (request.write && hold_state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} &&
-        request.taken > hold_entry) begin
-      held_aw++;
-      if (held_aw > INPUT_DEPTH)
-        tb_error($sformatf("%s taken in %s", request.describe(), hold_state.name()));
+      if (other != request && other.write == request.write && other.taken < request.taken &&
+          holding(other))
+        tb_error($sformatf("%s taken while %s was pending", request.describe(), other.describe()));
     end
   endfunction
 
@@ -455,10 +510,11 @@ class rb_scoreboard;
     rb_request request;
     bit coincident;
     coincident = o.port_req.ar_valid && o.port_rsp.ar_ready && o.port_req.ar == o.group_req.ar;
-    request = new_request(0, o.group_req.ar);
+    request = new_request(0, o.group_req.ar, group_ar_since);
     if (take_path(coincident, "ar", group_ar_since)) begin
       rb_port_access access;
       request.fate = FATE_FREE;
+      request.sorted = 1;
       access = new();
       access.free_path = 1;
       access.ax = o.port_req.ar;
@@ -469,20 +525,32 @@ class rb_scoreboard;
       request.port = access;
       port_reads.push_back(access);
     end else begin
-      new_requests.push_back(request);
-      sort(request);
+      locked_handshake(request);
+      ar_unsorted.push_back(request);
+      if (ar_unsorted.size() > INPUT_DEPTH)
+        tb_error($sformatf("%s taken with %0d reads in the input register", request.describe(),
+                           ar_unsorted.size() - 1));
     end
     open_requests.push_back(request);
+  endfunction
+
+  function void locked_handshake(rb_request request);
+    request.holds_kind = decode_holds(request);
+    request.taken_sunk = model.state == RB_EPOCH_DISCARD || unlock_sink;
+    new_requests.push_back(request);
+    if (model.state == RB_EPOCH_UNLOCK && cycle > state_since + 1)
+      tb_error($sformatf("%s taken in UNLOCK", request.describe()));
   endfunction
 
   function void group_aw(rb_obs_t o);
     rb_request request;
     bit coincident;
     coincident = o.port_req.aw_valid && o.port_rsp.aw_ready && o.port_req.aw == o.group_req.aw;
-    request = new_request(1, o.group_req.aw);
+    request = new_request(1, o.group_req.aw, group_aw_since);
     if (take_path(coincident, "aw", group_aw_since)) begin
       rb_port_access access;
       request.fate = FATE_FREE;
+      request.sorted = 1;
       access = new();
       access.write = 1;
       access.free_path = 1;
@@ -496,34 +564,41 @@ class rb_scoreboard;
       free_w.push_back(request);
       while (free_orphans.size() != 0 && !request.all_beats()) free_beat(request, free_orphans.pop_front());
     end else begin
-      new_requests.push_back(request);
-      hold_state = model.state;
-      hold_state_since = state_since;
-      sort(request);
+      locked_handshake(request);
       last_write = cycle;
       if (locked_w.size() >= RB_ROUTE_DEPTH)
         tb_error($sformatf("%s taken with %0d AWs waiting for W beats", request.describe(),
                            locked_w.size()));
       locked_w.push_back(request);
+      aw_unsorted.push_back(request);
+      if (aw_unsorted.size() > INPUT_DEPTH)
+        tb_error($sformatf("%s taken with %0d writes in the input register", request.describe(),
+                           aw_unsorted.size() - 1));
     end
     open_requests.push_back(request);
   endfunction
 
   function void free_beat(rb_request request, axi_w_t beat);
-    axi_addr_t addr;
-    addr = beat_address(request.ax, request.beats_taken);
     request.beats.push_back(beat);
     request.beat_cycles.push_back(cycle);
     request.beats_taken++;
-    for (int b = 0; b < AXI_STRB_W; b++)
-      if (beat.strb[b]) model.view[line_of(addr) * 16 + b] = beat.data[b*8+:8];
     if (request.all_beats()) void'(free_w.pop_front());
+  endfunction
+
+  // AXI does not order writes of different IDs, so a passed-through write counts for the
+  // memory image in the order of the interconnect's B responses
+  function void free_write_done(rb_request request);
+    foreach (request.beats[k]) begin
+      axi_addr_t addr;
+      addr = beat_address(request.ax, k);
+      for (int b = 0; b < AXI_STRB_W; b++)
+        if (request.beats[k].strb[b]) model.view[line_of(addr) * 16 + b] = request.beats[k].data[b*8+:8];
+    end
   endfunction
 
   function void group_w(rb_obs_t o);
     bit coincident;
     rb_request request;
-    axi_addr_t addr;
     coincident = o.port_req.w_valid && o.port_rsp.w_ready && o.port_req.w == o.group_req.w;
     if (model.path != PATH_LOCKED && !(model.path == PATH_SWITCH && !coincident)) begin
       void'(take_path(coincident, "w", group_w_since, free_w.size() != 0));
@@ -537,37 +612,50 @@ class rb_scoreboard;
       return;
     end
     request = locked_w[0];
-    addr = beat_address(request.ax, request.beats_taken);
     if (o.group_req.w.last != (request.beats_taken == request.ax.len))
       tb_error($sformatf("test stimulus: WLAST wrong for %s", request.describe()));
     request.beats.push_back(o.group_req.w);
     request.beat_cycles.push_back(cycle);
     request.beats_taken++;
+    if (o.group_req.w.strb != '0) request.strobed_taken++;
     request.complete = cycle;
     last_write = cycle;
     if (request.all_beats()) void'(locked_w.pop_front());
+    w_unrouted.push_back(request);
+    if (w_unrouted.size() > INPUT_DEPTH)
+      tb_error($sformatf("W beat of %s taken with %0d beats in the input register",
+                         request.describe(), w_unrouted.size() - 1));
+  endfunction
 
-    if (request.fate == FATE_BUFFER && model.state == RB_EPOCH_DISCARD) request.fate = FATE_SINK;
+  // A W beat leaves the input register by the sort of its AW: buffered beats go to the
+  // buffer, irrevocable ones to the confirmation delay line, the others are consumed
+  function void route_beat(rb_request request);
+    int unsigned k;
+    axi_addr_t addr;
+    axi_w_t beat;
+    k = request.beats_routed++;
+    addr = beat_address(request.ax, k);
+    beat = request.beats[k];
+    if (request.fate == FATE_BUFFER && (model.state == RB_EPOCH_DISCARD || unlock_sink))
+      request.fate = FATE_SINK;
     if (request.fate == FATE_BUFFER) begin
-      // A beat taken after COMMIT or FORCE began waits in the front's input register and is
-      // stored when they end. No more than the register holds may be taken.
-      // A beat of a write whose AW was sorted before the hold is stored before the drain. The
-      // beats of a write taken behind the hold, and those after an overflowing beat, wait.
-      if ((model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} && request.taken > hold_entry) ||
-          model.overflow_waiting || deferred.size() != 0) begin
-        if (model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE}) begin
-          held_w++;
-          if (held_w > INPUT_DEPTH)
-            tb_error($sformatf("W beat of %s taken in %s", request.describe(), model.state.name()));
-        end
-        defer_beat(request, o.group_req.w, addr);
-      end else if (model.store_beat(request, o.group_req.w, addr, cycle))
-        overflow(request, o.group_req.w, addr);
+      // Beats after an overflowing one wait in the front until it is stored
+      if (model.overflow_waiting || deferred.size() != 0) begin
+        defer_beat(request, beat, addr);
+        if (deferred.size() > INPUT_DEPTH)
+          tb_error($sformatf("W beat of %s taken behind an overflow with %0d beats waiting",
+                             request.describe(), deferred.size() - 1));
+      end else begin
+        if (model.store_beat(request, beat, addr, request.beat_cycles[k]))
+          overflow(request, beat, addr);
+        else if (beat.strb != '0) request.strobed_stored++;
+      end
     end
-    if (request.fate == FATE_WINDOW && request.op == RB_WIN_COMMIT && request.all_beats()) begin
+    if (request.fate == FATE_WINDOW && request.op == RB_WIN_COMMIT && request.all_beats() &&
+        request.beats_routed == request.beats_taken) begin
       if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
         model.cover_epoch(RB_EV_COMMIT);
-        begin_commit(request, cycle);
+        begin_commit(request, request.complete);
       end else if (model.state == RB_EPOCH_FORCE) begin
         model.commit_waiting = request;
       end else if (model.state == RB_EPOCH_UNLOCK) begin
@@ -577,7 +665,6 @@ class rb_scoreboard;
   endfunction
 
   function void begin_commit(rb_request request, longint unsigned handshake);
-    begin_hold();
     model.commit_request = request;
     model.commit_h = handshake;
     model.prior = model.state;
@@ -590,7 +677,7 @@ class rb_scoreboard;
     model.irrevocable_after_commit = 0;
   endfunction
 
-  // Beats that wait in the front while COMMIT or FORCE runs
+  // Beats that wait in the front behind an overflowing beat
   rb_deferred_beat deferred[$];
 
   function void defer_beat(rb_request request, axi_w_t beat, axi_addr_t addr);
@@ -604,12 +691,14 @@ class rb_scoreboard;
   endfunction
 
   function void store_deferred();
-    while (deferred.size() != 0 && model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
+    while (deferred.size() != 0 && !model.overflow_waiting &&
+           model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
       rb_deferred_beat entry;
       entry = deferred.pop_front();
       if (entry.request.fate != FATE_BUFFER) continue;
       if (model.store_beat(entry.request, entry.beat, entry.addr, cycle))
         overflow(entry.request, entry.beat, entry.addr);
+      else if (entry.beat.strb != '0) entry.request.strobed_stored++;
     end
   endfunction
 
@@ -696,6 +785,12 @@ class rb_scoreboard;
           aw.burst != AXI_BURST_INCR || aw.cache != RB_DRAIN_CACHE || aw.prot != model.drain_prot ||
           aw.qos != 0 || aw.addr[3:0] != 0)
         tb_error($sformatf("drain AW attributes wrong: %p", aw));
+      // The drain takes the port only once no write of the group is outstanding there
+      foreach (port_writes[i])
+        if (!port_writes[i].drain && !port_writes[i].free_path)
+          tb_error($sformatf("drain write of line %h presented while %s waits for its B",
+                             access.line, port_writes[i].owner == null ? "a group write" :
+                             port_writes[i].owner.describe()));
       if (!model.pass_active)
         tb_error($sformatf("drain write of line %h outside a drain pass (%s)", access.line,
                            model.state.name()));
@@ -748,7 +843,14 @@ class rb_scoreboard;
       axi_addr_t addr;
       request = access.owner;
       k = access.w_presented;
-      if (k >= request.beats_taken) tb_error("irrevocable W beat at the port before it was taken");
+      // Beats that an event revoked after the AW was presented leave empty, so the burst ends
+      // without writing anything of the epoch
+      if (o.port_req.w.strb == '0 && o.port_req.w.data == '0 &&
+          (k >= request.beats_taken ? event_between(request.taken, cycle) :
+           event_between(request.taken, request.beat_cycles[k] + model.confirm_cycles - 1))) begin
+        if (o.port_req.w.last != (k == request.ax.len))
+          tb_error($sformatf("revoked irrevocable W beat %0d with WLAST %0d", k, o.port_req.w.last));
+      end else if (k >= request.beats_taken) tb_error("irrevocable W beat at the port before it was taken");
       else begin
         if (request.beats[k] != o.port_req.w)
           tb_error($sformatf("irrevocable W beat %0d changed on its way", k));
@@ -771,8 +873,6 @@ class rb_scoreboard;
     model.line_expect(access.line, mask, data);
     drain_writes++;
     if (!beat.last) tb_error("drain W without WLAST");
-    // A beat with no strobe allocates its line all the same (the store pipeline allocates in
-    // S1 and ORs the strobes in S2), so such a line drains with no strobe
     if (!model.dirty_line.exists(access.line) || !model.dirty_line[access.line]) begin
       tb_error($sformatf("drain write of line %h, which is not dirty", access.line));
       return;
@@ -814,10 +914,10 @@ class rb_scoreboard;
   function void port_r(rb_obs_t o);
     int found;
     if (!(o.port_rsp.r_valid && o.port_req.r_ready)) return;
+    // Each beat belongs to the oldest read of its ID, which ends with the beat that carries RLAST
     found = -1;
     foreach (port_reads[i])
-      if (found < 0 && port_reads[i].is_taken && port_reads[i].ax.id == o.port_rsp.r.id &&
-          port_reads[i].beats.size() <= port_reads[i].ax.len)
+      if (found < 0 && port_reads[i].is_taken && port_reads[i].ax.id == o.port_rsp.r.id)
         found = i;
     if (found < 0) begin
       tb_error($sformatf("R beat from the interconnect for no read (id %h)", o.port_rsp.r.id));
@@ -825,7 +925,10 @@ class rb_scoreboard;
     end
     port_reads[found].beats.push_back(o.port_rsp.r);
     port_reads[found].beat_cycles.push_back(cycle);
-    if (port_reads[found].beats.size() > port_reads[found].ax.len) port_reads.delete(found);
+    if (o.port_rsp.r.last != (port_reads[found].beats.size() > port_reads[found].ax.len))
+      tb_error($sformatf("test stimulus: RLAST %0d on beat %0d of a %0d-beat read", o.port_rsp.r.last,
+                         port_reads[found].beats.size() - 1, port_reads[found].ax.len + 1));
+    if (o.port_rsp.r.last) port_reads.delete(found);
   endfunction
 
   function void port_b(rb_obs_t o);
@@ -859,7 +962,10 @@ class rb_scoreboard;
           model.bus_err_resp = access.bresp;
         end
       end
-    end else if (access.owner != null) access.owner.port_resp = access.bresp;
+    end else if (access.owner != null) begin
+      access.owner.port_resp = access.bresp;
+      if (access.free_path) free_write_done(access.owner);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -924,7 +1030,7 @@ class rb_scoreboard;
         rb_status_check check;
         if (beat.data[63:0] != beat.data[127:64]) tb_error("STATUS halves differ");
         if (beat.data[63:32] != 0) tb_error("STATUS bits 63:32 not zero");
-        if (!(beat.data[2:0] inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}))
+        if (!(beat.data[2:0] inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE, RB_EPOCH_UNLOCK}))
           tb_error($sformatf("STATUS answered in state %0d", beat.data[2:0]));
         check = new();
         check.at = cycle;
@@ -966,11 +1072,11 @@ class rb_scoreboard;
     if (request.write) begin
       if (request.fate == FATE_BUFFER && last_write_answer.exists(id) &&
           last_write_answer[id].fate == FATE_IRREVOCABLE && last_write_answer[id].port != null &&
-          last_write_answer[id].answered_cycle >= request.taken - 1)
+          last_write_answer[id].answered_cycle >= request.valid_since)
         row(RB_ROW_2_IRREVOCABLE_FIRST);
       last_write_answer[id] = request;
     end else begin
-      if (last_read_answer.exists(id) && last_read_answer[id].answered_cycle >= request.taken) begin
+      if (last_read_answer.exists(id) && last_read_answer[id].answered_cycle >= request.valid_since) begin
         if (request.fate == FATE_PASS && last_read_answer[id].fate == FATE_IRREVOCABLE &&
             last_read_answer[id].port != null)
           row(RB_ROW_2_DEVICE_READ_FIRST);
@@ -1037,7 +1143,11 @@ class rb_scoreboard;
         end
       end
       FATE_BUFFER, FATE_SINK: begin
-        if (resp != AXI_RESP_OKAY)
+        if (request.expect_slverr && !request.resp_any) begin
+          if (resp != AXI_RESP_SLVERR)
+            tb_error($sformatf("BRESP %0d for %s, a COMMIT waiting at a discard", resp,
+                               request.describe()));
+        end else if (resp != AXI_RESP_OKAY && !(request.resp_any && resp == AXI_RESP_SLVERR))
           tb_error($sformatf("BRESP %0d for %s, expected OKAY", resp, request.describe()));
         if (measure && request.fate == FATE_BUFFER)
           targets.record("buffered_b_after_last_w", group_b_since - request.complete);
@@ -1086,7 +1196,11 @@ class rb_scoreboard;
       if (resp != AXI_RESP_SLVERR) tb_error($sformatf("COMMIT in UNLOCK answered %0d", resp));
       return;
     end
-    if (request.commit_finished) return;
+    if (request.commit_finished) begin
+      if (resp != request.commit_resp)
+        tb_error($sformatf("COMMIT answered %0d, expected %0d", resp, request.commit_resp));
+      return;
+    end
     if (model.commit_request != request) begin
       // Taken or completed in a discard
       if (resp != AXI_RESP_OKAY && resp != AXI_RESP_SLVERR)
@@ -1102,35 +1216,39 @@ class rb_scoreboard;
       tb_error("COMMIT answered before its drain ended");
       return;
     end
-    if (resp != (model.commit_failed || model.pass_bus_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
-      tb_error($sformatf("COMMIT answered %0d, expected %s", resp,
-                         model.commit_failed || model.pass_bus_error ? "SLVERR" : "OKAY"));
-    if (measure)
-      targets.record("commit_cycles_less_lines", group_b_since - model.commit_h - model.commit_lines);
-    if (model.commit_request == request) finish_commit(!(model.commit_failed || model.pass_bus_error));
+    finish_commit(!(model.commit_failed || model.pass_bus_error));
+    if (resp != request.commit_resp)
+      tb_error($sformatf("COMMIT answered %0d, expected %0d", resp, request.commit_resp));
   endfunction
 
-  // The epoch leaves COMMIT when the COMMIT's B is presented, whenever the group takes it
+  // The epoch leaves COMMIT two cycles after the drain's last B, or when the COMMIT's B is
+  // presented if that is earlier
   function void commit_presented(rb_obs_t o);
     rb_request oldest;
-    if (model.commit_request == null || !model.commit_answer_due || model.commit_abandoned) return;
     if (!(o.group_rsp.b_valid && group_b_since == cycle)) return;
     oldest = null;
     foreach (open_requests[i])
       if (oldest == null && open_requests[i].write && open_requests[i].fate != FATE_FREE)
         oldest = open_requests[i];
-    if (oldest == model.commit_request && o.group_rsp.b.id == oldest.ax.id) begin
-      if (o.group_rsp.b.resp != (model.commit_failed || model.pass_bus_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
-        tb_error($sformatf("COMMIT answered %0d, expected %s", o.group_rsp.b.resp,
-                           model.commit_failed || model.pass_bus_error ? "SLVERR" : "OKAY"));
-      if (measure)
-        targets.record("commit_cycles_less_lines", cycle - model.commit_h - model.commit_lines);
+    if (oldest == null || o.group_rsp.b.id != oldest.ax.id || oldest.commit_presented) return;
+    if (oldest == model.commit_request && model.commit_answer_due && !model.commit_abandoned)
       finish_commit(!(model.commit_failed || model.pass_bus_error));
-    end
+    if (!oldest.commit_finished) return;
+    oldest.commit_presented = 1;
+    oldest.commit_presented_cycle = cycle;
+    if (o.group_rsp.b.resp != oldest.commit_resp)
+      tb_error($sformatf("COMMIT answered %0d, expected %0d", o.group_rsp.b.resp, oldest.commit_resp));
+    if (measure)
+      targets.record("commit_cycles_less_lines", cycle - oldest.commit_h - oldest.commit_lines);
   endfunction
 
   function void finish_commit(bit success);
-    model.commit_request.commit_finished = 1;
+    rb_request request;
+    request = model.commit_request;
+    request.commit_finished = 1;
+    request.commit_resp = success ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+    request.commit_h = model.commit_h;
+    request.commit_lines = model.commit_lines;
     model.commit_request = null;
     model.commit_answer_due = 0;
     if (success) begin
@@ -1141,19 +1259,18 @@ class rb_scoreboard;
       if (!model.dirty()) row(RB_ROW_3_EMPTY_AFTER_COMMIT);
     end else model.state = RB_EPOCH_FIXED;
     check_image("commit");
-    if (model.late_discard) begin
-      model.count = 0;
-      discard(success);
-    end else if (model.irrevocable_after_commit && model.irrevocable_held != 0 && success)
-      force_drain();
+    // An irrevocable access held by the commit moves the new epoch to FORCE in the next cycle
+    if (model.late_discard) discard(success, 0);
+    else if (model.irrevocable_after_commit && model.irrevocable_held != 0 && success)
+      force_after_commit = 1;
     model.irrevocable_after_commit = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Epochs over time
 
-  function void discard(bit revocable);
-    if (revocable) begin
+  function void discard(bit revocable, bit counts = 1);
+    if (revocable && counts) begin
       model.count++;
       model.rollbacks++;
     end
@@ -1172,6 +1289,14 @@ class rb_scoreboard;
       model.commit_waiting.expect_slverr = 1;
       model.commit_waiting = null;
     end
+    // A COMMIT still in the input register is answered SLVERR as well, unless it was taken so
+    // late that it is sorted as sunk
+    foreach (aw_unsorted[i])
+      if (aw_unsorted[i].holds_kind && model.window_hit(aw_unsorted[i].ax.addr, aw_unsorted[i].taken) &&
+          model.window_op(1, aw_unsorted[i].ax) == RB_WIN_COMMIT) begin
+        if (aw_unsorted[i].taken + 1 < cycle) aw_unsorted[i].expect_slverr = 1;
+        else aw_unsorted[i].resp_any = 1;
+      end
     foreach (open_requests[i]) begin
       rb_request request;
       request = open_requests[i];
@@ -1195,19 +1320,39 @@ class rb_scoreboard;
         if (!model.commit_confirmed) begin
           model.commit_abandoned = 1;
           discard(model.prior == RB_EPOCH_REVOCABLE);
-        end else model.late_discard = 1;
+        end else begin
+          // The event found the new checkpoint revocable, and counts at once
+          if (!model.late_discard) begin
+            model.count++;
+            model.rollbacks++;
+          end
+          model.late_discard = 1;
+        end
       end
       RB_EPOCH_FORCE: begin
+        // The event and the sort that moves to FORCE act together, and the discard wins.
         // A pass whose start command was registered before the event cannot be recalled, and
-        // its first beat shows up to five cycles after the event
-        if (model.pass_first_beat == NEVER) force_event = at;
+        // its first beat shows up to five cycles after the event.
+        if (force_entered == cycle) discard(model.prior == RB_EPOCH_REVOCABLE);
+        else if (model.pass_first_beat == NEVER) force_event = at;
         else model.late_discard = 1;
       end
       RB_EPOCH_DISCARD: model.quiet = 0;
       RB_EPOCH_UNLOCK: begin
-        model.drop_buffer();
-        model.discards++;
-        foreach (open_requests[i]) if (!open_requests[i].write) open_requests[i].check_data = 0;
+        // From the event the group's W beats are sunk, and the dirty lines are dropped at once
+        // or when a running pass ends
+        unlock_sink = 1;
+        deferred.delete();
+        // Reads not yet presented may be answered SLVERR, as in a discard
+        foreach (open_requests[i]) begin
+          if (!open_requests[i].write) open_requests[i].check_data = 0;
+          if (open_requests[i].fate == FATE_BUFFER) open_requests[i].fate = FATE_SINK;
+          if (open_requests[i].fate inside {FATE_PASS, FATE_IRREVOCABLE} && open_requests[i].port == null)
+            open_requests[i].local_allowed = 1;
+        end
+        if (!model.pass_active) unlock_drop();
+        else if (model.pass_first_beat != NEVER) unlock_drop_after_pass = 1;
+        else unlock_event = at;
       end
       default: ;
     endcase
@@ -1219,6 +1364,29 @@ class rb_scoreboard;
   endfunction
 
   longint unsigned force_event = NEVER;
+  longint unsigned unlock_event = NEVER;
+  bit unlock_sink;
+  bit unlock_drop_after_pass;
+
+  function void unlock_drop();
+    model.drop_buffer();
+    model.discards++;
+  endfunction
+
+  // An unlock pass whose first beat does not show within five cycles of the event had not
+  // started, so the lines are dropped and the pass is over
+  function void unlock_decision();
+    if (unlock_event == NEVER) return;
+    if (model.state != RB_EPOCH_UNLOCK || !model.pass_active) unlock_event = NEVER;
+    else if (model.pass_first_beat != NEVER) begin
+      unlock_drop_after_pass = 1;
+      unlock_event = NEVER;
+    end else if (cycle >= unlock_event + 5) begin
+      unlock_event = NEVER;
+      unlock_drop();
+      model.pass_active = 0;
+    end
+  endfunction
 
   function void force_decision();
     if (force_event == NEVER || model.state != RB_EPOCH_FORCE) begin
@@ -1244,7 +1412,10 @@ class rb_scoreboard;
       if (model.bytes.exists(model.pass_bytes[i])) model.bytes[model.pass_bytes[i]].clean_end = cycle;
     model.pass_bytes.delete();
     case (model.pass_kind)
-      RB_DRAIN_COMMIT: model.commit_answer_due = 1;
+      RB_DRAIN_COMMIT: begin
+        model.commit_answer_due = 1;
+        commit_finish_cycle = cycle + 2;
+      end
       RB_DRAIN_FORCE: begin
         model.state = RB_EPOCH_FIXED;
         if (model.commit_waiting != null && !model.late_discard) begin
@@ -1257,8 +1428,13 @@ class rb_scoreboard;
           if (model.store_beat(model.overflow_request, model.overflow_beat, model.overflow_addr,
                                cycle))
             tb_error("overflowing beat does not fit the drained buffer");
+          else model.overflow_request.strobed_stored++;
           model.overflow_request = null;
         end
+      end
+      RB_DRAIN_UNLOCK: if (unlock_drop_after_pass) begin
+        unlock_drop_after_pass = 0;
+        unlock_drop();
       end
       default: ;
     endcase
@@ -1270,7 +1446,9 @@ class rb_scoreboard;
   endfunction
 
   function void tick(rb_obs_t o);
-    // Pins registered on entry act in the next cycle: first the event, then the lock
+    // Requests taken before this cycle are sorted with its state, then the pins registered on
+    // entry act: first the event, then the lock
+    sort_and_route();
     if (event_at.exists(cycle - 1)) apply_event(cycle - 1);
 
     case (model.path)
@@ -1309,6 +1487,14 @@ class rb_scoreboard;
       model.unlock_pending = 0;
 
     force_decision();
+    unlock_decision();
+    if (force_after_commit) begin
+      force_after_commit = 0;
+      if (model.state == RB_EPOCH_REVOCABLE && model.irrevocable_held != 0) force_drain();
+    end
+    if (model.commit_request != null && model.commit_answer_due && !model.commit_abandoned &&
+        cycle >= commit_finish_cycle)
+      finish_commit(!(model.commit_failed || model.pass_bus_error));
 
     // Commit confirmation and drain
     if (model.state == RB_EPOCH_COMMIT && !model.commit_confirmed && !model.commit_abandoned &&
@@ -1318,7 +1504,9 @@ class rb_scoreboard;
       model.commit_lines = model.dirty_lines();
       start_pass(RB_DRAIN_COMMIT);
     end
+    // A pass takes its start command and its finish pulse, so it lasts two cycles at least
     if (model.pass_active && !model.dirty() && model.drain_out == 0 &&
+        cycle >= model.pass_allowed_cycle + 2 &&
         (model.pass_kind == RB_DRAIN_COMMIT ||
          (cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
           cycle >= last_write + model.confirm_cycles + 1)))
@@ -1336,7 +1524,9 @@ class rb_scoreboard;
     end
 
     // Unlock
-    if (model.unlock_pending && model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE, RB_EPOCH_DISCARD}) begin
+    // A discard entered in this cycle shows for one cycle before the unlock
+    if (model.unlock_pending && model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE, RB_EPOCH_DISCARD} &&
+        !(model.state == RB_EPOCH_DISCARD && model.discard_entered == cycle)) begin
       model.state = RB_EPOCH_UNLOCK;
       if (model.dirty()) start_pass(RB_DRAIN_UNLOCK);
     end
@@ -1348,6 +1538,8 @@ class rb_scoreboard;
       model.path = PATH_RETURN;
       model.path_since = cycle;
       model.unlock_pending = 0;
+      unlock_sink = 0;
+      unlock_drop_after_pass = 0;
       model.count = 0;
       model.overflow_seen = 0;
       model.irrevocable_seen = 0;
@@ -1699,6 +1891,7 @@ class rb_scoreboard;
                      model.path, o.arm, o.empty, o.integrity, o.irq, model.err_status));
     end
     check_stability(o);
+    sort_reads();
     apb(o);
     if ({model.vector_hi, model.vector_lo} !== last_vector_value) begin
       last_vector_change = cycle;
@@ -1713,9 +1906,9 @@ class rb_scoreboard;
       group_ar_since = cycle;
     if (o.group_rsp.b_valid && !(have_prev && prev.group_rsp.b_valid && !prev.group_req.b_ready))
       group_b_since = cycle;
+    if (o.group_rsp.b_valid && group_b_since == cycle)
+      note($sformatf("group B presented id %h resp %0d", o.group_rsp.b.id, o.group_rsp.b.resp));
 
-    hold_state = model.state;
-    hold_state_since = state_since;
     if (o.group_req.ar_valid && o.group_rsp.ar_ready) group_ar(o);
     if (o.group_req.aw_valid && o.group_rsp.aw_ready) group_aw(o);
     if (o.group_req.w_valid && o.group_rsp.w_ready) group_w(o);
@@ -1743,7 +1936,7 @@ class rb_scoreboard;
 
     s.state = model.state;
     s.armed = model.armed();
-    s.empty = model.empty();
+    s.empty = model.empty() && !unstored_beats();
     s.pass_recent = model.pass_active || (model.passes != 0 && cycle <= model.pass_end + 6);
     s.arm_pin = o.arm;
     s.empty_pin = o.empty;

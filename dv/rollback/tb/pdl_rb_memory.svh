@@ -43,8 +43,9 @@ class rb_memory;
   int unsigned write_latency_max = 1;
   bit interleave = 0;
 
-  // A read takes its data when it is accepted and a write changes memory when its B is
-  // presented, so a read accepted before an older write's B returns the old bytes
+  // A write changes memory when its B is presented. A read takes its data when it is accepted
+  // if this is set, else when each beat is presented, so a read accepted before an older
+  // write's B may return the old bytes.
   bit read_at_accept = 0;
 
   // Chosen answers: writes to these lines, reads from these lines, one-off latencies
@@ -145,7 +146,6 @@ class rb_memory;
         entry.strobes[found] |= beat.strb;
       end
       entry.due = cycle + rng.range(write_latency_min, write_latency_max);
-      if (!read_at_accept) apply(entry);
       writes.push_back(entry);
     end
   endfunction
@@ -261,7 +261,7 @@ class rb_memory;
         next.b_valid = 1;
         next.b.id = writes[pick].aw.id;
         next.b.resp = writes[pick].resp;
-        if (read_at_accept) apply(writes[pick]);
+        apply(writes[pick]);
         writes.delete(pick);
       end
     end

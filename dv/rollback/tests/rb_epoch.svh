@@ -28,6 +28,8 @@ task automatic test_commit();
   rb_status_t word;
   targets.require("commit_cycles_less_lines");
   start_unit(1, 0);
+  // The interconnect of the specification's commit table: always ready, B in the next cycle
+  memory.set_latency(0, 0);
   scoreboard.measure = 1;
   commit_expect();
   wait_state(RB_EPOCH_REVOCABLE, 20);

@@ -78,8 +78,15 @@ task automatic test_random();
   reg_write(RB_REG_ERR_STATUS, 32'hFFF);
   cycles(10);
   if (model.path == PATH_LOCKED && model.state != RB_EPOCH_UNLOCK) begin
-    wait_state(RB_EPOCH_FIXED, 2000);
-    if (model.state != RB_EPOCH_REVOCABLE) commit_expect();
+    int unsigned waited;
+    waited = 0;
+    while (!(model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}))
+      tb_error($sformatf("the epoch did not settle in FIXED or REVOCABLE (still %s)", model.state.name()));
+    else if (model.state != RB_EPOCH_REVOCABLE) commit_expect();
   end
   wait_idle(40000);
 endtask
