@@ -417,10 +417,11 @@ class rb_scoreboard;
   bit force_after_commit;
   longint unsigned commit_finish_cycle;
 
-  function void force_drain();
+  function void force_drain(int unsigned hold_delay = 1);
     model.prior = model.state;
     model.state = RB_EPOCH_FORCE;
     force_entered = cycle;
+    hold_writes(cycle + hold_delay);
     start_pass(RB_DRAIN_FORCE);
   endfunction
 
@@ -441,21 +442,33 @@ class rb_scoreboard;
   // Two entries per channel in the front's input register
   localparam int unsigned INPUT_DEPTH = 2;
 
-  // New AWs wait in the input register from the cycle COMMIT or FORCE is entered and while a
-  // drain runs, as the state was when the cycle began
-  rb_epoch_state_e cycle_state;
-  bit cycle_pass_active;
+  // No AW and no W beat is taken from the cycle COMMIT or FORCE is entered until it ends,
+  // except the beats of an irrevocable write whose AW the manager port shows. The model
+  // enters both a cycle before the unit, and an overflow two cycles later again.
+  longint unsigned writes_held_from = NEVER;
+
+  function void hold_writes(longint unsigned from);
+    writes_held_from = from;
+  endfunction
+
+  // An irrevocable write whose AW the manager port shows must complete its burst, so the
+  // group's W beats up to its last one are taken
+  function bit irrevocable_burst_open();
+    foreach (open_requests[i])
+      if (open_requests[i].write && open_requests[i].fate == FATE_IRREVOCABLE &&
+          open_requests[i].port != null && !open_requests[i].all_beats())
+        return 1;
+    return 0;
+  endfunction
 
   function bit writes_held();
-    return cycle_state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE} || cycle_pass_active;
+    return cycle >= writes_held_from && model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE};
   endfunction
 
   // A passed read is presented at the manager port from the input register from the cycle of
   // its sort and leaves it at its handshake there, so the next read is sorted in the cycle
   // after. Reads are sorted before the cycle's handshakes.
   function void sort_reads();
-    cycle_state = model.state;
-    cycle_pass_active = model.pass_active;
     if (ar_unsorted.size() != 0 && ar_unsorted[0].sorted) begin
       if (ar_unsorted[0].fate != FATE_PASS || (ar_unsorted[0].port != null && ar_unsorted[0].port.is_taken) ||
           ar_unsorted[0].answered)
@@ -479,7 +492,7 @@ class rb_scoreboard;
   endfunction
 
   function void sort_and_route();
-    while (aw_unsorted.size() != 0 && aw_unsorted[0].taken < cycle && !writes_held())
+    while (aw_unsorted.size() != 0 && aw_unsorted[0].taken < cycle)
       sort(aw_unsorted.pop_front());
     while (w_unrouted.size() != 0 && w_unrouted[0].sorted &&
            w_unrouted[0].beat_cycles[w_unrouted[0].beats_routed] < cycle)
@@ -565,6 +578,8 @@ class rb_scoreboard;
       while (free_orphans.size() != 0 && !request.all_beats()) free_beat(request, free_orphans.pop_front());
     end else begin
       locked_handshake(request);
+      if (writes_held())
+        tb_error($sformatf("%s taken in %s", request.describe(), model.state.name()));
       last_write = cycle;
       if (locked_w.size() >= RB_ROUTE_DEPTH)
         tb_error($sformatf("%s taken with %0d AWs waiting for W beats", request.describe(),
@@ -612,6 +627,8 @@ class rb_scoreboard;
       return;
     end
     request = locked_w[0];
+    if (writes_held() && !irrevocable_burst_open())
+      tb_error($sformatf("W beat of %s taken in %s", request.describe(), model.state.name()));
     if (o.group_req.w.last != (request.beats_taken == request.ax.len))
       tb_error($sformatf("test stimulus: WLAST wrong for %s", request.describe()));
     request.beats.push_back(o.group_req.w);
@@ -665,6 +682,7 @@ class rb_scoreboard;
   endfunction
 
   function void begin_commit(rb_request request, longint unsigned handshake);
+    hold_writes(cycle + 1);
     model.commit_request = request;
     model.commit_h = handshake;
     model.prior = model.state;
@@ -713,7 +731,7 @@ class rb_scoreboard;
     model.overflow_beat = beat;
     model.overflow_addr = addr;
     model.overflow_cycle = cycle;
-    if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) force_drain();
+    if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) force_drain(3);
     else tb_error($sformatf("overflow in %s", model.state.name()));
   endfunction
 

@@ -161,6 +161,7 @@ module pdl_rb_tb;
       "unit_rb_commit_event": test_commit_event();
       "unit_rb_irrevocable": test_irrevocable();
       "unit_rb_overflow": test_overflow();
+      "unit_rb_empty_held": test_empty_held();
       "unit_rb_drain_slverr": test_drain_slverr();
       "unit_rb_rollback_limit": test_rollback_limit();
       "unit_rb_lock_unlock": test_lock_unlock();

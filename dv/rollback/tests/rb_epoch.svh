@@ -374,3 +374,24 @@ task automatic test_reset_traffic();
   wait_idle();
   commit_expect();
 endtask
+
+// A buffered write taken behind the hold of a forced drain of an empty buffer waits in the
+// front until the drain ends, and the empty pair shows not empty meanwhile
+task automatic test_empty_held();
+  rb_read_item device;
+  start_unit();
+  for (int round = 0; round < 4; round++) begin
+    device = make_read(DEVICE_BASE + 16 * round, 0, 3, AXI_BURST_INCR, CACHE_DEVICE);
+    @(negedge clk);
+    manager.read(device);
+    // The stores follow the device read by 0 to 3 cycles
+    cycles(round);
+    manager.write(make_write(MEM_BASE + 40'h100 * round, 0, 4));
+    manager.write(make_write(MEM_BASE + 40'h100 * round + 16, 0, 4));
+    wait_read(device);
+    wait_idle();
+    commit_expect();
+    arm_enable(1);
+    wait_state(RB_EPOCH_REVOCABLE, 50);
+  end
+endtask
