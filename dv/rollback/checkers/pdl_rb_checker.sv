@@ -90,11 +90,30 @@ module pdl_rb_checker
   assign port_ar_new = rb_port_req_o.ar_valid && !port_ar_wait_q;
   assign port_ar_irrevocable = !rb_port_req_o.ar.cache[1] || rb_port_req_o.ar.lock;
 
-  // A drain runs alone on the write channels, so a write at the manager port during a pass
-  // is the drain's and any other is the group's
-  assign group_aw_new = locked && port_aw_new && !draining;
-  assign group_w_new = locked && port_w_new && !draining;
+  // The drain takes the write channels once no write of the group is outstanding at the
+  // manager port and keeps them to the end of its pass, so a write there while the drain
+  // owns the port is the drain's and any other is the group's. A pass may start while an
+  // irrevocable write still waits for its B.
+  logic drain_owns;
+  logic drain_owns_q;
+  logic [7:0] group_writes_q;
+
+  assign drain_owns   = draining && (drain_owns_q || group_writes_q == '0);
+  assign group_aw_new = locked && port_aw_new && !drain_owns;
+  assign group_w_new  = locked && port_w_new && !drain_owns;
   assign group_ar_new = locked && port_ar_new && port_ar_irrevocable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_owns_q   <= 1'b0;
+      group_writes_q <= '0;
+    end else begin
+      drain_owns_q <= drain_owns;
+      group_writes_q <= group_writes_q + 8'(group_aw_new)
+                        - 8'(port_rb_rsp_i.b_valid && rb_port_req_o.b_ready && !drain_owns
+                             && group_writes_q != '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,7 +383,7 @@ module pdl_rb_checker
   logic drain_forced;
 
   assign disarmed = armed ? '0 : older(disarmed_q);
-  assign drain_aw_new = locked && port_aw_new && draining;
+  assign drain_aw_new = locked && port_aw_new && drain_owns;
   assign drain_forced = epoch_drain_cmd.kind != RB_DRAIN_COMMIT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,7 +418,7 @@ module pdl_rb_checker
 
   a_drain_w_single :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      locked && port_w_new && draining |-> rb_port_req_o.w.last);
+      locked && port_w_new && drain_owns |-> rb_port_req_o.w.last);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
