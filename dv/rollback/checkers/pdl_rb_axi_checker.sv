@@ -170,17 +170,18 @@ module pdl_rb_axi_checker
         aw_count = aw_count_q;
         w_count  = w_count_q;
 
-        // An AW takes the oldest burst completed ahead of it, or waits for its beats
+        // An AW takes the oldest burst completed ahead of it, or waits for its beats. Each
+        // queue takes at most one entry a cycle, at its tail from the last cycle.
         if (aw_fire) begin
           if (w_count_q != '0) begin
             w_head_q <= w_head_q + 1'b1;
             w_count = w_count - 1'b1;
           end else begin
-            aw_beats_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count))] <= 9'(req.aw.len) + 9'd1;
-            aw_addr_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count))]  <= req.aw.addr;
-            aw_size_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count))]  <= req.aw.size;
-            aw_len_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count))]   <= req.aw.len;
-            aw_burst_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count))] <= req.aw.burst;
+            aw_beats_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count_q))] <= 9'(req.aw.len) + 9'd1;
+            aw_addr_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count_q))]  <= req.aw.addr;
+            aw_size_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count_q))]  <= req.aw.size;
+            aw_len_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count_q))]   <= req.aw.len;
+            aw_burst_q[INDEX_W'(aw_head_q+INDEX_W'(aw_count_q))] <= req.aw.burst;
             aw_count = aw_count + 1'b1;
           end
         end
@@ -196,7 +197,7 @@ module pdl_rb_axi_checker
               aw_head_q <= aw_head_q + 1'b1;
               aw_count = aw_count - 1'b1;
             end else begin
-              w_beats_q[INDEX_W'(w_head_q+INDEX_W'(w_count))] <= sent_q + 9'd1;
+              w_beats_q[INDEX_W'(w_head_q+INDEX_W'(w_count_q))] <= sent_q + 9'd1;
               w_count = w_count + 1'b1;
             end
           end else begin
