@@ -97,18 +97,26 @@ class rb_request;
   endfunction
 endclass
 
-// What the model knows of one byte address: the group's writes of this epoch not yet drained,
-// in order, and the clean copy left by the last drain
+// What the model knows of one byte address: the group's writes of this epoch in order, the
+// first ones of them drained by the last pass, and the clean copy that pass left. The drained
+// writes are kept because a merged beat waiting for RREADY may carry one of them.
 class rb_byte_state;
   logic [7:0] values[$];
   rb_request writers[$];
   longint unsigned beat_cycles[$];
+  int unsigned drained;
   bit clean;
   logic [7:0] clean_value;
   longint unsigned clean_b;
   longint unsigned clean_end;
   rb_port_access clean_write;
 endclass
+
+typedef enum int {
+  STORE_DONE,
+  STORE_OVERFLOW,
+  STORE_WAIT
+} rb_store_e;
 
 class rb_model;
   int unsigned confirm_cycles = RB_CONFIRM_CYCLES;
@@ -189,10 +197,13 @@ class rb_model;
   longint unsigned last_event;
   longint unsigned discard_entered;
 
-  // Epoch buffer and memory the group expects
+  // Epoch buffer and memory the group expects. A drained line stays clean, taking its way,
+  // until the generation of its pass retires.
   rb_byte_state bytes[longint unsigned];
   bit dirty_line[longint unsigned];
   int unsigned dirty_count[int unsigned];
+  longint unsigned clean_line_pass[longint unsigned];
+  int unsigned clean_count[int unsigned];
   logic [7:0] view[longint unsigned];
   bit discarded_byte[longint unsigned];
 
@@ -257,6 +268,8 @@ class rb_model;
     bytes.delete();
     dirty_line.delete();
     dirty_count.delete();
+    clean_line_pass.delete();
+    clean_count.delete();
     cover_states.delete();
     cover_events.delete();
   endfunction
@@ -288,6 +301,16 @@ class rb_model;
     if (state == RB_EPOCH_REVOCABLE) return 1;
     return state == RB_EPOCH_COMMIT && (commit_confirmed || prior == RB_EPOCH_REVOCABLE) &&
         !commit_abandoned;
+  endfunction
+
+  // The clean copies of a pass become invalid when its generation retires
+  function void retire_pass(longint unsigned pass);
+    longint unsigned lines[$];
+    foreach (clean_line_pass[line]) if (clean_line_pass[line] <= pass) lines.push_back(line);
+    foreach (lines[i]) begin
+      clean_line_pass.delete(lines[i]);
+      clean_count[int'(lines[i] % 128)]--;
+    end
   endfunction
 
   function bit dirty();
@@ -352,17 +375,22 @@ class rb_model;
     end else if (err_first_cycle == cycle && source < err_first_src) err_first_src = source;
   endfunction
 
-  // One W beat of a buffered write, stored in order. Returns 1 if it overflows.
-  function bit store_beat(rb_request request, axi_w_t beat, axi_addr_t addr, longint unsigned when);
+  // One W beat of a buffered write, stored in order: STORE_DONE, STORE_OVERFLOW when every way
+  // of its set is dirty, or STORE_WAIT while its line or the way it needs holds a clean copy
+  function rb_store_e store_beat(rb_request request, axi_w_t beat, axi_addr_t addr,
+                                 longint unsigned when);
     longint unsigned line;
     int unsigned set;
     line = line_of(addr);
     set = set_of(addr);
     // A beat without strobes stores nothing and allocates no line
-    if (beat.strb == '0) return 0;
+    if (beat.strb == '0) return STORE_DONE;
     if (!dirty_line.exists(line) || !dirty_line[line]) begin
       if (!dirty_count.exists(set)) dirty_count[set] = 0;
-      if (dirty_count[set] >= ways) return 1;
+      if (!clean_count.exists(set)) clean_count[set] = 0;
+      if (dirty_count[set] >= ways) return STORE_OVERFLOW;
+      if (clean_line_pass.exists(line) || dirty_count[set] + clean_count[set] >= ways)
+        return STORE_WAIT;
       dirty_line[line] = 1;
       dirty_count[set]++;
     end
@@ -375,7 +403,7 @@ class rb_model;
         entry.beat_cycles.push_back(when);
       end
     end
-    return 0;
+    return STORE_DONE;
   endfunction
 
   // Byte mask and values that a drain of this line must carry
@@ -385,7 +413,7 @@ class rb_model;
     for (int b = 0; b < AXI_STRB_W; b++) begin
       longint unsigned addr;
       addr = line * 16 + b;
-      if (bytes.exists(addr) && bytes[addr].values.size() != 0) begin
+      if (bytes.exists(addr) && bytes[addr].values.size() > bytes[addr].drained) begin
         mask[b] = 1;
         data[b*8+:8] = bytes[addr].values[$];
       end
@@ -401,7 +429,8 @@ class rb_model;
       addr = line * 16 + b;
       if (bytes.exists(addr))
         foreach (bytes[addr].writers[k])
-          if (bytes[addr].writers[k].complete > last) last = bytes[addr].writers[k].complete;
+          if (k >= bytes[addr].drained && bytes[addr].writers[k].complete > last)
+            last = bytes[addr].writers[k].complete;
     end
     return last;
   endfunction
@@ -411,7 +440,7 @@ class rb_model;
     for (int b = 0; b < AXI_STRB_W; b++) begin
       longint unsigned addr;
       addr = line * 16 + b;
-      if (bytes.exists(addr) && bytes[addr].values.size() != 0) begin
+      if (bytes.exists(addr) && bytes[addr].values.size() > bytes[addr].drained) begin
         rb_byte_state entry;
         entry = bytes[addr];
         entry.clean = 1;
@@ -420,14 +449,23 @@ class rb_model;
         entry.clean_end = NEVER;
         entry.clean_write = access;
         view[addr] = entry.clean_value;
-        entry.values.delete();
-        entry.writers.delete();
-        entry.beat_cycles.delete();
+        // Only the writes of the last pass stay as history
+        repeat (entry.drained) begin
+          void'(entry.values.pop_front());
+          void'(entry.writers.pop_front());
+          void'(entry.beat_cycles.pop_front());
+        end
+        entry.drained = entry.values.size();
         pass_bytes.push_back(addr);
       end
     end
     dirty_line[line] = 0;
     dirty_count[int'(line % 128)]--;
+    if (!clean_line_pass.exists(line)) begin
+      if (!clean_count.exists(int'(line % 128))) clean_count[int'(line % 128)] = 0;
+      clean_count[int'(line % 128)]++;
+    end
+    clean_line_pass[line] = passes;
   endfunction
 
   function void drain_b(rb_port_access access, longint unsigned when);
@@ -442,7 +480,8 @@ class rb_model;
   // Everything the group wrote in this epoch and every clean copy is dropped
   function void drop_buffer();
     foreach (bytes[addr]) begin
-      if (bytes[addr].values.size() != 0) discarded_byte[addr] = 1;
+      if (bytes[addr].values.size() > bytes[addr].drained) discarded_byte[addr] = 1;
+      bytes[addr].drained = 0;
       bytes[addr].values.delete();
       bytes[addr].writers.delete();
       bytes[addr].beat_cycles.delete();
@@ -450,6 +489,8 @@ class rb_model;
     end
     dirty_line.delete();
     dirty_count.delete();
+    clean_line_pass.delete();
+    clean_count.delete();
     if (overflow_waiting) begin
       for (int b = 0; b < AXI_STRB_W; b++)
         if (overflow_beat.strb[b]) discarded_byte[line_of(overflow_addr) * 16 + b] = 1;
@@ -463,24 +504,30 @@ class rb_model;
                               longint unsigned beat_cycle, ref logic [7:0] choices[$]);
     rb_byte_state entry;
     int certain;
+    int first;
     choices.delete();
     if (!bytes.exists(addr)) begin
       choices.push_back(raw);
       return;
     end
     entry = bytes[addr];
+    // The drained writes count only for a read issued while their clean copy lived
+    first = entry.drained;
     if (entry.clean && read.port != null && read.port.taken <= entry.clean_end) begin
       choices.push_back(entry.clean_value);
       if (read.port.taken >= entry.clean_b) choices.push_back(raw);
+      first = 0;
     end else choices.push_back(raw);
     certain = -1;
     foreach (entry.writers[k])
-      if (entry.writers[k].answered && entry.writers[k].answered_cycle < read.taken) certain = k;
+      if (k >= first && entry.writers[k].answered && entry.writers[k].answered_cycle < read.taken)
+        certain = k;
     if (certain >= 0) begin
       choices.delete();
       choices.push_back(entry.values[certain]);
     end
     foreach (entry.values[k])
-      if (k > certain && entry.beat_cycles[k] < beat_cycle) choices.push_back(entry.values[k]);
+      if (k >= first && k > certain && entry.beat_cycles[k] < beat_cycle)
+        choices.push_back(entry.values[k]);
   endfunction
 endclass

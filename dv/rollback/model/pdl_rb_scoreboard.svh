@@ -197,6 +197,9 @@ class rb_scoreboard;
     open_requests.delete();
     ar_unsorted.delete();
     aw_unsorted.delete();
+    retire_pass.delete();
+    retire_end.delete();
+    retire_ready = NEVER;
     w_unrouted.delete();
     deferred.delete();
     locked_w.delete();
@@ -414,6 +417,15 @@ class rb_scoreboard;
   endfunction
 
   longint unsigned force_entered = NEVER;
+  longint unsigned force_start = NEVER;
+
+  function void note_force_start();
+    if (model.state != RB_EPOCH_FORCE) force_start = NEVER;
+    else if (force_start == NEVER && cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
+             cycle >= last_write + model.confirm_cycles + 1 && cycle > force_entered + 1 &&
+             (deferred.size() == 0 || model.overflow_waiting))
+      force_start = cycle;
+  endfunction
   bit force_after_commit;
   longint unsigned commit_finish_cycle;
 
@@ -655,18 +667,32 @@ class rb_scoreboard;
     beat = request.beats[k];
     if (request.fate == FATE_BUFFER && (model.state == RB_EPOCH_DISCARD || unlock_sink))
       request.fate = FATE_SINK;
+    // Beats after one that waits in the store path wait behind it, whatever their kind
+    if (model.overflow_waiting || deferred.size() != 0) begin
+      defer_beat(request, beat, addr);
+      if (deferred.size() > INPUT_DEPTH + 1)
+        tb_error($sformatf("W beat of %s taken with %0d beats waiting behind a stalled store",
+                           request.describe(), deferred.size() - 1));
+    end else if (!deliver_beat(request, beat, addr, request.beat_cycles[k]))
+      defer_beat(request, beat, addr);
+  endfunction
+
+  // A routed beat reaches its destination: 0 if it must wait for a clean copy to retire
+  function bit deliver_beat(rb_request request, axi_w_t beat, axi_addr_t addr,
+                            longint unsigned when);
+    if (request.fate == FATE_BUFFER && (model.state == RB_EPOCH_DISCARD || unlock_sink))
+      request.fate = FATE_SINK;
     if (request.fate == FATE_BUFFER) begin
-      // Beats after an overflowing one wait in the front until it is stored
-      if (model.overflow_waiting || deferred.size() != 0) begin
-        defer_beat(request, beat, addr);
-        if (deferred.size() > INPUT_DEPTH)
-          tb_error($sformatf("W beat of %s taken behind an overflow with %0d beats waiting",
-                             request.describe(), deferred.size() - 1));
-      end else begin
-        if (model.store_beat(request, beat, addr, request.beat_cycles[k]))
-          overflow(request, beat, addr);
-        else if (beat.strb != '0) request.strobed_stored++;
-      end
+      case (model.store_beat(request, beat, addr, when))
+        STORE_OVERFLOW: overflow(request, beat, addr);
+        STORE_WAIT: begin
+          if (!wait_clean_seen) note($sformatf("beat of %s waits for a clean copy", request.describe()));
+          wait_clean_seen = 1;
+          return 0;
+        end
+        default: if (beat.strb != '0) request.strobed_stored++;
+      endcase
+      wait_clean_seen = 0;
     end
     if (request.fate == FATE_WINDOW && request.op == RB_WIN_COMMIT && request.all_beats() &&
         request.beats_routed == request.beats_taken) begin
@@ -679,10 +705,16 @@ class rb_scoreboard;
         request.expect_slverr = 1;
       end
     end
+    return 1;
   endfunction
+
+  bit wait_clean_seen;
+
+  longint unsigned commit_begun;
 
   function void begin_commit(rb_request request, longint unsigned handshake);
     hold_writes(cycle + 1);
+    commit_begun = cycle;
     model.commit_request = request;
     model.commit_h = handshake;
     model.prior = model.state;
@@ -695,7 +727,8 @@ class rb_scoreboard;
     model.irrevocable_after_commit = 0;
   endfunction
 
-  // Beats that wait in the front behind an overflowing beat
+  // Beats that wait in the store path: behind an overflowing beat, or for a clean copy to
+  // retire, and those routed after them
   rb_deferred_beat deferred[$];
 
   function void defer_beat(rb_request request, axi_w_t beat, axi_addr_t addr);
@@ -709,14 +742,9 @@ class rb_scoreboard;
   endfunction
 
   function void store_deferred();
-    while (deferred.size() != 0 && !model.overflow_waiting &&
-           model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
-      rb_deferred_beat entry;
-      entry = deferred.pop_front();
-      if (entry.request.fate != FATE_BUFFER) continue;
-      if (model.store_beat(entry.request, entry.beat, entry.addr, cycle))
-        overflow(entry.request, entry.beat, entry.addr);
-      else if (entry.beat.strb != '0) entry.request.strobed_stored++;
+    while (deferred.size() != 0 && !model.overflow_waiting) begin
+      if (!deliver_beat(deferred[0].request, deferred[0].beat, deferred[0].addr, cycle)) break;
+      void'(deferred.pop_front());
     end
   endfunction
 
@@ -731,8 +759,11 @@ class rb_scoreboard;
     model.overflow_beat = beat;
     model.overflow_addr = addr;
     model.overflow_cycle = cycle;
+    // A beat taken before COMMIT or FORCE that overflows waits for the running drain and is
+    // stored after it
     if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) force_drain(3);
-    else tb_error($sformatf("overflow in %s", model.state.name()));
+    else if (!(model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE}))
+      tb_error($sformatf("overflow in %s", model.state.name()));
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1269,6 +1300,7 @@ class rb_scoreboard;
     request.commit_lines = model.commit_lines;
     model.commit_request = null;
     model.commit_answer_due = 0;
+    if (model.overflow_waiting) store_overflowed();
     if (success) begin
       model.commits++;
       model.overflow_seen = 0;
@@ -1339,11 +1371,9 @@ class rb_scoreboard;
           model.commit_abandoned = 1;
           discard(model.prior == RB_EPOCH_REVOCABLE);
         end else begin
-          // The event found the new checkpoint revocable, and counts at once
-          if (!model.late_discard) begin
-            model.count++;
-            model.rollbacks++;
-          end
+          // Each event finds the new checkpoint revocable, and counts at once
+          model.count++;
+          model.rollbacks++;
           model.late_discard = 1;
         end
       end
@@ -1351,9 +1381,14 @@ class rb_scoreboard;
         // The event and the sort that moves to FORCE act together, and the discard wins.
         // A pass whose start command was registered before the event cannot be recalled, and
         // its first beat shows up to five cycles after the event.
-        if (force_entered == cycle) discard(model.prior == RB_EPOCH_REVOCABLE);
-        else if (model.pass_first_beat == NEVER) force_event = at;
-        else model.late_discard = 1;
+        // The controller gives the start command as soon as the arm has settled, the last
+        // write is confirmed and every beat taken is stored. An event decoded before that
+        // discards at once, one after it lets the pass finish, and in the cycles around it
+        // the first drain beat tells.
+        if (force_entered == cycle || force_start == NEVER || cycle < force_start)
+          discard(model.prior == RB_EPOCH_REVOCABLE);
+        else if (cycle > force_start + 1 || model.pass_first_beat != NEVER) model.late_discard = 1;
+        else force_event = at;
       end
       RB_EPOCH_DISCARD: model.quiet = 0;
       RB_EPOCH_UNLOCK: begin
@@ -1367,6 +1402,7 @@ class rb_scoreboard;
           if (open_requests[i].fate == FATE_BUFFER) open_requests[i].fate = FATE_SINK;
           if (open_requests[i].fate inside {FATE_PASS, FATE_IRREVOCABLE} && open_requests[i].port == null)
             open_requests[i].local_allowed = 1;
+          if (open_requests[i].fate == FATE_WINDOW) open_requests[i].sink_allowed = 1;
         end
         if (!model.pass_active) unlock_drop();
         else if (model.pass_first_beat != NEVER) unlock_drop_after_pass = 1;
@@ -1420,14 +1456,55 @@ class rb_scoreboard;
     end
   endfunction
 
+  // The overflowing beat is stored once the drain has ended, or waits for its clean copies
+  function void store_overflowed();
+    rb_deferred_beat entry;
+    model.overflow_waiting = 0;
+    entry = new();
+    entry.request = model.overflow_request;
+    entry.beat = model.overflow_beat;
+    entry.addr = model.overflow_addr;
+    entry.when = cycle;
+    deferred.push_front(entry);
+    model.overflow_request = null;
+    store_deferred();
+  endfunction
+
+  // Passes whose generation waits to retire: no read issued at the manager port up to the cycle
+  // after the pass's last B may be outstanding, and older generations retire first. A beat
+  // waiting for a clean copy is stored three cycles after that, through the retire pulse.
+  longint unsigned retire_pass[$];
+  longint unsigned retire_end[$];
+  longint unsigned retire_ready = NEVER;
+
+  function void retire_generations();
+    while (retire_pass.size() != 0) begin
+      if (retire_ready == NEVER) begin
+        foreach (port_reads[i])
+          if (!port_reads[i].free_path && port_reads[i].is_taken &&
+              port_reads[i].taken <= retire_end[0])
+            return;
+        retire_ready = cycle + 3;
+      end
+      if (cycle < retire_ready) return;
+      model.retire_pass(retire_pass.pop_front());
+      void'(retire_end.pop_front());
+      retire_ready = NEVER;
+    end
+  endfunction
+
   function void end_pass();
+    retire_pass.push_back(model.passes);
+    retire_end.push_back(cycle + 1);
     model.pass_active = 0;
     model.pass_end = cycle;
     model.passes++;
     model.last_pass_end = cycle;
     model.last_pass_kind = model.pass_kind;
+    // The generation advances two cycles after the last B, so a read issued at the manager port
+    // up to the cycle after that B still carries the pass's generation
     foreach (model.pass_bytes[i])
-      if (model.bytes.exists(model.pass_bytes[i])) model.bytes[model.pass_bytes[i]].clean_end = cycle;
+      if (model.bytes.exists(model.pass_bytes[i])) model.bytes[model.pass_bytes[i]].clean_end = cycle + 1;
     model.pass_bytes.delete();
     case (model.pass_kind)
       RB_DRAIN_COMMIT: begin
@@ -1441,14 +1518,7 @@ class rb_scoreboard;
           model.commit_waiting = null;
         end
         if (model.late_discard) discard(0);
-        else if (model.overflow_waiting) begin
-          model.overflow_waiting = 0;
-          if (model.store_beat(model.overflow_request, model.overflow_beat, model.overflow_addr,
-                               cycle))
-            tb_error("overflowing beat does not fit the drained buffer");
-          else model.overflow_request.strobed_stored++;
-          model.overflow_request = null;
-        end
+        else if (model.overflow_waiting) store_overflowed();
       end
       RB_DRAIN_UNLOCK: if (unlock_drop_after_pass) begin
         unlock_drop_after_pass = 0;
@@ -1467,6 +1537,7 @@ class rb_scoreboard;
     // Requests taken before this cycle are sorted with its state, then the pins registered on
     // entry act: first the event, then the lock
     sort_and_route();
+    note_force_start();
     if (event_at.exists(cycle - 1)) apply_event(cycle - 1);
 
     case (model.path)
@@ -1490,7 +1561,11 @@ class rb_scoreboard;
           model.path_since = cycle;
         end else if (free_outstanding() == 0 && cycle > model.path_since) switch_locked();
       end
-      PATH_RETURN: if (cycle > model.path_since + 4) begin
+      // A lock decoded again as the port returns makes it switch back as from FREE
+      PATH_RETURN: if (lock_registered) begin
+        model.path = PATH_SWITCH;
+        model.path_since = cycle;
+      end else if (cycle > model.path_since + 4) begin
         model.path = PATH_FREE;
         model.path_since = cycle;
       end
@@ -1514,9 +1589,9 @@ class rb_scoreboard;
         cycle >= commit_finish_cycle)
       finish_commit(!(model.commit_failed || model.pass_bus_error));
 
-    // Commit confirmation and drain
+    // Commit confirmation and drain, in the cycle after COMMIT is entered at the earliest
     if (model.state == RB_EPOCH_COMMIT && !model.commit_confirmed && !model.commit_abandoned &&
-        cycle >= model.commit_h + model.confirm_cycles) begin
+        cycle >= model.commit_h + model.confirm_cycles && cycle > commit_begun + 1) begin
       model.commit_confirmed = 1;
       model.count = 0;
       model.commit_lines = model.dirty_lines();
@@ -1524,7 +1599,7 @@ class rb_scoreboard;
     end
     // A pass takes its start command and its finish pulse, so it lasts two cycles at least
     if (model.pass_active && !model.dirty() && model.drain_out == 0 &&
-        cycle >= model.pass_allowed_cycle + 2 &&
+        cycle >= model.pass_allowed_cycle + 2 && (deferred.size() == 0 || model.overflow_waiting) &&
         (model.pass_kind == RB_DRAIN_COMMIT ||
          (cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
           cycle >= last_write + model.confirm_cycles + 1)))
@@ -1545,6 +1620,8 @@ class rb_scoreboard;
     // A discard entered in this cycle shows for one cycle before the unlock
     if (model.unlock_pending && model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE, RB_EPOCH_DISCARD} &&
         !(model.state == RB_EPOCH_DISCARD && model.discard_entered == cycle)) begin
+      // An unlock that follows a discard goes on sinking the group's requests
+      if (model.state == RB_EPOCH_DISCARD) unlock_sink = 1;
       model.state = RB_EPOCH_UNLOCK;
       if (model.dirty()) start_pass(RB_DRAIN_UNLOCK);
     end
@@ -1565,6 +1642,7 @@ class rb_scoreboard;
       check_image("unlock");
     end
 
+    retire_generations();
     store_deferred();
     if (model.state !== last_state) begin
       state_since = cycle;
