@@ -1137,12 +1137,20 @@ class rb_scoreboard;
     end
   endfunction
 
+  bit ecc_error_planted;
+
   function void check_merge(rb_request request, int unsigned k, axi_r_t beat, axi_r_t raw);
     axi_addr_t addr;
     longint unsigned line;
     logic [7:0] choices[$];
     bit used_clean;
     merged_beats++;
+    // A beat merged with an uncorrectable byte that a test planted carries no checked data
+    if (ecc_error_planted) begin
+      ecc_error_planted = 0;
+      model.own_error(RB_ERR_ECC);
+      return;
+    end
     if (!request.check_data || request.discards_at_issue != model.discards) return;
     addr = beat_address(request.ax, k);
     line = line_of(addr);

@@ -23,10 +23,9 @@ task automatic test_ecc_double();
   start_unit();
   do_write(make_store(MEM_BASE, 4, 128'h0F0E_0D0C_0B0A_0908_0706_0504_0302_0100));
 `ifdef PDL_RB_RAM_RDATA
+  // Two set bits in the all-zero code of byte 0 are a double error
   force `PDL_RB_RAM_RDATA[1:0] = 2'b11;
-  @(negedge clk);
-  foreach (scoreboard.open_requests[i]) scoreboard.open_requests[i].check_data = 0;
-  model.own_error(RB_ERR_ECC);
+  scoreboard.ecc_error_planted = 1;
   do_read(make_read(MEM_BASE, 0, 4));
   release `PDL_RB_RAM_RDATA[1:0];
   cycles(10);
@@ -39,6 +38,9 @@ endtask
 task automatic test_ctrl_copy();
   start_unit();
 `ifdef PDL_RB_EPOCH_COPY
+  // The epoch checker's copy assertions would stop the run on the planted disagreement
+  $assertoff(0, u_dut.u_epoch.u_rb_epoch_checker.a_copies_complement);
+  $assertoff(0, u_dut.u_epoch.u_rb_epoch_checker.a_no_copy_error);
   @(negedge clk);
   force `PDL_RB_EPOCH_COPY = 1'b0;
   model.own_error(RB_ERR_CTRL_EPOCH);
