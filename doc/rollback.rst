@@ -413,8 +413,8 @@ to the interconnect.
    * - 0x008
      - STATUS
      - read
-     - ``rb_status_t``, RRESP OKAY. Answered only in FIXED or REVOCABLE, so a STATUS read
-       during a commit or a forced drain waits for its end.
+     - ``rb_status_t``, RRESP OKAY. Answered only in FIXED, REVOCABLE or UNLOCK, so a
+       STATUS read during a commit or a forced drain waits for its end.
 
 Any other access to the window gets SLVERR. This covers a burst, a size above 8 bytes, an
 unknown offset, a read of COMMIT and a write of STATUS. A read gets AxLEN+1 beats with
@@ -580,9 +580,10 @@ empty buffer, or the irrevocable access is passed once it is itself confirmed. A
 irrevocable access sorted in FIXED with no dirty line, no W beat of the buffer on its way
 and no beat waiting for a clean copy only waits for its confirmation.
 
-An irrevocable access taken in cycle t is sorted in t+1 and waits from t+2. The state is
-FORCE from t+3, the arm pair shows not armed from t+3, and the drain of an armed epoch
-starts in t+7 at the earliest.
+An irrevocable access taken in cycle t is sorted in t+1, and the state is FORCE from t+2,
+as COMMIT follows its handshake. The arm pair shows not armed from t+3, and the drain of an
+armed epoch starts in t+7 at the earliest. A read waits in the front's input register while
+an older passed read is presented, so its sort, and FORCE with it, can come later.
 
 A started pass cannot be recalled, so "before the first drain beat" in the table below
 means before the drain's start command. The drain starts no earlier than d+5, so an event
@@ -720,8 +721,9 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
    * - COMMIT
      - error event after the drain started
      - The drain finishes and the COMMIT write is answered, then the buffer (clean copies
-       only) is discarded. Count (the count restarted at 0, so it becomes 1). The rollback
-       goes to the new checkpoint.
+       only) is discarded. Count (the count restarted at 0, so it becomes 1), at the event,
+       and every further event before the discard counts as well. The rollback goes to the
+       new checkpoint.
      - DISCARD
    * - COMMIT
      - drain write answered SLVERR or DECERR
@@ -769,8 +771,9 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - FORCE
    * - FORCE
      - overflow, further irrevocable access
-     - Cannot occur or held: writes and the next request of the kind are held.
-     -
+     - Held: writes and the next request of the kind are held. A beat of a write taken
+       before FORCE that overflows all the same is counted and waits for the drain.
+     - FORCE
    * - FORCE
      - unlock
      - The drain finishes.
@@ -794,7 +797,9 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
    * - UNLOCK
      - error event
      - Dirty lines not yet drained are discarded, at once or when a running pass ends.
-       W beats the group still hands over are sunk.
+       W beats the group still hands over are sunk. A passed read not yet presented and a
+       waiting STATUS read get SLVERR, as in a discard. An unlock that follows a discard
+       sinks in the same way.
      - UNLOCK
    * - UNLOCK
      - uncorrectable byte
