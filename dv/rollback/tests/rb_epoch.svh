@@ -395,3 +395,70 @@ task automatic test_empty_held();
     wait_state(RB_EPOCH_REVOCABLE, 50);
   end
 endtask
+
+// The cycles of the specification's commit table, with the interconnect always ready and each
+// B in the cycle after its beat: the COMMIT B in h+10+L, or h+8 without a line
+int unsigned timed_commit_lines[4] = '{0, 1, 4, 9};
+
+task automatic test_commit_timing();
+  start_unit();
+  memory.set_latency(0, 0);
+  foreach (timed_commit_lines[i]) begin
+    rb_write_item item;
+    int unsigned lines;
+    int unsigned drained;
+    longint unsigned h;
+    longint unsigned expected;
+    lines = timed_commit_lines[i];
+    for (int unsigned l = 0; l < lines; l++) send_write(make_write(MEM_BASE + 40'h100 * i + l * 16, 0, 4));
+    wait_idle();
+    cycles(10);
+    drained = scoreboard.drain_writes;
+    item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
+    do_write(item);
+    h = item.aw_cycle > item.last_w_cycle ? item.aw_cycle : item.last_w_cycle;
+    expected = h + (lines == 0 ? 8 : 10 + lines);
+    tb_info($sformatf("COMMIT of %0d lines: handshake %0d, B %0d, %0d drain writes", lines, h,
+                      item.b_cycle, scoreboard.drain_writes - drained));
+    if (item.b_cycle != expected)
+      tb_error($sformatf("COMMIT of %0d lines answered in h+%0d, the commit table gives h+%0d",
+                         lines, item.b_cycle - h, expected - h));
+    wait_state(RB_EPOCH_REVOCABLE, 50);
+  end
+endtask
+
+// A bad phase code counts as one event: the next value, which differs from it, is healthy.
+// The discard it causes lasts as long as the one of a plain event, seen on the arm pair once
+// ERR_STATUS is cleared during the discard.
+rb_pin_fault_e phase_faults[3] = '{PIN_EVENT, PIN_PHASE_11, PIN_PHASE_00};
+
+task automatic test_phase_code();
+  longint unsigned delay[3];
+  start_unit();
+  reg_write(RB_REG_ROLLBACK_LIMIT, 32'hF);
+  foreach (phase_faults[i]) begin
+    longint unsigned at;
+    int unsigned ahead;
+    // The faulty cycle is followed by the healthy value whose true rail equals the fault's
+    // rail [1], the case a decoder comparing rail [1] with its last sample takes for stuck
+    @(negedge clk);
+    ahead = 1;
+    if (phase_faults[i] == PIN_PHASE_11 && frame_rb_phase == 2'b01) ahead = 2;
+    if (phase_faults[i] == PIN_PHASE_00 && frame_rb_phase == 2'b10) ahead = 2;
+    at = cycle + ahead;
+    error_event(ahead, phase_faults[i]);
+    cycles(ahead + 3);
+    reg_write(RB_REG_ERR_STATUS, 32'hFFF);
+    while (rb_frame_arm != 2'b10 && cycle < at + 100) @(negedge clk);
+    delay[i] = cycle - at;
+    tb_info($sformatf("%s at %0d: armed again %0d cycles later", phase_faults[i].name(), at,
+                      delay[i]));
+    wait_state(RB_EPOCH_REVOCABLE, 50);
+    reg_write(RB_REG_ERR_FIRST, 32'h8000_0000);
+    reg_write(RB_REG_IRQ_STATUS, 32'h7);
+    cycles(10);
+    if (i != 0 && delay[i] != delay[0])
+      tb_error($sformatf("the discard after %s ended %0d cycles after it, after a plain event %0d",
+                         phase_faults[i].name(), delay[i], delay[0]));
+  end
+endtask
