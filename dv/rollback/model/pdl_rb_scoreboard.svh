@@ -128,8 +128,8 @@ class rb_scoreboard;
   int unsigned drain_writes;
   int unsigned image_checks;
   int unsigned row_hits[int];
-  int row_seen;
-  bit row_valid;
+  // Review rows seen since the cover module last sampled them, tests' own included
+  int rows_seen[$];
 
   bit trace;
 
@@ -149,8 +149,7 @@ class rb_scoreboard;
   function void row(int which);
     if (!row_hits.exists(which)) row_hits[which] = 0;
     row_hits[which]++;
-    row_seen = which;
-    row_valid = 1;
+    rows_seen.push_back(which);
   endfunction
 
   function rb_snap_t snap(longint unsigned when);
@@ -376,6 +375,12 @@ class rb_scoreboard;
     if (model.state == RB_EPOCH_DISCARD || unlock_sink || request.taken_sunk) begin
       request.fate = FATE_SINK;
       request.local_allowed = 1;
+      if (!model.window_hit(request.ax.addr, request.taken) && !(request.ax.cache[1] && !request.ax.lock))
+        model.cover_epoch(RB_EV_IRREVOCABLE);
+      if (request.write && model.window_hit(request.ax.addr, request.taken) &&
+          model.window_op(1, request.ax) == RB_WIN_COMMIT)
+        model.cover_epoch(RB_EV_COMMIT);
+      model.cover_epoch(RB_EV_REQUEST);
       // A COMMIT taken before the discard and sorted in it may be answered as waiting
       if (request.write && request.holds_kind && request.taken <= model.discard_entered &&
           model.window_hit(request.ax.addr, request.taken) &&
@@ -417,6 +422,7 @@ class rb_scoreboard;
   endfunction
 
   longint unsigned force_entered = NEVER;
+  longint unsigned force_by_read = NEVER;
   longint unsigned force_start = NEVER;
 
   function void note_force_start();
@@ -488,6 +494,7 @@ class rb_scoreboard;
     end
     if (ar_unsorted.size() != 0 && !ar_unsorted[0].sorted && ar_unsorted[0].taken < cycle) begin
       sort(ar_unsorted[0]);
+      if (force_entered == cycle) force_by_read = cycle;
       if (ar_unsorted[0].fate != FATE_PASS) void'(ar_unsorted.pop_front());
     end
   endfunction
@@ -699,9 +706,21 @@ class rb_scoreboard;
       if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) begin
         model.cover_epoch(RB_EV_COMMIT);
         begin_commit(request, request.complete);
+      end else if (model.state == RB_EPOCH_FORCE && force_by_read == cycle) begin
+        // The COMMIT and an irrevocable read sorted in the same cycle: the commit comes first
+        // and the read is handled after it, as in REVOCABLE
+        model.state = model.prior;
+        model.pass_active = 0;
+        force_entered = NEVER;
+        force_by_read = NEVER;
+        model.cover_epoch(RB_EV_COMMIT);
+        begin_commit(request, request.complete);
+        model.irrevocable_after_commit = 1;
       end else if (model.state == RB_EPOCH_FORCE) begin
+        model.cover_epoch(RB_EV_COMMIT);
         model.commit_waiting = request;
       end else if (model.state == RB_EPOCH_UNLOCK) begin
+        model.cover_epoch(RB_EV_COMMIT);
         request.expect_slverr = 1;
       end
     end
@@ -1278,8 +1297,8 @@ class rb_scoreboard;
       tb_error($sformatf("COMMIT answered %0d, expected %0d", resp, request.commit_resp));
   endfunction
 
-  // The epoch leaves COMMIT two cycles after the drain's last B, or when the COMMIT's B is
-  // presented if that is earlier
+  // The epoch leaves COMMIT two cycles after the drain's last B, so the model takes the new
+  // state one cycle after it, or when the COMMIT's B is presented if that is earlier
   function void commit_presented(rb_obs_t o);
     rb_request oldest;
     if (!(o.group_rsp.b_valid && group_b_since == cycle)) return;
@@ -1517,7 +1536,7 @@ class rb_scoreboard;
     case (model.pass_kind)
       RB_DRAIN_COMMIT: begin
         model.commit_answer_due = 1;
-        commit_finish_cycle = cycle + 2;
+        commit_finish_cycle = cycle + 1;
       end
       RB_DRAIN_FORCE: begin
         model.state = RB_EPOCH_FIXED;
@@ -1605,9 +1624,10 @@ class rb_scoreboard;
       model.commit_lines = model.dirty_lines();
       start_pass(RB_DRAIN_COMMIT);
     end
-    // A pass takes its start command and its finish pulse, so it lasts two cycles at least
+    // A pass takes its start command and its finish pulse, so it lasts two cycles at least. A
+    // commit's pass starts in the model in the cycle before its start command is seen.
     if (model.pass_active && !model.dirty() && model.drain_out == 0 &&
-        cycle >= model.pass_allowed_cycle + 2 && (deferred.size() == 0 || model.overflow_waiting) &&
+        cycle >= model.pass_allowed_cycle + (model.pass_kind == RB_DRAIN_COMMIT ? 1 : 2) && (deferred.size() == 0 || model.overflow_waiting) &&
         (model.pass_kind == RB_DRAIN_COMMIT ||
          (cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
           cycle >= last_write + model.confirm_cycles + 1)))
@@ -1976,7 +1996,6 @@ class rb_scoreboard;
     end
     model.cover_states.delete();
     model.cover_events.delete();
-    row_valid = 0;
     lock_registered = lock_pins_locked;
     decode_pins(o);
     if (trace) begin

@@ -42,7 +42,8 @@ rb_row_cover row_cover = new();
 
 function automatic void cover_sample();
   foreach (model.cover_events[i]) epoch_cover.sample(model.cover_states[i], model.cover_events[i]);
-  if (scoreboard.row_valid) row_cover.sample(scoreboard.row_seen);
+  foreach (scoreboard.rows_seen[i]) row_cover.sample(scoreboard.rows_seen[i]);
+  scoreboard.rows_seen.delete();
 endfunction
 
 // The simulator gives the figures; under Verilator they come from its coverage file

@@ -462,3 +462,111 @@ task automatic test_phase_code();
                          phase_faults[i].name(), delay[i], delay[0]));
   end
 endtask
+
+// Cells of the specification's table of epoch events that the other tests seldom reach:
+// own errors in FIXED, COMMIT, FORCE and UNLOCK, overflows in FIXED and FORCE, a COMMIT met
+// by FORCE and by an unlock, an irrevocable read sorted in UNLOCK and a drain bus error in
+// UNLOCK
+task automatic own_error_now();
+  error_event(1, PIN_LOCK_CODE_00);
+  cycles(8);
+  reg_write(RB_REG_ERR_STATUS, 32'hFFF);
+  reg_write(RB_REG_ERR_FIRST, 32'h8000_0000);
+  reg_write(RB_REG_IRQ_STATUS, 32'h7);
+endtask
+
+task automatic dirty_lines(int unsigned count, axi_addr_t base);
+  for (int unsigned l = 0; l < count; l++) send_write(make_write(base + l * 16, 0, 4));
+  wait_idle();
+endtask
+
+task automatic test_event_table();
+  rb_write_item commit_item;
+  start_unit(1, 0);
+  memory.set_latency(4, 8);
+
+  // Own errors in FIXED, COMMIT and FORCE
+  own_error_now();
+  dirty_lines(24, MEM_BASE);
+  commit_item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
+  send_write(commit_item);
+  wait_state(RB_EPOCH_COMMIT, 20);
+  own_error_now();
+  wait_write(commit_item);
+  wait_state(RB_EPOCH_REVOCABLE, 50);
+  arm_enable(1);
+  dirty_lines(24, MEM_BASE + 40'h400);
+  send_read(make_read(DEVICE_BASE, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
+  wait_state(RB_EPOCH_FORCE, 20);
+  own_error_now();
+  wait_idle();
+  wait_state(RB_EPOCH_FIXED, 100);
+
+  // Overflow in FIXED
+  for (int w = 0; w <= RB_BUFFER_WAYS; w++) do_write(make_write(set_line(30, w), 0, 4));
+  wait_idle();
+  wait_state(RB_EPOCH_FIXED, 200);
+  commit_expect();
+  arm_enable(1);
+
+  // Overflow and COMMIT met by FORCE: a device read, a store into a full set and a COMMIT
+  // presented together
+  for (int w = 0; w < RB_BUFFER_WAYS; w++) do_write(make_write(set_line(40, w), 0, 4));
+  @(negedge clk);
+  manager.read(make_read(DEVICE_BASE + 40'h10, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
+  manager.write(make_write(set_line(40, RB_BUFFER_WAYS), 0, 4));
+  wait_idle();
+  wait_state(RB_EPOCH_FIXED, 200);
+  commit_expect();
+  arm_enable(1);
+  @(negedge clk);
+  manager.read(make_read(DEVICE_BASE + 40'h20, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
+  commit_item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
+  manager.write(commit_item);
+  wait_write(commit_item);
+  wait_idle();
+  wait_state(RB_EPOCH_FIXED, 200);
+  commit_expect();
+  arm_enable(1);
+
+  // A COMMIT whose beat comes in UNLOCK: the W channel stalls while the lock drops
+  manager.w_gap_percent = 100;
+  send_write(make_write(MEM_BASE + 40'h800, 0, 4));
+  commit_item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
+  send_write(commit_item);
+  cycles(4);
+  @(negedge clk);
+  pins.locked = 0;
+  wait_state(RB_EPOCH_UNLOCK, 20);
+  own_error_now();
+  manager.w_gap_percent = 0;
+  wait_write(commit_item);
+  wait_idle();
+  wait_state(RB_EPOCH_FREE, 500);
+  lock_port();
+  arm_enable(1);
+  commit_expect();
+
+  // An irrevocable read sorted in UNLOCK, behind a passed read the interconnect holds
+  memory.ar_mode = READY_STALL;
+  send_read(make_read(MEM_BASE + 40'h900, 0, 4));
+  send_read(make_read(DEVICE_BASE + 40'h30, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
+  cycles(4);
+  @(negedge clk);
+  pins.locked = 0;
+  wait_state(RB_EPOCH_UNLOCK, 20);
+  cycles(2);
+  memory.ar_mode = READY_ALWAYS;
+  wait_idle();
+  wait_state(RB_EPOCH_FREE, 500);
+  lock_port();
+  arm_enable(1);
+  commit_expect();
+
+  // A drain bus error in UNLOCK
+  dirty_lines(8, MEM_BASE + 40'hA00);
+  memory.write_error[line_of(MEM_BASE + 40'hA30)] = AXI_RESP_SLVERR;
+  unlock_port();
+  memory.write_error.delete();
+  wait_idle();
+endtask
