@@ -425,6 +425,19 @@ class rb_scoreboard;
   longint unsigned force_by_read = NEVER;
   longint unsigned force_start = NEVER;
 
+  longint unsigned unlock_start = NEVER;
+
+  // No W beat is taken while a pass runs, so a beat taken after the start the model assumed
+  // shows that the pass had not started
+  function void note_unlock_start();
+    if (model.state != RB_EPOCH_UNLOCK || !model.pass_active ||
+        (unlock_start != NEVER && last_write >= unlock_start))
+      unlock_start = NEVER;
+    else if (unlock_start == NEVER && cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
+             cycle >= last_write + model.confirm_cycles + 1)
+      unlock_start = cycle;
+  endfunction
+
   function void note_force_start();
     if (model.state != RB_EPOCH_FORCE) force_start = NEVER;
     else if (force_start == NEVER && cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
@@ -433,6 +446,7 @@ class rb_scoreboard;
       force_start = cycle;
   endfunction
   bit force_after_commit;
+  bit commit_after_force;
   longint unsigned commit_finish_cycle;
 
   function void force_drain(int unsigned hold_delay = 1);
@@ -1383,6 +1397,8 @@ class rb_scoreboard;
       end
       if (request.fate == FATE_BUFFER) request.fate = FATE_SINK;
       if (request.fate == FATE_PASS && request.port == null) request.local_allowed = 1;
+      // A waiting STATUS read gets SLVERR, whenever its answer leaves
+      if (request.fate == FATE_WINDOW && !request.write) request.sink_allowed = 1;
       if (!request.write) request.check_data = 0;
     end
   endfunction
@@ -1431,9 +1447,14 @@ class rb_scoreboard;
             open_requests[i].local_allowed = 1;
           if (open_requests[i].fate == FATE_WINDOW) open_requests[i].sink_allowed = 1;
         end
+        // A pass that has taken its start command runs to its end, as in FORCE
         if (!model.pass_active) unlock_drop();
-        else if (model.pass_first_beat != NEVER) unlock_drop_after_pass = 1;
-        else unlock_event = at;
+        else if (model.pass_first_beat != NEVER || (unlock_start != NEVER && cycle > unlock_start + 1))
+          unlock_drop_after_pass = 1;
+        else if (unlock_start == NEVER || cycle < unlock_start) begin
+          unlock_drop();
+          model.pass_active = 0;
+        end else unlock_event = at;
       end
       default: ;
     endcase
@@ -1540,10 +1561,8 @@ class rb_scoreboard;
       end
       RB_DRAIN_FORCE: begin
         model.state = RB_EPOCH_FIXED;
-        if (model.commit_waiting != null && !model.late_discard) begin
-          begin_commit(model.commit_waiting, model.commit_waiting.complete);
-          model.commit_waiting = null;
-        end
+        // A COMMIT that waited for the forced drain is taken in the next cycle, from FIXED
+        if (model.commit_waiting != null && !model.late_discard) commit_after_force = 1;
         if (model.late_discard) discard(0);
         else if (model.overflow_waiting) store_overflowed();
       end
@@ -1560,11 +1579,18 @@ class rb_scoreboard;
         open_requests.size() == 0;
   endfunction
 
+  // The pass-through counts its outstanding transactions in registers, so it shows idle in
+  // the cycle after the last one ends
+  longint unsigned free_idle_since = NEVER;
+
   function void tick(rb_obs_t o);
+    if (free_outstanding() != 0) free_idle_since = NEVER;
+    else if (free_idle_since == NEVER) free_idle_since = cycle;
     // Requests taken before this cycle are sorted with its state, then the pins registered on
     // entry act: first the event, then the lock
     sort_and_route();
     note_force_start();
+    note_unlock_start();
     if (event_at.exists(cycle - 1)) apply_event(cycle - 1);
 
     case (model.path)
@@ -1586,7 +1612,8 @@ class rb_scoreboard;
         if (!lock_registered) begin
           model.path = PATH_FREE;
           model.path_since = cycle;
-        end else if (free_outstanding() == 0 && cycle > model.path_since) switch_locked();
+        end else if (free_outstanding() == 0 && cycle > model.path_since && cycle > free_idle_since)
+          switch_locked();
       end
       // A lock decoded again as the port returns makes it switch back as from FREE
       PATH_RETURN: if (lock_registered) begin
@@ -1608,6 +1635,14 @@ class rb_scoreboard;
 
     force_decision();
     unlock_decision();
+    if (commit_after_force) begin
+      commit_after_force = 0;
+      if (model.state == RB_EPOCH_FIXED && model.commit_waiting != null) begin
+        model.cover_epoch(RB_EV_COMMIT);
+        begin_commit(model.commit_waiting, model.commit_waiting.complete);
+        model.commit_waiting = null;
+      end
+    end
     if (force_after_commit) begin
       force_after_commit = 0;
       if (model.state == RB_EPOCH_REVOCABLE && model.irrevocable_held != 0) force_drain();
