@@ -165,6 +165,8 @@ module pdl_rb_tb;
       "unit_rb_commit_timing": test_commit_timing();
       "unit_rb_phase_code": test_phase_code();
       "unit_rb_event_table": test_event_table();
+      "unit_rb_irrevocable_late_event": test_irrevocable_late_event();
+      "unit_rb_irrevocable_overflow": test_irrevocable_overflow();
       "unit_rb_drain_slverr": test_drain_slverr();
       "unit_rb_rollback_limit": test_rollback_limit();
       "unit_rb_lock_unlock": test_lock_unlock();

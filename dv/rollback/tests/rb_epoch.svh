@@ -519,15 +519,21 @@ task automatic test_event_table();
   wait_state(RB_EPOCH_FIXED, 200);
   commit_expect();
   arm_enable(1);
-  @(negedge clk);
-  manager.read(make_read(DEVICE_BASE + 40'h20, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
-  commit_item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
-  manager.write(commit_item);
-  wait_write(commit_item);
-  wait_idle();
-  wait_state(RB_EPOCH_FIXED, 200);
-  commit_expect();
-  arm_enable(1);
+  // A COMMIT presented with the device read, then one presented a cycle after it
+  for (int skew = 0; skew < 2; skew++) begin
+    @(negedge clk);
+    manager.read(make_read(DEVICE_BASE + 40'h20, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
+    cycles(skew);
+    commit_item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
+    manager.write(commit_item);
+    wait_write(commit_item);
+    wait_idle();
+    // The COMMIT first leaves FIXED after the read, the FORCE first leaves REVOCABLE
+    while (!(model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE})) @(negedge clk);
+    cycles(20);
+    if (model.state != RB_EPOCH_REVOCABLE) commit_expect();
+    arm_enable(1);
+  end
 
   // A COMMIT whose beat comes in UNLOCK: the W channel stalls while the lock drops
   manager.w_gap_percent = 100;
@@ -569,4 +575,38 @@ task automatic test_event_table();
   unlock_port();
   memory.write_error.delete();
   wait_idle();
+endtask
+
+// An irrevocable burst whose beats were all confirmed before an event, but not yet presented
+// because the interconnect holds WREADY low: the beats keep their data
+task automatic test_irrevocable_late_event();
+  rb_write_item device;
+  start_unit(1, 0);
+  memory.w_mode = READY_STALL;
+  device = make_write(DEVICE_BASE + 40'h40, 7, 4, AXI_BURST_INCR, CACHE_DEVICE);
+  send_write(device);
+  while (device.w_sent < device.beats.size()) @(negedge clk);
+  cycles(RB_CONFIRM_CYCLES + RB_ARM_SETTLE_CYCLES + 4);
+  error_event(1);
+  cycles(4);
+  memory.w_mode = READY_ALWAYS;
+  wait_write(device);
+  wait_idle();
+  wait_state(RB_EPOCH_FIXED, 100);
+endtask
+
+// An irrevocable write presented at the manager port while earlier buffered writes still
+// owe their beats, one of which then overflows: the unit must not hold the overflowing beat
+// behind a drain that waits for the irrevocable write's B, whose beats wait behind it
+task automatic test_irrevocable_overflow();
+  rb_write_item device;
+  start_unit(1, 0);
+  manager.w_gap_percent = 100;
+  for (int w = 0; w <= RB_BUFFER_WAYS; w++) send_write(make_write(set_line(50, w), 0, 4));
+  device = make_write(DEVICE_BASE + 40'h80, 0, 3, AXI_BURST_INCR, CACHE_DEVICE);
+  send_write(device);
+  cycles(RB_CONFIRM_CYCLES + RB_ARM_SETTLE_CYCLES + 6);
+  manager.w_gap_percent = 0;
+  wait_write(device, 2000);
+  wait_idle(2000);
 endtask
