@@ -1290,12 +1290,13 @@ Locked path, per channel:
        one the confirmation delay line, a window access the local-answer slot of its kind.
        W beats are routed by the route queue head, or by a bypass from the sort when the AW
        was taken in the same cycle, and the beat's line address is formed from the head's
-       running address. A buffered beat goes to the buffer as a store request.
+       running address. A buffered beat enters the store queue.
    * - t+2, t+3
-     - The buffer stores the beat (see below). The store completion of a write's last beat
-       marks its B queue entry ready.
-   * - t+3
-     - B presented from the B queue's head register (3 cycles after the last W beat).
+     - The buffer takes the store request from the store queue's registers and stores the
+       beat (see below). The store completion of a write's last beat marks its B queue
+       entry ready.
+   * - t+4
+     - B presented from the B queue's head register (4 cycles after the last W beat).
 
 The confirmation delay line holds the irrevocable AW or AR (one per kind, because the next
 request of the kind is held) and up to 8 W beats (``RB_HOLD_W_DEPTH``), each with an age
@@ -1381,12 +1382,17 @@ front reads the state only through them.
    * - ``quiet``
      - ``locked_idle``, and the group presents no AW, W or AR in this cycle.
    * - ``store_pending``
-     - A W beat is on its way into the buffer: its store is requested in this cycle, or it
-       was taken by the buffer and has not completed. Beats waiting behind a stalled store
-       are not counted, so an overflowing beat shows here until it is stored.
+     - A W beat is on its way into the buffer: it is routed to the store queue in this
+       cycle, waits in the queue, or was taken by the buffer and has not completed. Beats
+       in the W input register behind a stalled store are not counted, so an overflowing
+       beat shows here until it is stored.
 
-The buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle,
-and a request stays until taken unless a discard drops it. The buffer reports every store
+The store queue holds two requests, and its ready toward the W routing is registered, so
+the buffer's store ready reaches only the queue's read side. The buffer may make
+``buffer_front_store_ready_i`` depend on the request of the same cycle, and a request stays
+until taken unless a discard drops it. A discard empties the queue. The W input register
+takes a beat only while the queue will have room in the next cycle, so at most two beats are
+taken behind a store that waits, one in each register. The buffer reports every store
 once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
 of the writes whose stores are in flight, so the front ignores the completions that arrive
 for them afterwards. A last beat without strobes whose write stored an earlier beat is sent
@@ -1412,13 +1418,13 @@ Buffer (``pdl_rb_buffer``)
 
    * - Cycle
      - Work
-   * - S1 (t+1)
-     - Store request from the front. Tag, mask and state read of the set's ways, tag
+   * - S1 (t+2)
+     - Store request from the front's store queue. Tag, mask and state read of the set's ways, tag
        compare, parity check. Hit on a dirty line: that way. Miss: the first invalid way.
        A hit on a clean copy, or a miss with no free way but a clean copy, stalls the
        request. A miss with every way dirty reports an overflow and stalls. A beat without
        strobes is taken and stores nothing.
-   * - S2 (t+2)
+   * - S2 (t+3)
      - Encode the 16 bytes, check the byte parity, write the row bank of the way with
        ``wmask_in`` set on the 13 code bits of each strobed byte. At the end of S2 the mask
        flops take the old mask with the strobes ORed in, and a new line also takes its tag
@@ -1432,8 +1438,8 @@ in S2 holds its way as dirty for the other lines of the set.
 A store and a drain pick never meet on one line. A beat waits in S1 while the drain asks
 for a line, and the drain gets no line while a beat is in S2 or was in S2 in the last
 cycle. With the epoch controller's holds, the only beat that can wait in S1 during a drain
-is an overflowing one. The front should present the store request from its registers,
-because S1 spends most of the cycle on the tag read and compare.
+is an overflowing one. The front presents the store request from its registers, because S1
+spends most of the cycle on the tag read and compare.
 
 Merge lookups read all four row banks at the set in R1, so the lookup does not wait for a
 tag compare. The tags, masks and states of the set are read into registers in R1 as well,

@@ -278,6 +278,13 @@ module pdl_rb_front
   logic aw_input_error;
   logic w_input_error;
   logic ar_input_error;
+  logic store_room_next;
+  // Only the store queue's room is read, by the W input register
+  // verilator lint_off UNUSEDSIGNAL
+  logic aw_input_room;
+  logic w_input_room;
+  logic ar_input_room;
+  // verilator lint_on UNUSEDSIGNAL
 
   pdl_rb_front_input #(
       .entry_t(aw_entry_t)
@@ -288,7 +295,9 @@ module pdl_rb_front
       .entry_i     (aw_taken),
       .room_i      (control_d.writes_open < WRITES_W'(RB_BQUEUE_DEPTH) && !write_block),
       .ready_o     (aw_input_ready),
+      .room_o      (aw_input_room),
       .pop_i       (aw_pop),
+      .flush_i     (1'b0),
       .valid_o     (aw_input_valid),
       .entry_o     (aw_input),
       .copy_error_o(aw_input_error)
@@ -301,9 +310,11 @@ module pdl_rb_front
       .rst_ni      (rst_ni),
       .push_i      (w_take),
       .entry_i     ('{w: frame_front_req_i.w, parity: rb_data_parity(frame_front_req_i.w.data)}),
-      .room_i      (1'b1),
+      .room_i      (store_room_next),
       .ready_o     (w_input_ready),
+      .room_o      (w_input_room),
       .pop_i       (w_pop),
+      .flush_i     (1'b0),
       .valid_o     (w_input_valid),
       .entry_o     (w_input),
       .copy_error_o(w_input_error)
@@ -318,7 +329,9 @@ module pdl_rb_front
       .entry_i     (ar_taken),
       .room_i      (!read_block),
       .ready_o     (ar_input_ready),
+      .room_o      (ar_input_room),
       .pop_i       (ar_pop),
+      .flush_i     (1'b0),
       .valid_o     (ar_input_valid),
       .entry_o     (ar_input),
       .copy_error_o(ar_input_error)
@@ -401,6 +414,8 @@ module pdl_rb_front
   logic write_irrevocable;
   logic route_empty;
   logic write_error;
+  rb_store_req_t store_push;
+  logic store_room;
 
   pdl_rb_front_write #(
       .CONFIRM_CYCLES(CONFIRM_CYCLES),
@@ -423,8 +438,8 @@ module pdl_rb_front
       .discard_i        (epoch_front_ctrl_i.discard),
       .release_i        (epoch_front_ctrl_i.release_write),
       .drain_active_i   (drain_pass),
-      .store_o          (front_buffer_store_o),
-      .store_ready_i    (buffer_front_store_ready_i),
+      .store_push_o     (store_push),
+      .store_room_i     (store_room),
       .answer_push_o    (answer_push),
       .answer_id_o      (answer_id),
       .answer_kind_o    (answer_kind),
@@ -463,6 +478,41 @@ module pdl_rb_front
       .route_empty_o    (route_empty),
       .copy_error_o     (write_error)
   );
+
+  // Store queue. The buffer takes its requests from these registers, because its store stage
+  // spends most of the cycle on the tag read and compare, and its ready reaches only the
+  // queue's read side. The W input register takes a beat only while the queue will have
+  // room, so no more than two beats are taken behind a store that waits, as without the
+  // queue. A discard empties the queue, and the buffer drops a request it takes in that
+  // cycle.
+  logic store_push_fire;
+  logic store_valid;
+  rb_store_req_t store_head;
+  logic store_error;
+
+  assign store_push_fire = store_push.valid && store_room;
+
+  pdl_rb_front_input #(
+      .entry_t(rb_store_req_t)
+  ) u_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (store_push_fire),
+      .entry_i     (store_push),
+      .room_i      (1'b1),
+      .ready_o     (store_room),
+      .room_o      (store_room_next),
+      .pop_i       (store_valid && buffer_front_store_ready_i),
+      .flush_i     (epoch_front_ctrl_i.discard),
+      .valid_o     (store_valid),
+      .entry_o     (store_head),
+      .copy_error_o(store_error)
+  );
+
+  always_comb begin
+    front_buffer_store_o = store_head;
+    front_buffer_store_o.valid = store_valid;
+  end
 
   // Confirmation delay line of irrevocable W beats
   logic   port_w_valid;
@@ -514,7 +564,7 @@ module pdl_rb_front
       .tail_o         (answer_tail),
       .beats_done_i   (beats_done),
       .beats_index_i  (beats_index),
-      .store_issue_i  (front_buffer_store_o.valid && buffer_front_store_ready_i),
+      .store_issue_i  (store_push_fire),
       .store_last_i   (store_last),
       .store_index_i  (store_index),
       .store_done_i   (buffer_front_store_done_i),
@@ -607,7 +657,7 @@ module pdl_rb_front
           pass_idle: pass_idle,
           locked_idle: locked_idle,
           quiet: quiet,
-          store_pending: front_buffer_store_o.valid || stores_open
+          store_pending: store_push.valid || stores_open
       };
 
   // Own errors: byte parity where R and W data leave, and the control copies
@@ -619,7 +669,7 @@ module pdl_rb_front
     error_d[RB_ERR_DATA_PARITY] = hold_parity_error ||
         (merge_front_r_i.valid && rb_data_parity(merge_front_r_i.r.data) != merge_front_r_i.parity);
     error_d[RB_ERR_CTRL_FRONT] = control_q != ~control_c_q || aw_input_error || w_input_error ||
-        ar_input_error || read_error || write_error || hold_error || answer_error;
+        ar_input_error || store_error || read_error || write_error || hold_error || answer_error;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,7 +1,7 @@
 // Write path of a locked port. Each AW is sorted from its input register into buffered,
 // irrevocable, window or sunk, and its destination is queued in AW order. W beats are routed
-// by the queue head, or by the AW sorted in the same cycle, to the epoch buffer, to the
-// confirmation delay line or nowhere. An irrevocable AW waits in its slot until it is
+// by the queue head, or by the AW sorted in the same cycle, to the store queue of the epoch
+// buffer, to the confirmation delay line or nowhere. An irrevocable AW waits in its slot until it is
 // confirmed and released, and a window or irrevocable write holds later AWs until its B has
 // been handed over.
 module pdl_rb_front_write
@@ -30,9 +30,9 @@ module pdl_rb_front_write
     input  logic                        aw_buffer_i,
     input  rb_beat_step_t               aw_step_i,
     input  logic                        drain_active_i,
-    // Epoch buffer stores
-    output rb_store_req_t               store_o,
-    input  logic                        store_ready_i,
+    // Store queue of the epoch buffer
+    output rb_store_req_t               store_push_o,
+    input  logic                        store_room_i,
     // B queue
     output logic                        answer_push_o,
     output axi_id_t                     answer_id_o,
@@ -233,7 +233,7 @@ module pdl_rb_front_write
       RB_SORT_BUFFER: begin
         if (!buffer_drop && (!no_bytes || empty_last)) begin
           store_valid = beat;
-          advance = beat && store_ready_i;
+          advance = beat && store_room_i;
         end
       end
       RB_SORT_IRREVOCABLE: begin
@@ -244,7 +244,7 @@ module pdl_rb_front_write
     endcase
   end
 
-  assign store_o = '{
+  assign store_push_o = '{
           valid: store_valid,
           last: last,
           line: empty_last ? stored_line_q : beat_line,
@@ -260,7 +260,7 @@ module pdl_rb_front_write
       !buffer_drop;
   assign beats_done_o = advance && last && !store_valid;
   assign beats_index_o = source.answer;
-  assign store_last_o = store_valid && store_ready_i && last;
+  assign store_last_o = store_valid && store_room_i && last;
   assign store_index_o = source.answer;
 
   // Irrevocable AW slot
@@ -311,7 +311,7 @@ module pdl_rb_front_write
       for (int unsigned i = 0; i < RB_ROUTE_DEPTH; i++) control_d.kind[i].dropped = 1'b1;
     end
     if (advance) control_d.started = !last;
-    if (store_valid && store_ready_i) control_d.stored = !last;
+    if (store_valid && store_room_i) control_d.stored = !last;
     else if (advance && last) control_d.stored = 1'b0;
 
     if (sort_fire && sort_blocking) control_d.pending = 1'b1;
@@ -355,7 +355,7 @@ module pdl_rb_front_write
       ) : {source.line[RB_LINE_ADDR_W-1:12-RB_OFFSET_W], source.second};
       if (!control_q.started) beat_step_q <= source.step;
     end
-    if (store_valid && store_ready_i) stored_line_q <= store_o.line;
+    if (store_valid && store_room_i) stored_line_q <= store_push_o.line;
     if (slot_load) begin
       slot_aw_q <= aw_i;
       slot_answer_q <= answer_tail_i;
