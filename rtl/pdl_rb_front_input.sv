@@ -1,8 +1,10 @@
 // Two-entry register of one request channel of a locked port, and of the store requests to
-// the epoch buffer. The ready is registered from the next fill level and the room the caller
-// reports for the next cycle, so a request taken in the cycle a block arises still finds a
-// free entry and waits there. A flush empties both entries, and the room output tells a
-// register in front whether an entry will be free in the next cycle.
+// the epoch buffer. The head entry always sits in the same register, so the consumer reads
+// flops with no select, and a second register takes a request while the head waits. The
+// ready is registered from the next fill level and the room the caller reports for the next
+// cycle, so a request taken in the cycle a block arises still finds a free entry and waits
+// there. A flush empties both entries, and the room output tells a register in front
+// whether an entry will be free in the next cycle.
 module pdl_rb_front_input #(
     parameter type entry_t = logic
 ) (
@@ -20,11 +22,9 @@ module pdl_rb_front_input #(
     output logic   copy_error_o
 );
 
-  localparam int unsigned DEPTH = 2;
+  localparam logic [1:0] DEPTH = 2'd2;
 
   typedef struct packed {
-    logic read;
-    logic write;
     logic [1:0] count;
     logic ready;
   } control_t;
@@ -32,19 +32,15 @@ module pdl_rb_front_input #(
   control_t control_q;
   control_t control_c_q;
   control_t control_d;
-  entry_t entry_q[DEPTH];
+  entry_t head_q;
+  entry_t spare_q;
 
-  // Pointers, fill level and ready
+  // Fill level and ready
   always_comb begin
     control_d = control_q;
-    if (push_i) control_d.write = !control_q.write;
-    if (pop_i) control_d.read = !control_q.read;
     control_d.count = control_q.count + 2'(push_i) - 2'(pop_i);
-    if (flush_i) begin
-      control_d.read  = control_d.write;
-      control_d.count = '0;
-    end
-    control_d.ready = control_d.count != 2'(DEPTH) && room_i;
+    if (flush_i) control_d.count = '0;
+    control_d.ready = control_d.count != DEPTH && room_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -57,15 +53,25 @@ module pdl_rb_front_input #(
     end
   end
 
-  // Entries
+  // Entries. A pop of a full register moves the second entry to the head, and a request
+  // pushed into an empty one, or in the cycle its only entry leaves, goes to the head.
+  logic head_from_spare;
+  logic head_load;
+  logic spare_load;
+
+  assign head_from_spare = control_q.count == DEPTH;
+  assign head_load = pop_i ? (head_from_spare || push_i) : (push_i && control_q.count == '0);
+  assign spare_load = push_i && (pop_i ? head_from_spare : control_q.count == 2'd1);
+
   always_ff @(posedge clk_i) begin
-    if (push_i) entry_q[control_q.write] <= entry_i;
+    if (head_load) head_q <= head_from_spare ? spare_q : entry_i;
+    if (spare_load) spare_q <= entry_i;
   end
 
   assign ready_o = control_q.ready;
-  assign room_o = control_d.count != 2'(DEPTH);
+  assign room_o = control_d.count != DEPTH;
   assign valid_o = control_q.count != '0;
-  assign entry_o = entry_q[control_q.read];
+  assign entry_o = head_q;
   assign copy_error_o = control_q != ~control_c_q;
 
 endmodule
