@@ -28,6 +28,8 @@ task automatic test_commit();
   rb_status_t word;
   targets.require("commit_cycles_less_lines");
   start_unit(1, 0);
+  // The interconnect of the specification's commit table: always ready, B in the next cycle
+  memory.set_latency(0, 0);
   scoreboard.measure = 1;
   commit_expect();
   wait_state(RB_EPOCH_REVOCABLE, 20);
@@ -371,4 +373,25 @@ task automatic test_reset_traffic();
   random_traffic(40, MEM_BASE, 4096, 4);
   wait_idle();
   commit_expect();
+endtask
+
+// A buffered write taken behind the hold of a forced drain of an empty buffer waits in the
+// front until the drain ends, and the empty pair shows not empty meanwhile
+task automatic test_empty_held();
+  rb_read_item device;
+  start_unit();
+  for (int round = 0; round < 4; round++) begin
+    device = make_read(DEVICE_BASE + 16 * round, 0, 3, AXI_BURST_INCR, CACHE_DEVICE);
+    @(negedge clk);
+    manager.read(device);
+    // The stores follow the device read by 0 to 3 cycles
+    cycles(round);
+    manager.write(make_write(MEM_BASE + 40'h100 * round, 0, 4));
+    manager.write(make_write(MEM_BASE + 40'h100 * round + 16, 0, 4));
+    wait_read(device);
+    wait_idle();
+    commit_expect();
+    arm_enable(1);
+    wait_state(RB_EPOCH_REVOCABLE, 50);
+  end
 endtask
