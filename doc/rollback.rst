@@ -228,8 +228,8 @@ the epoch controller (rail [1] from the true copy, rail [0] from the complement 
      - Not armed. Also the value during reset.
    * - ``rb_frame_empty_o``
      - 10
-     - Empty: no dirty line, no drain running, no buffered write taken and not yet
-       stored. Also the value during reset.
+     - Empty: no dirty line, no drain running, no W beat with strobes of a buffered write
+       taken and not yet stored. Also the value during reset.
    * -
      - 01
      - Not empty.
@@ -1386,6 +1386,11 @@ front reads the state only through them.
        cycle, waits in the queue, or was taken by the buffer and has not completed. Beats
        in the W input register behind a stalled store are not counted, so an overflowing
        beat shows here until it is stored.
+   * - ``buffer_pending``
+     - A W beat with strobes of a buffered write was taken and is not yet stored: it waits
+       in the W input register, or ``store_pending`` holds. Each taken AW is marked as
+       buffered or not in AW order, so a beat is counted from its handshake, also while
+       its AW waits to be sorted. The empty pair is formed from it.
 
 The store queue holds two requests, and its ready toward the W routing is registered, so
 the buffer's store ready reaches only the queue's read side. The buffer may make

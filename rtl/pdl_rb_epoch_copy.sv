@@ -423,7 +423,8 @@ module pdl_rb_epoch_copy
                   && (state.ctrl.state == RB_EPOCH_REVOCABLE
                       || (state.ctrl.state == RB_EPOCH_COMMIT
                           && (state.pass || state.before_revocable)));
-    state_d.empty = !buffered && !pass_d && !drain_epoch_stat_i.busy;
+    state_d.empty = !buffered && !front_epoch_stat_i.buffer_pending && !pass_d
+                    && !drain_epoch_stat_i.busy;
     state_d.phase = !state.phase;
   end
 

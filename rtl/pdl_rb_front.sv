@@ -68,6 +68,7 @@ module pdl_rb_front
   typedef struct packed {
     axi_w_t w;
     rb_byte_par_t parity;
+    logic buffered;
   } w_entry_t;
 
   typedef struct packed {
@@ -286,6 +287,50 @@ module pdl_rb_front
   logic ar_input_room;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Beats of buffered writes taken and not yet stored, for the empty pair. A bit per write
+  // that owes beats, in AW order, marks each beat with strobes of a buffered write as it is
+  // taken, and a count keeps the marked beats in the W input register. Past the register
+  // the store pending flag covers them.
+  typedef struct packed {
+    logic [RB_BQUEUE_DEPTH-1:0] owed_buffered;
+    index_t owed_head;
+    index_t owed_tail;
+    logic [1:0] beats;
+  } unstored_t;
+
+  unstored_t unstored_q;
+  unstored_t unstored_c_q;
+  unstored_t unstored_d;
+  logic sinking;
+  logic aw_buffered;
+  logic w_buffered;
+
+  assign sinking = epoch_front_ctrl_i.sink || epoch_front_ctrl_i.discard;
+  assign aw_buffered = aw_taken.buffer && !aw_taken.window && !sinking;
+  assign w_buffered = (control_q.beats_owed != '0 ? unstored_q.owed_buffered[unstored_q.owed_head] :
+      aw_buffered) && frame_front_req_i.w.strb != '0 && !sinking;
+
+  always_comb begin
+    unstored_d = unstored_q;
+    if (aw_take) begin
+      unstored_d.owed_buffered[unstored_q.owed_tail] = aw_buffered;
+      unstored_d.owed_tail = unstored_q.owed_tail + 1'b1;
+    end
+    if (w_take && frame_front_req_i.w.last) unstored_d.owed_head = unstored_q.owed_head + 1'b1;
+    unstored_d.beats = unstored_q.beats + 2'(w_take && w_buffered) -
+        2'(w_pop && w_input.buffered);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unstored_q   <= '0;
+      unstored_c_q <= '1;
+    end else begin
+      unstored_q   <= unstored_d;
+      unstored_c_q <= unstored_t'(~unstored_d);
+    end
+  end
+
   pdl_rb_front_input #(
       .entry_t(aw_entry_t)
   ) u_aw_input (
@@ -309,7 +354,11 @@ module pdl_rb_front
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (w_take),
-      .entry_i     ('{w: frame_front_req_i.w, parity: rb_data_parity(frame_front_req_i.w.data)}),
+      .entry_i     ('{
+                         w: frame_front_req_i.w,
+                         parity: rb_data_parity(frame_front_req_i.w.data),
+                         buffered: w_buffered
+                     }),
       .room_i      (store_room_next),
       .ready_o     (w_input_ready),
       .room_o      (w_input_room),
@@ -657,7 +706,8 @@ module pdl_rb_front
           pass_idle: pass_idle,
           locked_idle: locked_idle,
           quiet: quiet,
-          store_pending: store_push.valid || stores_open
+          store_pending: store_push.valid || stores_open,
+          buffer_pending: store_push.valid || stores_open || unstored_q.beats != '0
       };
 
   // Own errors: byte parity where R and W data leave, and the control copies
@@ -668,8 +718,9 @@ module pdl_rb_front
     error_d = '0;
     error_d[RB_ERR_DATA_PARITY] = hold_parity_error ||
         (merge_front_r_i.valid && rb_data_parity(merge_front_r_i.r.data) != merge_front_r_i.parity);
-    error_d[RB_ERR_CTRL_FRONT] = control_q != ~control_c_q || aw_input_error || w_input_error ||
-        ar_input_error || store_error || read_error || write_error || hold_error || answer_error;
+    error_d[RB_ERR_CTRL_FRONT] = control_q != ~control_c_q || unstored_q != ~unstored_c_q ||
+        aw_input_error || w_input_error || ar_input_error || store_error || read_error ||
+        write_error || hold_error || answer_error;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

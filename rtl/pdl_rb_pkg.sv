@@ -254,6 +254,7 @@ package pdl_rb_pkg;
     logic locked_idle;
     logic quiet;
     logic store_pending;
+    logic buffer_pending;
   } rb_front_stat_t;
 
   // Front controls from the epoch controller

@@ -309,6 +309,25 @@ module tb;
     while (group_r.size() < count) @(posedge clk);
   endtask
 
+  // Beats with strobes of buffered writes taken on the locked path and not yet stored. The
+  // front must show them as buffer_pending in every cycle until the buffer model stores them.
+  bit group_aw_buffered[$];
+  int unsigned unstored_beats;
+  int unsigned pending_misses;
+
+  always @(posedge clk) begin
+    if (rst_n && ctrl.locked_path && unstored_beats != 0 && !stat.buffer_pending) pending_misses++;
+    if (rst_n && ctrl.locked_path && frame_req.aw_valid && frame_rsp.aw_ready) begin
+      group_aw_buffered.push_back(frame_req.aw.cache[1] && !frame_req.aw.lock &&
+                                  frame_req.aw.addr[AXI_ADDR_W-1:12] != cfg.win_base);
+    end
+    if (rst_n && ctrl.locked_path && frame_req.w_valid && frame_rsp.w_ready) begin
+      if (group_aw_buffered[0] && frame_req.w.strb != '0) unstored_beats++;
+      if (frame_req.w.last) void'(group_aw_buffered.pop_front());
+    end
+    if (store.valid && store_ready && store.strb != '0) unstored_beats--;
+  end
+
   // Cycles from the handshake at the group to the first show at the manager port
   longint unsigned port_ar_first[$];
   longint unsigned port_aw_first[$];
@@ -513,6 +532,9 @@ module tb;
 
     wait_cycles(10);
     check(stat.locked_idle, "locked path idle at the end");
+    check(pending_misses == 0 && unstored_beats == 0 && !stat.buffer_pending,
+          $sformatf("buffer_pending missed %0d cycles with a buffered beat unstored",
+                    pending_misses));
     $display("tb_front: %0d passed, %0d failed", passed, failed);
     $finish;
   end
