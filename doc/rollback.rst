@@ -730,8 +730,8 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - FIXED
    * - COMMIT
      - uncorrectable byte in a drained line
-     - The drain stops before that line. RB_ERR_DRAIN_ECC. COMMIT answered SLVERR once the
-       issued writes have their B. Memory may hold part of the epoch.
+     - The drain stops at that line and does not write it. RB_ERR_DRAIN_ECC. COMMIT answered
+       SLVERR once the issued writes have their B. Memory may hold part of the epoch.
      - FIXED
    * - COMMIT
      - irrevocable access
@@ -1561,10 +1561,13 @@ state for the epoch controller is ``busy`` from the cycle after ``start`` until 
 end, and ``bus_error`` and ``ecc_stop`` from the cycle after the pass meets the error until
 the ``finish`` cycle, so a flag of one pass never shows in the first cycle of the next.
 
-An uncorrectable line is not written. The drain stops requesting lines and ends the pass
-once the lines ahead of it have their B. The stopping line and the one picked in the same
-cycle stay clean without being written and retire with their generation, and the lines
-after them stay dirty. The drain reports RB_ERR_DRAIN_ECC itself, the buffer does not.
+An uncorrectable line is not written. The drain stops requesting lines, writes the lines it
+has already picked and ends the pass once they have their B. Those include the line picked in
+the cycle the uncorrectable byte is found, which is already marked clean. The stopping line
+takes a void entry of the output queue, which leaves in its turn without a write, stays clean
+and retires with its generation. The drain reports RB_ERR_DRAIN_ECC itself, the buffer does
+not. The lines not yet picked stay dirty for a later pass, so the stopping line is the only
+one lost (an unlock discards the rest, see `Events in each state`_).
 
 The pass flags, queue pointers, entry flags and B queue pointers are the control copy. The
 second copy is stored in complement form and has its own next-state logic, and a line from

@@ -62,6 +62,7 @@ module pdl_rb_drain
     queue_ptr_t pick_ptr;
     queue_ptr_t send_ptr;
     logic [RB_DRAIN_DEPTH-1:0] filled;
+    logic [RB_DRAIN_DEPTH-1:0] void_line;
     logic aw_done;
     logic w_done;
     b_ptr_t b_push_ptr;
@@ -89,6 +90,7 @@ module pdl_rb_drain
     logic request;
     logic present;
     logic sent;
+    logic skip;
     logic finish;
   } decode_t;
 
@@ -100,21 +102,20 @@ module pdl_rb_drain
     decode_t decode;
     queue_ptr_t queued;
     b_ptr_t waiting;
-    logic queue_done;
+    queue_index_t head;
     queued = ctrl.pick_ptr - ctrl.send_ptr;
+    head = ctrl.send_ptr[QUEUE_INDEX_W-1:0];
     waiting = ctrl.b_push_ptr - ctrl.b_pop_ptr;
     // The stop flag of an ended pass stays for the controller and does not hold the next one
     decode.stopped = ctrl.busy && ctrl.stop;
     decode.running = ctrl.running || ((ctrl.busy || events.start) && events.next_free);
     decode.request = decode.running && !decode.stopped && queued != queue_ptr_t'(RB_DRAIN_DEPTH);
-    decode.present = ctrl.filled[ctrl.send_ptr[QUEUE_INDEX_W-1:0]]
-        && waiting != b_ptr_t'(B_DEPTH);
+    decode.present = ctrl.filled[head] && !ctrl.void_line[head] && waiting != b_ptr_t'(B_DEPTH);
     decode.sent = decode.present && (ctrl.aw_done || events.aw_fire)
         && (ctrl.w_done || events.w_fire);
+    decode.skip = ctrl.filled[head] && ctrl.void_line[head];
 
-    // After a stop the queue ends at the stopping line's empty entry
-    queue_done = decode.stopped ? !ctrl.filled[ctrl.send_ptr[QUEUE_INDEX_W-1:0]] : queued == '0;
-    decode.finish = decode.running && queue_done && !events.take
+    decode.finish = decode.running && queued == '0 && !events.take
         && waiting == b_ptr_t'(events.b_fire) && (decode.stopped || !events.dirty);
     return decode;
   endfunction
@@ -135,14 +136,16 @@ module pdl_rb_drain
     end
     next.running = decode.running;
 
-    // D0 pick and D1 line. An uncorrectable line stops the pass and stays an empty entry,
-    // and a line picked behind it is dropped.
+    // D0 pick and D1 line. An uncorrectable line stops the requests and takes a void entry,
+    // which leaves the queue in its turn without a write. The line picked in the same cycle
+    // is already clean, so it is written like the lines ahead.
     next.d1_pending = events.take;
     next.d1_index = ctrl.pick_ptr[QUEUE_INDEX_W-1:0];
     if (events.take) next.pick_ptr = ctrl.pick_ptr + 1'b1;
     if (ctrl.d1_pending && events.line) begin
+      next.filled[ctrl.d1_index] = 1'b1;
+      next.void_line[ctrl.d1_index] = events.line_bad;
       if (events.line_bad) next.stop = 1'b1;
-      else if (!decode.stopped) next.filled[ctrl.d1_index] = 1'b1;
     end
 
     // D2: AW and W of the queue head
@@ -153,6 +156,10 @@ module pdl_rb_drain
       next.b_push_ptr = ctrl.b_push_ptr + 1'b1;
       next.aw_done = 1'b0;
       next.w_done = 1'b0;
+    end else if (decode.skip) begin
+      next.filled[ctrl.send_ptr[QUEUE_INDEX_W-1:0]] = 1'b0;
+      next.void_line[ctrl.send_ptr[QUEUE_INDEX_W-1:0]] = 1'b0;
+      next.send_ptr = ctrl.send_ptr + 1'b1;
     end else if (decode.present) begin
       next.aw_done = ctrl.aw_done || events.aw_fire;
       next.w_done = ctrl.w_done || events.w_fire;
@@ -173,6 +180,7 @@ module pdl_rb_drain
       next.pick_ptr = '0;
       next.send_ptr = '0;
       next.filled = '0;
+      next.void_line = '0;
       next.aw_done = 1'b0;
       next.w_done = 1'b0;
       next.b_push_ptr = '0;
@@ -217,7 +225,7 @@ module pdl_rb_drain
   logic          line_store;
 
   assign line_store = ctrl_q.d1_pending && buffer_drain_line_i.valid
-      && !buffer_drain_line_i.uncorrectable && !decode.stopped;
+      && !buffer_drain_line_i.uncorrectable;
 
   always_ff @(posedge clk_i) begin
     if (line_store) begin

@@ -350,11 +350,15 @@ module tb_rb_drain;
     err_seen = '0;
     retire_all();
 
-    // In a longer pass the lines below the stopping one are written and none after it
+    // In a longer pass the lines below the stopping one are written, and so is the line
+    // picked in the cycle the stop is found, which is clean already. The lines after it stay
+    // dirty, and a second pass writes them, so no line but the stopping one is lost.
     begin
       rb_line_addr_t lines[$];
       rb_line_addr_t bad;
+      int unsigned first_written[rb_line_addr_t];
       automatic int unsigned below = 0;
+      automatic int unsigned once = 0;
       fill_buffer(12);
       repeat (2) @(negedge clk);
       foreach (buffered[key]) lines.push_back(key);
@@ -369,14 +373,27 @@ module tb_rb_drain;
       u_buffer.u_data.gen_way[0].gen_block[0].gen_column[1].u_ram.u_macro.memory[bad[6:0]][40] ^= 1'b1;
       u_buffer.u_data.gen_way[0].gen_block[0].gen_column[1].u_ram.u_macro.memory[bad[6:0]][0] ^= 1'b1;
       u_buffer.u_data.gen_way[0].gen_block[0].gen_column[1].u_ram.u_macro.memory[bad[6:0]][1] ^= 1'b1;
-      foreach (lines[i]) if (lines[i][6:0] >= bad[6:0]) buffered.delete(lines[i]);
+      buffered.delete(bad);
       run_pass(start_cycle);
-      check(finish_ecc_stop && beats == below && written.size() == below,
+      first_written = written;
+      $display("stop in a pass: %0d lines below the stopping line, %0d written", below, beats);
+      check(finish_ecc_stop && !written.exists(bad) && beats == written.size()
+            && (beats == below || beats == below + 1),
             $sformatf("stop in a pass: %0d lines written, %0d below the stopping line", beats,
                       below));
       check(buffer_stat.dirty, "lines after the stopping one stay dirty");
       check(err_seen == rb_err_vec_t'(1) << RB_ERR_DRAIN_ECC, $sformatf("stop in a pass reported, own errors %h", err_seen));
       err_seen = '0;
+      retire_all();
+      run_pass(start_cycle);
+      check(!finish_ecc_stop && !buffer_stat.dirty, "second pass after a stop ends clean");
+      foreach (buffered[key]) begin
+        if ((first_written.exists(key) ? 1 : 0) + (written.exists(key) ? written[key] : 0) == 1)
+          once++;
+      end
+      check(once == buffered.size() && first_written.size() + written.size() == buffered.size(),
+            $sformatf("%0d of %0d lines written once over both passes", once, buffered.size()));
+      check(err_seen == '0, $sformatf("own errors %h after the second pass", err_seen));
       // Leave the buffer empty: reset
       reset_all();
     end
