@@ -382,7 +382,8 @@ has been handed over.
 The drain writes of the unit carry AWID ``RB_DRAIN_ID`` (0x3F). While a drain runs no write
 of the group is outstanding at the manager port, because writes are held during drains and
 a drain starts only once an irrevocable write has its B. Every B that arrives during a
-drain is therefore the drain's, and none reaches the group.
+drain is therefore the drain's, and none reaches the group. The drain checks that each B it
+takes carries ``RB_DRAIN_ID`` and reports any other ID as an own error.
 
 Window
 ======
@@ -1098,7 +1099,8 @@ show an error within 3 cycles after the faulty value reaches its check.
      - Merge tracker copies disagree.
    * - 7
      - RB_ERR_CTRL_DRAIN
-     - Drain counter copies disagree.
+     - Drain counter copies disagree, or a B taken by the drain carries an ID other than
+       ``RB_DRAIN_ID``.
    * - 8
      - RB_ERR_CTRL_EPOCH
      - Epoch controller copies disagree.
@@ -1171,7 +1173,8 @@ Contention
    * - Two own errors in one cycle
      - Both sticky bits are set. ERR_FIRST takes the lower source number.
    * - A drain B and a group write B
-     - Cannot occur: no group write is outstanding during a drain.
+     - Cannot occur: no group write is outstanding during a drain. A B with another ID
+       during a pass raises RB_ERR_CTRL_DRAIN.
    * - A byte written by the pair and by another manager between two commits
      - Memory ends with the pair's byte after the commit.
 
@@ -1549,7 +1552,10 @@ ignores it during a pass. The pass waits until the merge reports the next genera
 and it can pick its first line in the cycle that shows ``start``. An output queue entry is
 freed when both its AW and W have been accepted, and its address then waits in a B queue
 of 16 entries for the B, so at most 16 drain writes wait for their B. The drain takes every
-B as its own while one of its writes waits, whatever the BID. With the interconnect always
+B as its own while one of its writes waits. A B whose BID is not ``RB_DRAIN_ID`` can only
+come from a fault of the interconnect or of the unit's port control, because no group write
+is outstanding during a pass. It is counted all the same, so the pass ends, and it raises
+RB_ERR_CTRL_DRAIN, because the B count no longer follows the drain's writes. With the interconnect always
 ready and each B in the cycle after its beat, a pass of L lines started in cycle c presents
 its beats in c+2 to c+1+L, takes the last B in c+2+L and shows ``finish`` in c+3+L.
 

@@ -30,9 +30,8 @@ module pdl_rb_drain
     output rb_drain_port_t drain_front_port_o,
     input  rb_port_drain_t front_drain_port_i,
     input  logic           port_drain_b_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // Every B that arrives while a drain write waits is the drain's
     input  axi_b_t         port_drain_b_i,
+    // verilator lint_off UNUSEDSIGNAL
     // Only DRAIN_PROT concerns the drain
     input  rb_cfg_t        regs_drain_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -257,6 +256,13 @@ module pdl_rb_drain
   assign events.b_error   = port_drain_b_i.resp == AXI_RESP_SLVERR
       || port_drain_b_i.resp == AXI_RESP_DECERR;
 
+  // No group write is outstanding during a pass, so every B taken then must carry the drain's
+  // ID. A stray one is still counted, so that the pass ends, and reported as a copy error,
+  // because the B count no longer follows the drain's writes.
+  logic b_stray;
+
+  assign b_stray = events.b_fire && port_drain_b_i.id != RB_DRAIN_ID;
+
   // Buffer reads
   assign drain_buffer_req_o.valid = decode.request;
   assign drain_buffer_req_o.gen   = merge_drain_gen_i.current;
@@ -308,7 +314,8 @@ module pdl_rb_drain
     err_d[RB_ERR_DRAIN_ECC] = ctrl_q.d1_pending && events.line && events.line_bad;
     err_d[RB_ERR_DATA_PARITY] = drain_front_port_o.w_valid
         && rb_data_parity(head.data) != head.parity;
-    err_d[RB_ERR_CTRL_DRAIN] = ctrl_q != ~ctrl_complement_q || ctrl_q.d1_pending != events.line;
+    err_d[RB_ERR_CTRL_DRAIN] = ctrl_q != ~ctrl_complement_q || ctrl_q.d1_pending != events.line
+        || b_stray;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -96,6 +96,7 @@ module tb_rb_drain;
   int unsigned     bus_errors_seen, bus_errors_sent;
   rb_line_addr_t   error_lines[$];
   int unsigned     lookup_percent = 0;
+  bit              stray_b = 0;
 
   always @(negedge clk) begin
     port_ready.aw_ready = $urandom_range(99) < ready_percent;
@@ -103,7 +104,7 @@ module tb_rb_drain;
     b_valid = b_due.size() != 0 && cycle >= b_due[0];
     b = '0;
     if (b_valid) begin
-      b.id = RB_DRAIN_ID;
+      b.id = stray_b ? axi_id_t'(6'h05) : RB_DRAIN_ID;
       b.resp = b_resp[0];
     end
     lookup = '0;
@@ -151,6 +152,7 @@ module tb_rb_drain;
         beats++;
       end
       if (b_valid && port.b_ready) begin
+        stray_b = 0;
         if (b_resp[0] != 2'b00) begin
           error_lines.push_back(b_line[0]);
           bus_errors_sent++;
@@ -397,6 +399,17 @@ module tb_rb_drain;
       // Leave the buffer empty: reset
       reset_all();
     end
+
+    // A B with another ID during a pass is counted and reported as a drain control error
+    fill_buffer(6);
+    stray_b = 1;
+    run_pass(start_cycle);
+    check(written.size() == buffered.size() && !buffer_stat.dirty,
+          "pass with a stray B writes every line");
+    check(err_seen == rb_err_vec_t'(1) << RB_ERR_CTRL_DRAIN,
+          $sformatf("stray B reported, own errors %h", err_seen));
+    err_seen = '0;
+    retire_all();
 
     // A flipped complement flop shows at once
     check(err_seen == '0, "no own error before the control fault");
