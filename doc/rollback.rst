@@ -1390,10 +1390,10 @@ front reads the state only through them.
    * - ``quiet``
      - ``locked_idle``, and the group presents no AW, W or AR in this cycle.
    * - ``store_pending``
-     - A W beat is on its way into the buffer: it is routed to the store queue in this
-       cycle, waits in the queue, or was taken by the buffer and has not completed. Beats
-       in the W input register behind a stalled store are not counted, so an overflowing
-       beat shows here until it is stored.
+     - A W beat with strobes is on its way into the buffer: it is routed to the store queue
+       in this cycle, waits in the queue, or was taken by the buffer and has not completed.
+       Beats in the W input register behind a stalled store are not counted, so an
+       overflowing beat shows here until it is stored.
    * - ``buffer_pending``
      - A W beat with strobes of a buffered write was taken and is not yet stored: it waits
        in the W input register, or ``store_pending`` holds. Each taken AW is marked as
@@ -1403,13 +1403,15 @@ front reads the state only through them.
 The store queue holds two requests, and its ready toward the W routing is registered, so
 the buffer's store ready reaches only the queue's read side. The buffer may make
 ``buffer_front_store_ready_i`` depend on the request of the same cycle, and a request stays
-until taken unless a discard drops it. A discard empties the queue. The W input register
+until taken unless a discard drops it. A discard empties the queue and takes its head off the
+buffer's input in that cycle. The W input register
 takes a beat only while the queue will have room in the next cycle, so at most two beats are
 taken behind a store that waits, one in each register. The buffer reports every store
 once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
 of the writes whose stores are in flight, so the front ignores the completions that arrive
-for them afterwards. A last beat without strobes whose write stored an earlier beat is sent
-with no strobe to that beat's line, which it hits, so its completion keeps the store order.
+for them afterwards. A beat without strobes goes through the store queue like the others,
+and the buffer takes it without storing or allocating, so it never passes a store that waits
+and a last beat's completion keeps the store order.
 
 While a pass runs, WREADY is low, so no beat reaches the buffer during it. The drain takes
 AW, W and BREADY of the manager port once no write of the group is outstanding there, and

@@ -532,8 +532,8 @@ module pdl_rb_front
   // spends most of the cycle on the tag read and compare, and its ready reaches only the
   // queue's read side. The W input register takes a beat only while the queue will have
   // room, so no more than two beats are taken behind a store that waits, as without the
-  // queue. A discard empties the queue, and the buffer drops a request it takes in that
-  // cycle.
+  // queue. A discard empties the queue and takes its head off the buffer's input in that
+  // cycle, as it drops a beat that is routed then.
   logic store_push_fire;
   logic store_valid;
   rb_store_req_t store_head;
@@ -551,7 +551,7 @@ module pdl_rb_front
       .room_i      (1'b1),
       .ready_o     (store_room),
       .room_o      (store_room_next),
-      .pop_i       (store_valid && buffer_front_store_ready_i),
+      .pop_i       (store_pop),
       .flush_i     (epoch_front_ctrl_i.discard),
       .valid_o     (store_valid),
       .entry_o     (store_head),
@@ -560,8 +560,44 @@ module pdl_rb_front
 
   always_comb begin
     front_buffer_store_o = store_head;
-    front_buffer_store_o.valid = store_valid;
+    front_buffer_store_o.valid = store_valid && !epoch_front_ctrl_i.discard;
   end
+
+  // Stores with strobes in the queue and in the buffer's S2. Beats without strobes pass
+  // through the queue too, so they keep their place behind a store that waits, but they
+  // store nothing and do not count as pending.
+  typedef struct packed {
+    logic [1:0] queued;
+    logic stored;
+  } strobed_t;
+
+  strobed_t strobed_q;
+  strobed_t strobed_c_q;
+  strobed_t strobed_d;
+  logic store_pop;
+  logic store_pending;
+
+  assign store_pop = front_buffer_store_o.valid && buffer_front_store_ready_i;
+
+  always_comb begin
+    strobed_d.queued = strobed_q.queued + 2'(store_push_fire && store_push.strb != '0) -
+        2'(store_pop && store_head.strb != '0);
+    if (epoch_front_ctrl_i.discard) strobed_d.queued = '0;
+    strobed_d.stored = store_pop && store_head.strb != '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobed_q   <= '0;
+      strobed_c_q <= '1;
+    end else begin
+      strobed_q   <= strobed_d;
+      strobed_c_q <= strobed_t'(~strobed_d);
+    end
+  end
+
+  assign store_pending = (store_push.valid && store_push.strb != '0) || strobed_q.queued != '0 ||
+      strobed_q.stored;
 
   // Confirmation delay line of irrevocable W beats
   logic   port_w_valid;
@@ -706,8 +742,8 @@ module pdl_rb_front
           pass_idle: pass_idle,
           locked_idle: locked_idle,
           quiet: quiet,
-          store_pending: store_push.valid || stores_open,
-          buffer_pending: store_push.valid || stores_open || unstored_q.beats != '0
+          store_pending: store_pending,
+          buffer_pending: store_pending || unstored_q.beats != '0
       };
 
   // Own errors: byte parity where R and W data leave, and the control copies
@@ -719,6 +755,7 @@ module pdl_rb_front
     error_d[RB_ERR_DATA_PARITY] = hold_parity_error ||
         (merge_front_r_i.valid && rb_data_parity(merge_front_r_i.r.data) != merge_front_r_i.parity);
     error_d[RB_ERR_CTRL_FRONT] = control_q != ~control_c_q || unstored_q != ~unstored_c_q ||
+        strobed_q != ~strobed_c_q ||
         aw_input_error || w_input_error || ar_input_error || store_error || read_error ||
         write_error || hold_error || answer_error;
   end

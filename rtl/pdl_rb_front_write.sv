@@ -104,7 +104,6 @@ module pdl_rb_front_write
     route_index_t tail;
     logic [ROUTE_IDX_W:0] count;
     logic started;
-    logic stored;
     logic pending;
     logic slot_valid;
     logic slot_presented;
@@ -121,7 +120,6 @@ module pdl_rb_front_write
   axi_addr_t beat_addr_q;
   rb_beat_step_t beat_step_q;
   route_t sorted;
-  rb_line_addr_t stored_line_q;
   axi_ax_t slot_aw_q;
   answer_index_t slot_answer_q;
 
@@ -216,22 +214,16 @@ module pdl_rb_front_write
       !control_q.slot_presented;
   assign slot_open = control_q.slot_valid && !slot_void;
 
-  // A beat with no strobe stores nothing and so allocates no line. A last beat without
-  // strobes still completes its write in store order: when an earlier beat of the write was
-  // stored, it goes to that beat's line, which it hits, and otherwise it is dropped.
-  logic no_bytes;
-  logic empty_last;
-
-  assign no_bytes   = w_i.strb == '0;
-  assign empty_last = no_bytes && last && control_q.stored;
-
+  // A beat with no strobe goes to the store queue as well. The buffer takes it without storing
+  // or allocating, so it never passes a store that waits, and a last beat completes its
+  // write in store order.
   always_comb begin
     store_valid = 1'b0;
     hold_push_o = 1'b0;
     advance = beat;
     unique case (source_kind.dest)
       RB_SORT_BUFFER: begin
-        if (!buffer_drop && (!no_bytes || empty_last)) begin
+        if (!buffer_drop) begin
           store_valid = beat;
           advance = beat && store_room_i;
         end
@@ -247,7 +239,7 @@ module pdl_rb_front_write
   assign store_push_o = '{
           valid: store_valid,
           last: last,
-          line: empty_last ? stored_line_q : beat_line,
+          line: beat_line,
           data: w_i.data,
           strb: w_i.strb,
           parity: w_parity_i
@@ -311,8 +303,6 @@ module pdl_rb_front_write
       for (int unsigned i = 0; i < RB_ROUTE_DEPTH; i++) control_d.kind[i].dropped = 1'b1;
     end
     if (advance) control_d.started = !last;
-    if (store_valid && store_room_i) control_d.stored = !last;
-    else if (advance && last) control_d.stored = 1'b0;
 
     if (sort_fire && sort_blocking) control_d.pending = 1'b1;
     if (answer_clear_i) control_d.pending = 1'b0;
@@ -355,7 +345,6 @@ module pdl_rb_front_write
       ) : {source.line[RB_LINE_ADDR_W-1:12-RB_OFFSET_W], source.second};
       if (!control_q.started) beat_step_q <= source.step;
     end
-    if (store_valid && store_room_i) stored_line_q <= store_push_o.line;
     if (slot_load) begin
       slot_aw_q <= aw_i;
       slot_answer_q <= answer_tail_i;

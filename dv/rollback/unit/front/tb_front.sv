@@ -106,7 +106,7 @@ module tb;
   end
 
   // Epoch buffer model: stores complete in the cycle after the request, lookups answer in the
-  // cycle after the request
+  // cycle after the request, and a store without strobes allocates no line
   logic [7:0] buffer_byte[rb_line_addr_t][RB_LINE_BYTES];
   logic [RB_LINE_BYTES-1:0] buffer_mask[rb_line_addr_t];
 
@@ -114,7 +114,7 @@ module tb;
     store_done <= '0;
     lookup_rsp <= '0;
     if (store.valid && store_ready) begin
-      if (!buffer_mask.exists(store.line)) buffer_mask[store.line] = '0;
+      if (!buffer_mask.exists(store.line) && store.strb != '0) buffer_mask[store.line] = '0;
       for (int i = 0; i < RB_LINE_BYTES; i++) begin
         if (store.strb[i]) begin
           buffer_byte[store.line][i] = store.data[i*8+:8];
