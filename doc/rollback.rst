@@ -570,7 +570,8 @@ Forced drain
 An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an overflow
 move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
-confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
+confirmed, every W beat taken has been stored, except the beat that overflowed, and an
+irrevocable write released earlier has shown all its beats at the manager port. Writes
 are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
 flowing. One exception keeps the port live: while an irrevocable write whose AW was
 already presented at the manager port still waits for W beats, the W beats of the group
@@ -1415,9 +1416,10 @@ and a last beat's completion keeps the store order.
 
 While a pass runs, WREADY is low, so no beat reaches the buffer during it. The drain takes
 AW, W and BREADY of the manager port once no write of the group is outstanding there, and
-keeps them to the end of its pass. If the epoch controller starts a pass while an
-irrevocable write is still outstanding, the drain waits for that write's B, so its beats
-are never taken as that write's data. The drain's BREADY reaches the port only while it
+keeps them to the end of its pass. The epoch controller starts no pass while a released
+irrevocable write has not shown all its beats at the manager port, because the front takes
+no W beat during a pass and the write could not complete. Once the write's beats are out,
+the drain waits for its B, so drain data is never taken as that write's data. The drain's BREADY reaches the port only while it
 owns it.
 
 The marks that complete a B queue entry (beats routed, the port's B, a discard's SLVERR)

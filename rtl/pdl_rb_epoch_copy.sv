@@ -152,8 +152,11 @@ module pdl_rb_epoch_copy
   assign buffered = buffer_epoch_stat_i.dirty || buffer_epoch_stat_i.wait_clean
                     || front_epoch_stat_i.store_pending;
 
-  // The beat held by an overflow waits for the drain, so it does not hold the drain back
-  assign stores_done = !front_epoch_stat_i.store_pending || buffer_epoch_stat_i.overflow;
+  // The beat held by an overflow waits for the drain, so it does not hold the drain back. A
+  // released irrevocable write owns the port's W channel until its last beat is shown, and
+  // the front takes no W beat during a pass, so no pass starts before then.
+  assign stores_done = (!front_epoch_stat_i.store_pending || buffer_epoch_stat_i.overflow)
+                       && !state.ctrl.release_write;
 
   assign irrevocable = front_epoch_stat_i.irrevocable_read || front_epoch_stat_i.irrevocable_write;
   assign unreleased = (front_epoch_stat_i.irrevocable_read && !state.ctrl.release_read)
