@@ -535,6 +535,7 @@ module pdl_rb_front
   // queue. A discard empties the queue and takes its head off the buffer's input in that
   // cycle, as it drops a beat that is routed then.
   logic store_push_fire;
+  logic store_pop;
   logic store_valid;
   rb_store_req_t store_head;
   logic store_error;
@@ -574,7 +575,6 @@ module pdl_rb_front
   strobed_t strobed_q;
   strobed_t strobed_c_q;
   strobed_t strobed_d;
-  logic store_pop;
   logic store_pending;
 
   assign store_pop = front_buffer_store_o.valid && buffer_front_store_ready_i;
