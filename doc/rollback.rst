@@ -607,8 +607,12 @@ Discard
 
 An error event sampled in cycle e discards the buffer: the state is DISCARD from e+2, every
 line is invalid from e+3, and every store still in flight is dropped. Nothing goes to
-memory. From e+2 the unit takes everything the group presents and answers it: writes with B
-OKAY (data dropped, window writes included), reads with SLVERR, and held irrevocable
+memory. An event that finds a pass running waits for its end (see `Events in each state`_).
+The discard then comes in the cycle after the drain's ``finish``, two cycles after the
+pass's last B, and a request sorted before it is handled as in the state before.
+
+From e+2 the unit takes everything the group presents and answers it: writes with B OKAY
+(data dropped, window writes included), reads with SLVERR, and held irrevocable
 accesses that were not yet presented with SLVERR. A STATUS read still waiting for its
 answer also gets SLVERR, because it would otherwise wait through the discard, and so does a
 COMMIT write not yet answered. Buffered writes whose stores were dropped are answered OKAY.
