@@ -1405,13 +1405,13 @@ front reads the state only through them.
        buffered or not in AW order, so a beat is counted from its handshake, also while
        its AW waits to be sorted. The empty pair is formed from it.
 
-The store queue holds two requests, and its ready toward the W routing is registered, so
-the buffer's store ready reaches only the queue's read side. The buffer may make
-``buffer_front_store_ready_i`` depend on the request of the same cycle, and a request stays
-until taken unless a discard drops it. A discard empties the queue and takes its head off the
-buffer's input in that cycle. The W input register
-takes a beat only while the queue will have room in the next cycle, so at most two beats are
-taken behind a store that waits, one in each register. The buffer reports every store
+The store queue (``pdl_rb_front_store``) holds two requests, and its ready toward the W
+routing is registered, so the buffer's store ready reaches only the queue's read side. The
+buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle, and
+a request stays until taken unless a discard drops it. A discard empties the queue and
+takes its head off the buffer's input in that cycle. The W input register takes a beat only
+while the queue will have room in the next cycle, so at most two beats are taken behind a
+store that waits, one in each register. The buffer reports every store
 once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
 of the writes whose stores are in flight, so the front ignores the completions that arrive
 for them afterwards. A beat without strobes goes through the store queue like the others,

@@ -528,76 +528,26 @@ module pdl_rb_front
       .copy_error_o     (write_error)
   );
 
-  // Store queue. The buffer takes its requests from these registers, because its store stage
-  // spends most of the cycle on the tag read and compare, and its ready reaches only the
-  // queue's read side. The W input register takes a beat only while the queue will have
-  // room, so no more than two beats are taken behind a store that waits, as without the
-  // queue. A discard empties the queue and takes its head off the buffer's input in that
-  // cycle, as it drops a beat that is routed then.
+  // Store queue. The W input register takes a beat only while the queue will have room in
+  // the next cycle, so no more than two beats are taken behind a store that waits.
   logic store_push_fire;
-  logic store_pop;
-  logic store_valid;
-  rb_store_req_t store_head;
+  logic store_pending;
   logic store_error;
 
   assign store_push_fire = store_push.valid && store_room;
 
-  pdl_rb_front_input #(
-      .entry_t(rb_store_req_t)
-  ) u_store (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (store_push_fire),
-      .entry_i     (store_push),
-      .room_i      (1'b1),
-      .ready_o     (store_room),
-      .room_o      (store_room_next),
-      .pop_i       (store_pop),
-      .flush_i     (epoch_front_ctrl_i.discard),
-      .valid_o     (store_valid),
-      .entry_o     (store_head),
-      .copy_error_o(store_error)
+  pdl_rb_front_store u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (store_push),
+      .room_o        (store_room),
+      .room_next_o   (store_room_next),
+      .discard_i     (epoch_front_ctrl_i.discard),
+      .buffer_o      (front_buffer_store_o),
+      .buffer_ready_i(buffer_front_store_ready_i),
+      .pending_o     (store_pending),
+      .copy_error_o  (store_error)
   );
-
-  always_comb begin
-    front_buffer_store_o = store_head;
-    front_buffer_store_o.valid = store_valid && !epoch_front_ctrl_i.discard;
-  end
-
-  // Stores with strobes in the queue and in the buffer's S2. Beats without strobes pass
-  // through the queue too, so they keep their place behind a store that waits, but they
-  // store nothing and do not count as pending.
-  typedef struct packed {
-    logic [1:0] queued;
-    logic stored;
-  } strobed_t;
-
-  strobed_t strobed_q;
-  strobed_t strobed_c_q;
-  strobed_t strobed_d;
-  logic store_pending;
-
-  assign store_pop = front_buffer_store_o.valid && buffer_front_store_ready_i;
-
-  always_comb begin
-    strobed_d.queued = strobed_q.queued + 2'(store_push_fire && store_push.strb != '0) -
-        2'(store_pop && store_head.strb != '0);
-    if (epoch_front_ctrl_i.discard) strobed_d.queued = '0;
-    strobed_d.stored = store_pop && store_head.strb != '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strobed_q   <= '0;
-      strobed_c_q <= '1;
-    end else begin
-      strobed_q   <= strobed_d;
-      strobed_c_q <= strobed_t'(~strobed_d);
-    end
-  end
-
-  assign store_pending = (store_push.valid && store_push.strb != '0) || strobed_q.queued != '0 ||
-      strobed_q.stored;
 
   // Confirmation delay line of irrevocable W beats
   logic   port_w_valid;
@@ -755,7 +705,6 @@ module pdl_rb_front
     error_d[RB_ERR_DATA_PARITY] = hold_parity_error ||
         (merge_front_r_i.valid && rb_data_parity(merge_front_r_i.r.data) != merge_front_r_i.parity);
     error_d[RB_ERR_CTRL_FRONT] = control_q != ~control_c_q || unstored_q != ~unstored_c_q ||
-        strobed_q != ~strobed_c_q ||
         aw_input_error || w_input_error || ar_input_error || store_error || read_error ||
         write_error || hold_error || answer_error;
   end
