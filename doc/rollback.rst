@@ -228,8 +228,8 @@ the epoch controller (rail [1] from the true copy, rail [0] from the complement 
      - Not armed. Also the value during reset.
    * - ``rb_frame_empty_o``
      - 10
-     - Empty: no dirty line, no drain running, no buffered write taken and not yet
-       stored. Also the value during reset.
+     - Empty: no dirty line, no drain running, no W beat with strobes of a buffered write
+       taken and not yet stored. Also the value during reset.
    * -
      - 01
      - Not empty.
@@ -382,7 +382,8 @@ has been handed over.
 The drain writes of the unit carry AWID ``RB_DRAIN_ID`` (0x3F). While a drain runs no write
 of the group is outstanding at the manager port, because writes are held during drains and
 a drain starts only once an irrevocable write has its B. Every B that arrives during a
-drain is therefore the drain's, and none reaches the group.
+drain is therefore the drain's, and none reaches the group. The drain checks that each B it
+takes carries ``RB_DRAIN_ID`` and reports any other ID as an own error.
 
 Window
 ======
@@ -569,7 +570,8 @@ Forced drain
 An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an overflow
 move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
-confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
+confirmed, every W beat taken has been stored, except the beat that overflowed, and an
+irrevocable write released earlier has shown all its beats at the manager port. Writes
 are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
 flowing. One exception keeps the port live: while an irrevocable write whose AW was
 already presented at the manager port still waits for W beats, the W beats of the group
@@ -605,8 +607,12 @@ Discard
 
 An error event sampled in cycle e discards the buffer: the state is DISCARD from e+2, every
 line is invalid from e+3, and every store still in flight is dropped. Nothing goes to
-memory. From e+2 the unit takes everything the group presents and answers it: writes with B
-OKAY (data dropped, window writes included), reads with SLVERR, and held irrevocable
+memory. An event that finds a pass running waits for its end (see `Events in each state`_).
+The discard then comes in the cycle after the drain's ``finish``, two cycles after the
+pass's last B, and a request sorted before it is handled as in the state before.
+
+From e+2 the unit takes everything the group presents and answers it: writes with B OKAY
+(data dropped, window writes included), reads with SLVERR, and held irrevocable
 accesses that were not yet presented with SLVERR. A STATUS read still waiting for its
 answer also gets SLVERR, because it would otherwise wait through the discard, and so does a
 COMMIT write not yet answered. Buffered writes whose stores were dropped are answered OKAY.
@@ -732,8 +738,8 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - FIXED
    * - COMMIT
      - uncorrectable byte in a drained line
-     - The drain stops before that line. RB_ERR_DRAIN_ECC. COMMIT answered SLVERR once the
-       issued writes have their B. Memory may hold part of the epoch.
+     - The drain stops at that line and does not write it. RB_ERR_DRAIN_ECC. COMMIT answered
+       SLVERR once the issued writes have their B. Memory may hold part of the epoch.
      - FIXED
    * - COMMIT
      - irrevocable access
@@ -1103,7 +1109,8 @@ show an error within 3 cycles after the faulty value reaches its check.
      - Merge tracker copies disagree.
    * - 7
      - RB_ERR_CTRL_DRAIN
-     - Drain counter copies disagree.
+     - Drain counter copies disagree, or a B taken by the drain carries an ID other than
+       ``RB_DRAIN_ID``.
    * - 8
      - RB_ERR_CTRL_EPOCH
      - Epoch controller copies disagree.
@@ -1176,7 +1183,8 @@ Contention
    * - Two own errors in one cycle
      - Both sticky bits are set. ERR_FIRST takes the lower source number.
    * - A drain B and a group write B
-     - Cannot occur: no group write is outstanding during a drain.
+     - Cannot occur: no group write is outstanding during a drain. A B with another ID
+       during a pass raises RB_ERR_CTRL_DRAIN.
    * - A byte written by the pair and by another manager between two commits
      - Memory ends with the pair's byte after the commit.
 
@@ -1295,12 +1303,13 @@ Locked path, per channel:
        one the confirmation delay line, a window access the local-answer slot of its kind.
        W beats are routed by the route queue head, or by a bypass from the sort when the AW
        was taken in the same cycle, and the beat's line address is formed from the head's
-       running address. A buffered beat goes to the buffer as a store request.
+       running address. A buffered beat enters the store queue.
    * - t+2, t+3
-     - The buffer stores the beat (see below). The store completion of a write's last beat
-       marks its B queue entry ready.
-   * - t+3
-     - B presented from the B queue's head register (3 cycles after the last W beat).
+     - The buffer takes the store request from the store queue's registers and stores the
+       beat (see below). The store completion of a write's last beat marks its B queue
+       entry ready.
+   * - t+4
+     - B presented from the B queue's head register (4 cycles after the last W beat).
 
 The confirmation delay line holds the irrevocable AW or AR (one per kind, because the next
 request of the kind is held) and up to 8 W beats (``RB_HOLD_W_DEPTH``), each with an age
@@ -1386,22 +1395,35 @@ front reads the state only through them.
    * - ``quiet``
      - ``locked_idle``, and the group presents no AW, W or AR in this cycle.
    * - ``store_pending``
-     - A W beat is on its way into the buffer: its store is requested in this cycle, or it
-       was taken by the buffer and has not completed. Beats waiting behind a stalled store
-       are not counted, so an overflowing beat shows here until it is stored.
+     - A W beat with strobes is on its way into the buffer: it is routed to the store queue
+       in this cycle, waits in the queue, or was taken by the buffer and has not completed.
+       Beats in the W input register behind a stalled store are not counted, so an
+       overflowing beat shows here until it is stored.
+   * - ``buffer_pending``
+     - A W beat with strobes of a buffered write was taken and is not yet stored: it waits
+       in the W input register, or ``store_pending`` holds. Each taken AW is marked as
+       buffered or not in AW order, so a beat is counted from its handshake, also while
+       its AW waits to be sorted. The empty pair is formed from it.
 
-The buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle,
-and a request stays until taken unless a discard drops it. The buffer reports every store
+The store queue (``pdl_rb_front_store``) holds two requests, and its ready toward the W
+routing is registered, so the buffer's store ready reaches only the queue's read side. The
+buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle, and
+a request stays until taken unless a discard drops it. A discard empties the queue and
+takes its head off the buffer's input in that cycle. The W input register takes a beat only
+while the queue will have room in the next cycle, so at most two beats are taken behind a
+store that waits, one in each register. The buffer reports every store
 once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
 of the writes whose stores are in flight, so the front ignores the completions that arrive
-for them afterwards. A last beat without strobes whose write stored an earlier beat is sent
-with no strobe to that beat's line, which it hits, so its completion keeps the store order.
+for them afterwards. A beat without strobes goes through the store queue like the others,
+and the buffer takes it without storing or allocating, so it never passes a store that waits
+and a last beat's completion keeps the store order.
 
 While a pass runs, WREADY is low, so no beat reaches the buffer during it. The drain takes
 AW, W and BREADY of the manager port once no write of the group is outstanding there, and
-keeps them to the end of its pass. If the epoch controller starts a pass while an
-irrevocable write is still outstanding, the drain waits for that write's B, so its beats
-are never taken as that write's data. The drain's BREADY reaches the port only while it
+keeps them to the end of its pass. The epoch controller starts no pass while a released
+irrevocable write has not shown all its beats at the manager port, because the front takes
+no W beat during a pass and the write could not complete. Once the write's beats are out,
+the drain waits for its B, so drain data is never taken as that write's data. The drain's BREADY reaches the port only while it
 owns it.
 
 The marks that complete a B queue entry (beats routed, the port's B, a discard's SLVERR)
@@ -1417,13 +1439,13 @@ Buffer (``pdl_rb_buffer``)
 
    * - Cycle
      - Work
-   * - S1 (t+1)
-     - Store request from the front. Tag, mask and state read of the set's ways, tag
+   * - S1 (t+2)
+     - Store request from the front's store queue. Tag, mask and state read of the set's ways, tag
        compare, parity check. Hit on a dirty line: that way. Miss: the first invalid way.
        A hit on a clean copy, or a miss with no free way but a clean copy, stalls the
        request. A miss with every way dirty reports an overflow and stalls. A beat without
        strobes is taken and stores nothing.
-   * - S2 (t+2)
+   * - S2 (t+3)
      - Encode the 16 bytes, check the byte parity, write the row bank of the way with
        ``wmask_in`` set on the 13 code bits of each strobed byte. At the end of S2 the mask
        flops take the old mask with the strobes ORed in, and a new line also takes its tag
@@ -1437,8 +1459,8 @@ in S2 holds its way as dirty for the other lines of the set.
 A store and a drain pick never meet on one line. A beat waits in S1 while the drain asks
 for a line, and the drain gets no line while a beat is in S2 or was in S2 in the last
 cycle. With the epoch controller's holds, the only beat that can wait in S1 during a drain
-is an overflowing one. The front should present the store request from its registers,
-because S1 spends most of the cycle on the tag read and compare.
+is an overflowing one. The front presents the store request from its registers, because S1
+spends most of the cycle on the tag read and compare.
 
 Merge lookups read all four row banks at the set in R1, so the lookup does not wait for a
 tag compare. The tags, masks and states of the set are read into registers in R1 as well,
@@ -1543,7 +1565,10 @@ ignores it during a pass. The pass waits until the merge reports the next genera
 and it can pick its first line in the cycle that shows ``start``. An output queue entry is
 freed when both its AW and W have been accepted, and its address then waits in a B queue
 of 16 entries for the B, so at most 16 drain writes wait for their B. The drain takes every
-B as its own while one of its writes waits, whatever the BID. With the interconnect always
+B as its own while one of its writes waits. A B whose BID is not ``RB_DRAIN_ID`` can only
+come from a fault of the interconnect or of the unit's port control, because no group write
+is outstanding during a pass. It is counted all the same, so the pass ends, and it raises
+RB_ERR_CTRL_DRAIN, because the B count no longer follows the drain's writes. With the interconnect always
 ready and each B in the cycle after its beat, a pass of L lines started in cycle c presents
 its beats in c+2 to c+1+L, takes the last B in c+2+L and shows ``finish`` in c+3+L.
 
@@ -1555,10 +1580,13 @@ state for the epoch controller is ``busy`` from the cycle after ``start`` until 
 end, and ``bus_error`` and ``ecc_stop`` from the cycle after the pass meets the error until
 the ``finish`` cycle, so a flag of one pass never shows in the first cycle of the next.
 
-An uncorrectable line is not written. The drain stops requesting lines and ends the pass
-once the lines ahead of it have their B. The stopping line and the one picked in the same
-cycle stay clean without being written and retire with their generation, and the lines
-after them stay dirty. The drain reports RB_ERR_DRAIN_ECC itself, the buffer does not.
+An uncorrectable line is not written. The drain stops requesting lines, writes the lines it
+has already picked and ends the pass once they have their B. Those include the line picked in
+the cycle the uncorrectable byte is found, which is already marked clean. The stopping line
+takes a void entry of the output queue, which leaves in its turn without a write, stays clean
+and retires with its generation. The drain reports RB_ERR_DRAIN_ECC itself, the buffer does
+not. The lines not yet picked stay dirty for a later pass, so the stopping line is the only
+one lost (an unlock discards the rest, see `Events in each state`_).
 
 The pass flags, queue pointers, entry flags and B queue pointers are the control copy. The
 second copy is stored in complement form and has its own next-state logic, and a line from

@@ -68,6 +68,7 @@ module pdl_rb_front
   typedef struct packed {
     axi_w_t w;
     rb_byte_par_t parity;
+    logic buffered;
   } w_entry_t;
 
   typedef struct packed {
@@ -278,6 +279,57 @@ module pdl_rb_front
   logic aw_input_error;
   logic w_input_error;
   logic ar_input_error;
+  logic store_room_next;
+  // Only the store queue's room is read, by the W input register
+  // verilator lint_off UNUSEDSIGNAL
+  logic aw_input_room;
+  logic w_input_room;
+  logic ar_input_room;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Beats of buffered writes taken and not yet stored, for the empty pair. A bit per write
+  // that owes beats, in AW order, marks each beat with strobes of a buffered write as it is
+  // taken, and a count keeps the marked beats in the W input register. Past the register
+  // the store pending flag covers them.
+  typedef struct packed {
+    logic [RB_BQUEUE_DEPTH-1:0] owed_buffered;
+    index_t owed_head;
+    index_t owed_tail;
+    logic [1:0] beats;
+  } unstored_t;
+
+  unstored_t unstored_q;
+  unstored_t unstored_c_q;
+  unstored_t unstored_d;
+  logic sinking;
+  logic aw_buffered;
+  logic w_buffered;
+
+  assign sinking = epoch_front_ctrl_i.sink || epoch_front_ctrl_i.discard;
+  assign aw_buffered = aw_taken.buffer && !aw_taken.window && !sinking;
+  assign w_buffered = (control_q.beats_owed != '0 ? unstored_q.owed_buffered[unstored_q.owed_head] :
+      aw_buffered) && frame_front_req_i.w.strb != '0 && !sinking;
+
+  always_comb begin
+    unstored_d = unstored_q;
+    if (aw_take) begin
+      unstored_d.owed_buffered[unstored_q.owed_tail] = aw_buffered;
+      unstored_d.owed_tail = unstored_q.owed_tail + 1'b1;
+    end
+    if (w_take && frame_front_req_i.w.last) unstored_d.owed_head = unstored_q.owed_head + 1'b1;
+    unstored_d.beats = unstored_q.beats + 2'(w_take && w_buffered) -
+        2'(w_pop && w_input.buffered);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unstored_q   <= '0;
+      unstored_c_q <= '1;
+    end else begin
+      unstored_q   <= unstored_d;
+      unstored_c_q <= unstored_t'(~unstored_d);
+    end
+  end
 
   pdl_rb_front_input #(
       .entry_t(aw_entry_t)
@@ -288,7 +340,9 @@ module pdl_rb_front
       .entry_i     (aw_taken),
       .room_i      (control_d.writes_open < WRITES_W'(RB_BQUEUE_DEPTH) && !write_block),
       .ready_o     (aw_input_ready),
+      .room_o      (aw_input_room),
       .pop_i       (aw_pop),
+      .flush_i     (1'b0),
       .valid_o     (aw_input_valid),
       .entry_o     (aw_input),
       .copy_error_o(aw_input_error)
@@ -300,10 +354,16 @@ module pdl_rb_front
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (w_take),
-      .entry_i     ('{w: frame_front_req_i.w, parity: rb_data_parity(frame_front_req_i.w.data)}),
-      .room_i      (1'b1),
+      .entry_i     ('{
+                         w: frame_front_req_i.w,
+                         parity: rb_data_parity(frame_front_req_i.w.data),
+                         buffered: w_buffered
+                     }),
+      .room_i      (store_room_next),
       .ready_o     (w_input_ready),
+      .room_o      (w_input_room),
       .pop_i       (w_pop),
+      .flush_i     (1'b0),
       .valid_o     (w_input_valid),
       .entry_o     (w_input),
       .copy_error_o(w_input_error)
@@ -318,7 +378,9 @@ module pdl_rb_front
       .entry_i     (ar_taken),
       .room_i      (!read_block),
       .ready_o     (ar_input_ready),
+      .room_o      (ar_input_room),
       .pop_i       (ar_pop),
+      .flush_i     (1'b0),
       .valid_o     (ar_input_valid),
       .entry_o     (ar_input),
       .copy_error_o(ar_input_error)
@@ -401,6 +463,8 @@ module pdl_rb_front
   logic write_irrevocable;
   logic route_empty;
   logic write_error;
+  rb_store_req_t store_push;
+  logic store_room;
 
   pdl_rb_front_write #(
       .CONFIRM_CYCLES(CONFIRM_CYCLES),
@@ -423,8 +487,8 @@ module pdl_rb_front
       .discard_i        (epoch_front_ctrl_i.discard),
       .release_i        (epoch_front_ctrl_i.release_write),
       .drain_active_i   (drain_pass),
-      .store_o          (front_buffer_store_o),
-      .store_ready_i    (buffer_front_store_ready_i),
+      .store_push_o     (store_push),
+      .store_room_i     (store_room),
       .answer_push_o    (answer_push),
       .answer_id_o      (answer_id),
       .answer_kind_o    (answer_kind),
@@ -462,6 +526,27 @@ module pdl_rb_front
       .beats_owed_o     (write_beats_owed),
       .route_empty_o    (route_empty),
       .copy_error_o     (write_error)
+  );
+
+  // Store queue. The W input register takes a beat only while the queue will have room in
+  // the next cycle, so no more than two beats are taken behind a store that waits.
+  logic store_push_fire;
+  logic store_pending;
+  logic store_error;
+
+  assign store_push_fire = store_push.valid && store_room;
+
+  pdl_rb_front_store u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (store_push),
+      .room_o        (store_room),
+      .room_next_o   (store_room_next),
+      .discard_i     (epoch_front_ctrl_i.discard),
+      .buffer_o      (front_buffer_store_o),
+      .buffer_ready_i(buffer_front_store_ready_i),
+      .pending_o     (store_pending),
+      .copy_error_o  (store_error)
   );
 
   // Confirmation delay line of irrevocable W beats
@@ -514,7 +599,7 @@ module pdl_rb_front
       .tail_o         (answer_tail),
       .beats_done_i   (beats_done),
       .beats_index_i  (beats_index),
-      .store_issue_i  (front_buffer_store_o.valid && buffer_front_store_ready_i),
+      .store_issue_i  (store_push_fire),
       .store_last_i   (store_last),
       .store_index_i  (store_index),
       .store_done_i   (buffer_front_store_done_i),
@@ -607,7 +692,8 @@ module pdl_rb_front
           pass_idle: pass_idle,
           locked_idle: locked_idle,
           quiet: quiet,
-          store_pending: front_buffer_store_o.valid || stores_open
+          store_pending: store_pending,
+          buffer_pending: store_pending || unstored_q.beats != '0
       };
 
   // Own errors: byte parity where R and W data leave, and the control copies
@@ -618,8 +704,9 @@ module pdl_rb_front
     error_d = '0;
     error_d[RB_ERR_DATA_PARITY] = hold_parity_error ||
         (merge_front_r_i.valid && rb_data_parity(merge_front_r_i.r.data) != merge_front_r_i.parity);
-    error_d[RB_ERR_CTRL_FRONT] = control_q != ~control_c_q || aw_input_error || w_input_error ||
-        ar_input_error || read_error || write_error || hold_error || answer_error;
+    error_d[RB_ERR_CTRL_FRONT] = control_q != ~control_c_q || unstored_q != ~unstored_c_q ||
+        aw_input_error || w_input_error || ar_input_error || store_error || read_error ||
+        write_error || hold_error || answer_error;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

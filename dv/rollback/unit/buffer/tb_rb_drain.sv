@@ -96,6 +96,7 @@ module tb_rb_drain;
   int unsigned     bus_errors_seen, bus_errors_sent;
   rb_line_addr_t   error_lines[$];
   int unsigned     lookup_percent = 0;
+  bit              stray_b = 0;
 
   always @(negedge clk) begin
     port_ready.aw_ready = $urandom_range(99) < ready_percent;
@@ -103,7 +104,7 @@ module tb_rb_drain;
     b_valid = b_due.size() != 0 && cycle >= b_due[0];
     b = '0;
     if (b_valid) begin
-      b.id = RB_DRAIN_ID;
+      b.id = stray_b ? axi_id_t'(6'h05) : RB_DRAIN_ID;
       b.resp = b_resp[0];
     end
     lookup = '0;
@@ -151,6 +152,7 @@ module tb_rb_drain;
         beats++;
       end
       if (b_valid && port.b_ready) begin
+        stray_b = 0;
         if (b_resp[0] != 2'b00) begin
           error_lines.push_back(b_line[0]);
           bus_errors_sent++;
@@ -350,11 +352,15 @@ module tb_rb_drain;
     err_seen = '0;
     retire_all();
 
-    // In a longer pass the lines below the stopping one are written and none after it
+    // In a longer pass the lines below the stopping one are written, and so is the line
+    // picked in the cycle the stop is found, which is clean already. The lines after it stay
+    // dirty, and a second pass writes them, so no line but the stopping one is lost.
     begin
       rb_line_addr_t lines[$];
       rb_line_addr_t bad;
+      int unsigned first_written[rb_line_addr_t];
       automatic int unsigned below = 0;
+      automatic int unsigned once = 0;
       fill_buffer(12);
       repeat (2) @(negedge clk);
       foreach (buffered[key]) lines.push_back(key);
@@ -369,17 +375,41 @@ module tb_rb_drain;
       u_buffer.u_data.gen_way[0].gen_block[0].gen_column[1].u_ram.u_macro.memory[bad[6:0]][40] ^= 1'b1;
       u_buffer.u_data.gen_way[0].gen_block[0].gen_column[1].u_ram.u_macro.memory[bad[6:0]][0] ^= 1'b1;
       u_buffer.u_data.gen_way[0].gen_block[0].gen_column[1].u_ram.u_macro.memory[bad[6:0]][1] ^= 1'b1;
-      foreach (lines[i]) if (lines[i][6:0] >= bad[6:0]) buffered.delete(lines[i]);
+      buffered.delete(bad);
       run_pass(start_cycle);
-      check(finish_ecc_stop && beats == below && written.size() == below,
+      first_written = written;
+      $display("stop in a pass: %0d lines below the stopping line, %0d written", below, beats);
+      check(finish_ecc_stop && !written.exists(bad) && beats == written.size()
+            && (beats == below || beats == below + 1),
             $sformatf("stop in a pass: %0d lines written, %0d below the stopping line", beats,
                       below));
       check(buffer_stat.dirty, "lines after the stopping one stay dirty");
       check(err_seen == rb_err_vec_t'(1) << RB_ERR_DRAIN_ECC, $sformatf("stop in a pass reported, own errors %h", err_seen));
       err_seen = '0;
+      retire_all();
+      run_pass(start_cycle);
+      check(!finish_ecc_stop && !buffer_stat.dirty, "second pass after a stop ends clean");
+      foreach (buffered[key]) begin
+        if ((first_written.exists(key) ? 1 : 0) + (written.exists(key) ? written[key] : 0) == 1)
+          once++;
+      end
+      check(once == buffered.size() && first_written.size() + written.size() == buffered.size(),
+            $sformatf("%0d of %0d lines written once over both passes", once, buffered.size()));
+      check(err_seen == '0, $sformatf("own errors %h after the second pass", err_seen));
       // Leave the buffer empty: reset
       reset_all();
     end
+
+    // A B with another ID during a pass is counted and reported as a drain control error
+    fill_buffer(6);
+    stray_b = 1;
+    run_pass(start_cycle);
+    check(written.size() == buffered.size() && !buffer_stat.dirty,
+          "pass with a stray B writes every line");
+    check(err_seen == rb_err_vec_t'(1) << RB_ERR_CTRL_DRAIN,
+          $sformatf("stray B reported, own errors %h", err_seen));
+    err_seen = '0;
+    retire_all();
 
     // A flipped complement flop shows at once
     check(err_seen == '0, "no own error before the control fault");
