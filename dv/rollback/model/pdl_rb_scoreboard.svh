@@ -199,6 +199,7 @@ class rb_scoreboard;
     retire_pass.delete();
     retire_end.delete();
     retire_ready = NEVER;
+    late_discard_due = NEVER;
     w_unrouted.delete();
     deferred.delete();
     locked_w.delete();
@@ -447,6 +448,7 @@ class rb_scoreboard;
   endfunction
   bit force_after_commit;
   bit commit_after_force;
+  longint unsigned late_discard_due = NEVER;
   longint unsigned commit_finish_cycle;
 
   function void force_drain(int unsigned hold_delay = 1);
@@ -1560,11 +1562,15 @@ class rb_scoreboard;
         commit_finish_cycle = cycle + 1;
       end
       RB_DRAIN_FORCE: begin
-        model.state = RB_EPOCH_FIXED;
-        // A COMMIT that waited for the forced drain is taken in the next cycle, from FIXED
-        if (model.commit_waiting != null && !model.late_discard) commit_after_force = 1;
-        if (model.late_discard) discard(0);
-        else if (model.overflow_waiting) store_overflowed();
+        // An event during the pass discards in the cycle after the drain's finish, two
+        // cycles after the last B, straight from FORCE
+        if (model.late_discard) late_discard_due = cycle + 1;
+        else begin
+          model.state = RB_EPOCH_FIXED;
+          // A COMMIT that waited for the forced drain is taken in the next cycle, from FIXED
+          if (model.commit_waiting != null) commit_after_force = 1;
+          if (model.overflow_waiting) store_overflowed();
+        end
       end
       RB_DRAIN_UNLOCK: if (unlock_drop_after_pass) begin
         unlock_drop_after_pass = 0;
@@ -1635,6 +1641,10 @@ class rb_scoreboard;
 
     force_decision();
     unlock_decision();
+    if (late_discard_due <= cycle) begin
+      late_discard_due = NEVER;
+      if (model.state == RB_EPOCH_FORCE) discard(0);
+    end
     if (commit_after_force) begin
       commit_after_force = 0;
       if (model.state == RB_EPOCH_FIXED && model.commit_waiting != null) begin
