@@ -501,7 +501,8 @@ class rb_model;
 
   // Allowed values of one byte of a merged read beat
   function void merge_choices(rb_request read, longint unsigned addr, logic [7:0] raw,
-                              longint unsigned beat_cycle, ref logic [7:0] choices[$]);
+                              longint unsigned port_cycle, longint unsigned beat_cycle,
+                              ref logic [7:0] choices[$]);
     rb_byte_state entry;
     int certain;
     int first;
@@ -529,5 +530,14 @@ class rb_model;
     foreach (entry.values[k])
       if (k >= first && k > certain && entry.beat_cycles[k] < beat_cycle)
         choices.push_back(entry.values[k]);
+    // The merge looks the line up in the cycle after the beat's handshake at the manager
+    // port, and sees a store four cycles after its W handshake, so a byte none of whose
+    // writes was stored by then leaves as memory gave it
+    if (certain < 0) begin
+      bit visible;
+      visible = 0;
+      foreach (entry.values[k]) if (k >= first && entry.beat_cycles[k] + 4 <= port_cycle) visible = 1;
+      if (!visible) choices.push_back(raw);
+    end
   endfunction
 endclass

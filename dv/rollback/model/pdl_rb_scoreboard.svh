@@ -435,15 +435,24 @@ class rb_scoreboard;
         (unlock_start != NEVER && last_write >= unlock_start))
       unlock_start = NEVER;
     else if (unlock_start == NEVER && cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
-             cycle >= last_write + model.confirm_cycles + 1)
+             cycle >= last_write + model.confirm_cycles + 1 && !irrevocable_beats_owed())
       unlock_start = cycle;
+  endfunction
+
+  // A released irrevocable write must have shown all its beats at the manager port first
+  function bit irrevocable_beats_owed();
+    foreach (port_writes[i])
+      if (!port_writes[i].drain && !port_writes[i].free_path &&
+          port_writes[i].w_presented <= port_writes[i].ax.len)
+        return 1;
+    return 0;
   endfunction
 
   function void note_force_start();
     if (model.state != RB_EPOCH_FORCE) force_start = NEVER;
     else if (force_start == NEVER && cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
              cycle >= last_write + model.confirm_cycles + 1 && cycle > force_entered + 1 &&
-             (deferred.size() == 0 || model.overflow_waiting))
+             (deferred.size() == 0 || model.overflow_waiting) && !irrevocable_beats_owed())
       force_start = cycle;
   endfunction
   bit force_after_commit;
@@ -1194,7 +1203,8 @@ class rb_scoreboard;
       logic [7:0] seen;
       bit ok;
       seen = beat.data[b*8+:8];
-      model.merge_choices(request, line * 16 + b, raw.data[b*8+:8], cycle, choices);
+      model.merge_choices(request, line * 16 + b, raw.data[b*8+:8], request.port.beat_cycles[k],
+                          cycle, choices);
       ok = 0;
       foreach (choices[i]) if (choices[i] == seen) ok = 1;
       if (!ok)
@@ -1235,6 +1245,17 @@ class rb_scoreboard;
         end
       end
       FATE_BUFFER, FATE_SINK: begin
+        // The B follows the store of the write's last beat, so a beat the model still holds
+        // for a clean copy was stored: the copies it waited for have retired
+        if (request.fate == FATE_BUFFER && request.strobed_stored < request.strobed_taken &&
+            !model.overflow_waiting) begin
+          while (retire_pass.size() != 0) begin
+            model.retire_pass(retire_pass.pop_front());
+            void'(retire_end.pop_front());
+          end
+          retire_ready = NEVER;
+          store_deferred();
+        end
         if (request.expect_slverr && !request.resp_any) begin
           if (resp != AXI_RESP_SLVERR)
             tb_error($sformatf("BRESP %0d for %s, a COMMIT waiting at a discard", resp,
@@ -1427,13 +1448,12 @@ class rb_scoreboard;
         // A pass whose start command was registered before the event cannot be recalled, and
         // its first beat shows up to five cycles after the event.
         // The controller gives the start command as soon as the arm has settled, the last
-        // write is confirmed and every beat taken is stored. An event decoded before that
-        // discards at once, one after it lets the pass finish, and in the cycles around it
-        // the first drain beat tells.
+        // write is confirmed, every beat taken is stored and a released irrevocable write has
+        // shown its beats. An event decoded before that discards at once, and one decoded with
+        // it or after it lets the pass finish.
         if (force_entered == cycle || force_start == NEVER || cycle < force_start)
           discard(model.prior == RB_EPOCH_REVOCABLE);
-        else if (cycle > force_start + 1 || model.pass_first_beat != NEVER) model.late_discard = 1;
-        else force_event = at;
+        else model.late_discard = 1;
       end
       RB_EPOCH_DISCARD: model.quiet = 0;
       RB_EPOCH_UNLOCK: begin
@@ -1467,7 +1487,6 @@ class rb_scoreboard;
                          at, last_armed_pin));
   endfunction
 
-  longint unsigned force_event = NEVER;
   longint unsigned unlock_event = NEVER;
   bit unlock_sink;
   bit unlock_drop_after_pass;
@@ -1489,20 +1508,6 @@ class rb_scoreboard;
       unlock_event = NEVER;
       unlock_drop();
       model.pass_active = 0;
-    end
-  endfunction
-
-  function void force_decision();
-    if (force_event == NEVER || model.state != RB_EPOCH_FORCE) begin
-      force_event = NEVER;
-      return;
-    end
-    if (model.pass_first_beat != NEVER) begin
-      model.late_discard = 1;
-      force_event = NEVER;
-    end else if (cycle >= force_event + 5) begin
-      force_event = NEVER;
-      discard(model.prior == RB_EPOCH_REVOCABLE);
     end
   endfunction
 
@@ -1639,7 +1644,6 @@ class rb_scoreboard;
         model.state != RB_EPOCH_UNLOCK)
       model.unlock_pending = 0;
 
-    force_decision();
     unlock_decision();
     if (late_discard_due <= cycle) begin
       late_discard_due = NEVER;
