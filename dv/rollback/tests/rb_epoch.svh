@@ -603,10 +603,27 @@ task automatic test_irrevocable_overflow();
   start_unit(1, 0);
   manager.w_gap_percent = 100;
   for (int w = 0; w <= RB_BUFFER_WAYS; w++) send_write(make_write(set_line(50, w), 0, 4));
+  // More beats than the W input register holds between the overflowing beat and the device's
+  send_write(make_write(set_line(51, 0), 2, 4));
   device = make_write(DEVICE_BASE + 40'h80, 0, 3, AXI_BURST_INCR, CACHE_DEVICE);
   send_write(device);
   cycles(RB_CONFIRM_CYCLES + RB_ARM_SETTLE_CYCLES + 6);
   manager.w_gap_percent = 0;
   wait_write(device, 2000);
   wait_idle(2000);
+endtask
+
+// An irrevocable read sorted in FIXED while only W beats without strobes are on their way
+// waits for its confirmation alone: nothing is on its way into the buffer
+task automatic test_irrevocable_empty_beats();
+  rb_write_item empty;
+  start_unit(1, 0);
+  for (int round = 0; round < 3; round++) begin
+    empty = make_write(MEM_BASE + 40'h100 * round, 7, 4, AXI_BURST_INCR, CACHE_MEMORY, 0, 0, 0);
+    send_write(empty);
+    cycles(1 + round);
+    send_read(make_read(DEVICE_BASE + 16 * round, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
+    wait_idle();
+    cycles(10);
+  end
 endtask
