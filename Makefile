@@ -66,8 +66,15 @@ formal:
 formal-ci:
 	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal ci sim
 
+# The frame over the top-level tests, then the rollback unit over its own tests. Either one
+# failing fails the target.
 coverage:
-	python3 dv/coverage.py --sim $(VERILATOR_SIM) --build $(BUILD)/coverage --jobs $(JOBS)
+	status=0; \
+	python3 dv/coverage.py --sim $(VERILATOR_SIM) --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
+	python3 dv/coverage.py --unit rollback --sim $(VERILATOR_SIM) --build $(BUILD)/coverage_rollback \
+	  --jobs $(JOBS) --random-init "$(subst pdl_frame,pdl_rollback,$(call SIM_RANDOM_INIT,{seed}))" \
+	  || status=1; \
+	exit $$status
 
 mutants-equiv:
 	for id in $$(grep -o '^M[0-9]*' dv/mutants/equivalent.txt); do \

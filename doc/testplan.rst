@@ -22,7 +22,8 @@ run, which also writes every run that hit each bin to ``build/coverage/cover_poi
 branch coverage falls under 90 percent, when a bin of a cover point here is not hit and not
 listed in ``dv/coverage_holes.txt``, or when a cover point here and the cover module do not
 match. The holes list gives a reason for each bin that no current test reaches, and the
-known holes are repeated in `Holes`_.
+known holes are repeated in `Holes`_. The same target then measures the rollback unit over
+its own tests with the same rules (see `Rollback unit`_).
 
 Joining
 =======
@@ -354,7 +355,12 @@ unlock. Added cycles are measured against the specification's targets and printe
 
 The cover points live in ``dv/rollback/tb/pdl_rb_cover.svh`` and are sampled from the
 model once per cycle, for each event the model took in that cycle, with the state the
-event found.
+event found. ``make coverage`` runs the unit's tests under Verilator as well, after the
+frame's, and fails when line or branch coverage of the unit's RTL falls under 90 percent or
+when a bin below is neither hit nor listed with its reason in
+``dv/rollback/coverage_holes.txt``. Points of the RTL that no test can reach would be listed
+in ``dv/rollback/coverage_exclusions.txt``, which is empty. The run writes the tests that hit
+each bin to ``build/coverage_rollback/cover_points.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -364,23 +370,38 @@ event found.
      - Bins
      - Tests
    * - ``rb_epoch_cover.state``
-     - the seven epoch states
+     - ``free``, ``fixed``, ``revocable``, ``commit``, ``force_drain``, ``discard``,
+       ``unlock``
      - unit_rb_lock_unlock, unit_rb_irrevocable, unit_rb_discard
    * - ``rb_epoch_cover.epoch_event``
-     - lock, unlock, error event, COMMIT, irrevocable access, overflow, drain bus error,
-       quiet end of a discard, own error, request sorted
+     - ``lock``, ``unlock``, ``error_event``, ``commit``, ``irrevocable``, ``overflow``,
+       ``bus_error``, ``quiet`` (end of a discard), ``own_error``, ``request`` (sorted or
+       sunk)
      - unit_rb_random
    * - ``rb_epoch_cover.state_event``
-     - every state with every event. The cells that the specification's table marks as
-       impossible (a request sorted in FREE, a COMMIT or overflow in FORCE, a quiet end
-       outside DISCARD, a lock outside FREE) stay empty by design.
-     - unit_rb_random, unit_rb_commit_event, unit_rb_irrevocable, unit_rb_overflow
+     - the 70 cells ``STATE_x_EVENT`` of the two points above. 26 of them are listed as
+       holes: 25 cannot occur and one is not reached (see below).
+     - unit_rb_random, unit_rb_event_table, unit_rb_commit_event, unit_rb_irrevocable,
+       unit_rb_overflow, unit_rb_lock_unlock, unit_rb_pin_codes
    * - ``rb_row_cover.review_row``
-     - RB-1 clean copy merged over older memory data, RB-2 irrevocable write answered
-       before later buffered writes of its ID, RB-2 device read answered before later
-       memory reads of its ID, RB-2 STATUS behind an older read of its ID, RB-3 empty
-       buffer after a commit, RB-5 added cycles measured
+     - ``rb1_clean_merge`` (a clean copy merged over older memory data),
+       ``rb2_irrevocable_first`` (an irrevocable write answered before later buffered
+       writes of its ID), ``rb2_device_read_first`` (a device read answered before later
+       memory reads of its ID), ``rb2_status_behind_read`` (STATUS behind an older read of
+       its ID), ``rb3_empty_after_commit`` (an empty buffer after a commit),
+       ``rb5_latency`` (added cycles measured)
      - unit_rb_merge_generation, unit_rb_single_id, unit_rb_latency
+
+The cells of ``rb_epoch_cover.state_event`` that cannot occur are these, each with its
+reason in the holes list. In FREE nothing is sorted, buffered or drained, so only the lock,
+an error event and an own error can occur there. The lock is taken in FREE only, because a
+relock during UNLOCK first reaches FREE, and the lock drop is taken once, when UNLOCK is
+entered. The quiet end belongs to DISCARD. Drain B responses come only during a pass of
+COMMIT, FORCE or UNLOCK, so not in FIXED, REVOCABLE or DISCARD. An overflow cannot occur in
+COMMIT, because the COMMIT's beat follows every earlier beat, nor in DISCARD, where beats
+are sunk. A second COMMIT is not taken while the first one's answer is pending. One cell can
+occur but no test reaches it: an overflow in UNLOCK, by a beat owed to an AW taken before
+the unlock, for which the specification's table gives no action.
 
 The directed tests follow the specification's table of epoch events and its review rows.
 
@@ -417,6 +438,29 @@ The directed tests follow the specification's table of epoch events and its revi
        the forced drain starts, and a device access held behind a commit.
    * - unit_rb_overflow
      - A full set alone, in the middle of a burst, and with an event while the beat waits.
+   * - unit_rb_empty_held
+     - Buffered writes presented behind a device read that forces the drain of an empty
+       buffer: they are stored ahead of the drain or held, and the empty pair follows.
+   * - unit_rb_commit_timing
+     - The cycles of the commit table, with the interconnect always ready and each B in
+       the cycle after its beat, for 0, 1, 4 and 9 lines.
+   * - unit_rb_phase_code
+     - A phase code of 11 or 00 followed by the alternating value counts as one event, so
+       its discard lasts as long as after a plain event.
+   * - unit_rb_event_table
+     - The rarer cells of the event table: own errors in FIXED, COMMIT, FORCE and UNLOCK,
+       overflows in FIXED and FORCE, a COMMIT met by FORCE in the same or the next cycle
+       and by an unlock, an irrevocable read sorted in UNLOCK and a drain bus error in
+       UNLOCK.
+   * - unit_rb_irrevocable_late_event
+     - An irrevocable burst whose beats were confirmed before an event but are held by
+       the interconnect keeps its data.
+   * - unit_rb_irrevocable_overflow
+     - An irrevocable write presented at the manager port while earlier buffered writes
+       still owe beats, one of which overflows: the unit must not deadlock.
+   * - unit_rb_irrevocable_empty_beats
+     - W beats without strobes on their way keep neither the empty pair nor an irrevocable
+       read in FIXED from acting as if the buffer were empty.
    * - unit_rb_drain_slverr
      - Drain writes answered SLVERR and DECERR, the bus-error record and its re-arming.
    * - unit_rb_rollback_limit
@@ -435,8 +479,9 @@ The directed tests follow the specification's table of epoch events and its revi
    * - unit_rb_latency
      - RB-5 and the targets: added cycles on every channel, throughput and the commit bound.
    * - unit_rb_ecc_single, unit_rb_ecc_double, unit_rb_ctrl_copy
-     - A single and a double bit error forced on a data macro's read data, and a control
-       copy forced to disagree.
+     - A single and a double bit error forced on the read data of the data macro of way 0
+       and column bank 0, and the irrevocable flag of the epoch controller's complement
+       copy forced to disagree, at the instance paths of the specification's design part.
    * - unit_rb_random
      - Ten seeds of random traffic with backpressure, commits, error events at every phase,
        bad pin codes, lock and unlock, overflows and drain bus errors.

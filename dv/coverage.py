@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL and the test plan's cover points over the top-level tests,
-measured with Verilator."""
+"""Line and branch coverage of the RTL and the test plan's cover points, measured with Verilator:
+the frame over the top-level tests, or the rollback unit over its own tests."""
 
 import argparse
 import os
@@ -13,13 +13,32 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
-HOLES = ROOT / "dv" / "coverage_holes.txt"
 TEST_PLAN = ROOT / "doc" / "testplan.rst"
-COVER_FILE = "dv/tb/pdl_cover.sv"
-PLAN_POINT = re.compile(r"``(cg_[a-z0-9_]+\.[a-z0-9_]+)``")
-HOLE = re.compile(r"^(cg_[a-z0-9_]+\.[a-z0-9_]+\.\S+)\s+(\S.*)$")
 LIMIT = 90.0
+
+
+class Unit:
+    def __init__(self, name, lists, top, runner, folder, cover_file, group):
+        self.name = name
+        self.lists = lists
+        self.top = top
+        self.runner = runner
+        self.exclusions = ROOT / folder / "coverage_exclusions.txt"
+        self.holes = ROOT / folder / "coverage_holes.txt"
+        self.cover_file = cover_file
+        self.plan_point = re.compile(r"``(" + group + r"\.[a-z0-9_]+)``")
+        self.hole = re.compile(r"^(" + group + r"\.[a-z0-9_]+\.\S+)\s+(\S.*)$")
+
+
+# The rollback unit's tests bring its RTL through their own file list
+UNITS = {
+    "frame": Unit("frame", ["{rtl}", "dv/tb.f"], "pdl_frame_tb", "dv/run_tests.py", "dv",
+                  "dv/tb/pdl_cover.sv", r"cg_[a-z0-9_]+"),
+    "rollback": Unit("rollback", ["dv/rollback/rollback_tb.f"], "pdl_rb_tb",
+                     "dv/rollback/run_tests.py", "dv/rollback", "dv/rollback/tb/pdl_rb_cover.svh",
+                     r"rb_[a-z0-9_]+_cover"),
+}
+UNIT = UNITS["frame"]
 VERDICT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+) seed=(\d+)(.*)$")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 EXCLUSION = re.compile(r"^(\S+):(\d+)\s+(\S+)\s+(\S.*)$")
@@ -55,25 +74,25 @@ def need_tool(name):
 
 def read_exclusions():
     exclusions = []
-    if not EXCLUSIONS.exists():
-        raise Failure(f"{EXCLUSIONS.relative_to(ROOT)} is missing")
-    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+    if not UNIT.exclusions.exists():
+        raise Failure(f"{UNIT.exclusions.relative_to(ROOT)} is missing")
+    for number, line in enumerate(UNIT.exclusions.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         match = EXCLUSION.match(line)
         if not match:
-            raise Failure(f"{EXCLUSIONS.name}:{number}: expected 'FILE:LINE KIND REASON'")
+            raise Failure(f"{UNIT.exclusions.name}:{number}: expected 'FILE:LINE KIND REASON'")
         file, line_number, kind, reason = match.groups()
         exclusions.append({"file": file, "line": int(line_number), "kind": kind,
-                           "reason": reason, "where": f"{EXCLUSIONS.name}:{number}", "used": 0})
+                           "reason": reason, "where": f"{UNIT.exclusions.name}:{number}", "used": 0})
     return exclusions
 
 
 def read_plan():
     if not TEST_PLAN.exists():
         raise Failure(f"{TEST_PLAN.relative_to(ROOT)} is missing")
-    points = set(PLAN_POINT.findall(TEST_PLAN.read_text()))
+    points = set(UNIT.plan_point.findall(TEST_PLAN.read_text()))
     if not points:
         raise Failure(f"{TEST_PLAN.relative_to(ROOT)} names no cover point")
     return points
@@ -81,22 +100,25 @@ def read_plan():
 
 def read_holes():
     holes = {}
-    if not HOLES.exists():
-        raise Failure(f"{HOLES.relative_to(ROOT)} is missing")
-    for number, line in enumerate(HOLES.read_text().splitlines(), 1):
+    if not UNIT.holes.exists():
+        raise Failure(f"{UNIT.holes.relative_to(ROOT)} is missing")
+    for number, line in enumerate(UNIT.holes.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        match = HOLE.match(line)
+        match = UNIT.hole.match(line)
         if not match:
-            raise Failure(f"{HOLES.name}:{number}: expected 'GROUP.POINT.BIN REASON'")
-        holes[match.group(1)] = {"reason": match.group(2), "where": f"{HOLES.name}:{number}"}
+            raise Failure(f"{UNIT.holes.name}:{number}: expected 'GROUP.POINT.BIN REASON'")
+        holes[match.group(1)] = {"reason": match.group(2), "where": f"{UNIT.holes.name}:{number}"}
     return holes
 
 
 def build(args, environment):
     # An empty run of the wrapper builds the binary and stops
-    command = [args.sim, "-f", args.rtl, "-f", "dv/tb.f", "--top", "pdl_frame_tb"]
+    command = [args.sim]
+    for file_list in UNIT.lists:
+        command += ["-f", file_list.replace("{rtl}", args.rtl)]
+    command += ["--top", UNIT.top]
     start = time.monotonic()
     result = subprocess.run(command, cwd=ROOT, env=dict(environment, VERILATOR_SIM_BUILD_ONLY="1"),
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
@@ -114,9 +136,13 @@ def build(args, environment):
 
 
 def run_tests(args, environment, data):
-    command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--sim", args.sim,
-               "--rtl", args.rtl, "--build", str(Path(args.build) / "runs"),
-               "--jobs", str(args.jobs), "--filter", args.filter]
+    command = [sys.executable, str(ROOT / UNIT.runner), "--sim", args.sim,
+               "--build", str(Path(args.build) / "runs"), "--jobs", str(args.jobs),
+               "--filter", args.filter]
+    if UNIT.name == "frame":
+        command += ["--rtl", args.rtl]
+    if args.random_init:
+        command += ["--random-init", args.random_init]
     start = time.monotonic()
     process = subprocess.Popen(command, cwd=ROOT, env=environment, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True)
@@ -226,7 +252,7 @@ def report(points, exclusions, build_folder):
     cells = [f"{h:4}/{t:<4} {percent(h, t):5.1f}%" for h, t in totals.values()]
     print(f"{'total':34} {cells[0]:>16} {cells[1]:>16}")
     excluded = sum(1 for p in rtl if p.excluded)
-    print(f"{excluded} points excluded by {EXCLUSIONS.name}")
+    print(f"{excluded} points excluded by {UNIT.exclusions.relative_to(ROOT)}")
 
     # Uncovered points, for writing tests
     missed = sorted((p for p in rtl if not p.excluded and not p.count),
@@ -245,9 +271,9 @@ def report(points, exclusions, build_folder):
 
 
 def report_plan(points, plan, holes, build_folder, per_test):
-    bins = [p for p in points if p.kind == "covergroup" and p.file == COVER_FILE]
+    bins = [p for p in points if p.kind == "covergroup" and p.file == UNIT.cover_file]
     if not bins:
-        raise Failure(f"the coverage data holds no covergroup bin of {COVER_FILE}")
+        raise Failure(f"the coverage data holds no covergroup bin of {UNIT.cover_file}")
     by_point = defaultdict(list)
     for point in bins:
         group, _, rest = point.name.partition(".")
@@ -290,7 +316,7 @@ def report_plan(points, plan, holes, build_folder, per_test):
         if point.name in holes:
             print(f"UNHIT {point.name} (known: {holes[point.name]['reason']})")
         else:
-            print(f"UNHIT {point.name} (not listed in {HOLES.name})")
+            print(f"UNHIT {point.name} (not listed in {UNIT.holes.relative_to(ROOT)})")
             unlisted.append(point.name)
 
     # Which passing runs hit each bin, for keeping the test plan's test column current
@@ -315,7 +341,7 @@ def hits_per_test(files):
             if not match or match.group(2) == "0":
                 continue
             fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01") if item)
-            if fields.get("t") == "covergroup" and fields.get("f") == COVER_FILE:
+            if fields.get("t") == "covergroup" and fields.get("f") == UNIT.cover_file:
                 hits[fields.get("h", "")].add(test)
     return hits
 
@@ -328,8 +354,13 @@ def main():
     parser.add_argument("--rtl", default="rtl/pdl_frame.f")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--unit", default="frame", choices=sorted(UNITS))
+    parser.add_argument("--random-init", default="",
+                        help="simulator words for a random initial state, {seed} is replaced")
     args = parser.parse_args()
     args.build = str(Path(args.build).resolve())
+    global UNIT
+    UNIT = UNITS[args.unit]
 
     data = Path(args.build) / "data"
     environment = dict(os.environ, VERILATOR_SIM_BUILD=str(Path(args.build) / "verilator"),
