@@ -1080,7 +1080,9 @@ show an error within 3 cycles after the faulty value reaches its check.
   syndrome, not from the corrected byte.
 - Control. The epoch controller, the front's sorting and holds, the merge tracker and the
   drain counters are each held twice, the second copy in complement form, and compared in
-  every cycle.
+  every cycle. Each copy of the front, the merge and the drain is a register of its own
+  kept module (``pdl_rb_control_copy``), and the epoch controller's copies are kept modules
+  too, so synthesis cannot join a flop with its complement.
 
 .. list-table:: Own error sources (``rb_err_src_e``), the bit numbers of ERR_STATUS
    :header-rows: 1

@@ -93,8 +93,6 @@ module pdl_rb_drain
     logic finish;
   } decode_t;
 
-  localparam ctrl_t CTRL_RESET = '0;
-
   // verilator lint_off UNUSEDSIGNAL
   // Each function and the outputs read only the fields and decodes they need
   function automatic decode_t drain_decode(ctrl_t ctrl, event_t events);
@@ -199,15 +197,27 @@ module pdl_rb_drain
 
   assign decode = drain_decode(ctrl_q, events);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctrl_q            <= CTRL_RESET;
-      ctrl_complement_q <= ~CTRL_RESET;
-    end else begin
-      ctrl_q            <= drain_next(ctrl_q, events);
-      ctrl_complement_q <= ~drain_next(~ctrl_complement_q, events);
-    end
-  end
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (ctrl_t),
+      .COMPLEMENT(1'b0)
+  ) u_ctrl_a (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (drain_next(ctrl_q, events)),
+      .stored_o(ctrl_q)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (ctrl_t),
+      .COMPLEMENT(1'b1)
+  ) u_ctrl_b (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (drain_next(ctrl_t'(~ctrl_complement_q), events)),
+      .stored_o(ctrl_complement_q)
+  );
 
   // Output queue
   typedef struct packed {

@@ -218,15 +218,27 @@ module pdl_rb_front
         WRITES_W'(w_take && frame_front_req_i.w.last);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      control_q   <= '0;
-      control_c_q <= '1;
-    end else begin
-      control_q   <= control_d;
-      control_c_q <= control_t'(~control_d);
-    end
-  end
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (control_t),
+      .COMPLEMENT(1'b0)
+  ) u_control_a (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (control_d),
+      .stored_o(control_q)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (control_t),
+      .COMPLEMENT(1'b1)
+  ) u_control_b (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (control_d),
+      .stored_o(control_c_q)
+  );
 
   // Input registers. The window and the attributes are decoded here, with the window base of
   // the handshake's cycle, so the sort in the next cycle starts from flops.
@@ -321,15 +333,27 @@ module pdl_rb_front
         2'(w_pop && w_input.buffered);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unstored_q   <= '0;
-      unstored_c_q <= '1;
-    end else begin
-      unstored_q   <= unstored_d;
-      unstored_c_q <= unstored_t'(~unstored_d);
-    end
-  end
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (unstored_t),
+      .COMPLEMENT(1'b0)
+  ) u_unstored_a (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (unstored_d),
+      .stored_o(unstored_q)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (unstored_t),
+      .COMPLEMENT(1'b1)
+  ) u_unstored_b (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (unstored_d),
+      .stored_o(unstored_c_q)
+  );
 
   pdl_rb_front_input #(
       .entry_t(aw_entry_t)

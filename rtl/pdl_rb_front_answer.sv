@@ -176,15 +176,27 @@ module pdl_rb_front_answer
     control_d.b_valid = load || (control_q.b_valid && !b_ready_i);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      control_q   <= '0;
-      control_c_q <= '1;
-    end else begin
-      control_q   <= control_d;
-      control_c_q <= control_t'(~control_d);
-    end
-  end
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (control_t),
+      .COMPLEMENT(1'b0)
+  ) u_control_a (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (control_d),
+      .stored_o(control_q)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (control_t),
+      .COMPLEMENT(1'b1)
+  ) u_control_b (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (control_d),
+      .stored_o(control_c_q)
+  );
 
   always_ff @(posedge clk_i) begin
     if (push_i) id_q[control_q.tail] <= push_id_i;

@@ -74,15 +74,27 @@ module pdl_rb_front_store
     strobed_d.stored = pop && head.strb != '0;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strobed_q   <= '0;
-      strobed_c_q <= '1;
-    end else begin
-      strobed_q   <= strobed_d;
-      strobed_c_q <= strobed_t'(~strobed_d);
-    end
-  end
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (strobed_t),
+      .COMPLEMENT(1'b0)
+  ) u_strobed_a (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (strobed_d),
+      .stored_o(strobed_q)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (strobed_t),
+      .COMPLEMENT(1'b1)
+  ) u_strobed_b (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (strobed_d),
+      .stored_o(strobed_c_q)
+  );
 
   assign pending_o = (push_i.valid && push_i.strb != '0) || strobed_q.queued != '0 ||
       strobed_q.stored;

@@ -224,15 +224,27 @@ module pdl_rb_merge
         (QUEUE_IDX_W + 1)'(queue_pop);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      control_q   <= '0;
-      control_c_q <= '1;
-    end else begin
-      control_q   <= control_d;
-      control_c_q <= control_t'(~control_d);
-    end
-  end
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (control_t),
+      .COMPLEMENT(1'b0)
+  ) u_control_a (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (control_d),
+      .stored_o(control_q)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  pdl_rb_control_copy #(
+      .value_t   (control_t),
+      .COMPLEMENT(1'b1)
+  ) u_control_b (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .value_i (control_d),
+      .stored_o(control_c_q)
+  );
 
   // Next beat address of every entry, formed ahead so the select only enables the update
   axi_addr_t [DEPTH-1:0] next_addr;

@@ -4,6 +4,7 @@ rtl/pdl_rb_buffer_pkg.sv
 rtl/pdl_two_rail_cell.sv
 rtl/pdl_two_rail_tree.sv
 rtl/pdl_rb_ram.sv
+rtl/pdl_rb_control_copy.sv
 rtl/pdl_rb_front_input.sv
 rtl/pdl_rb_front_read.sv
 rtl/pdl_rb_front_write.sv

@@ -414,7 +414,7 @@ module tb_rb_drain;
     // A flipped complement flop shows at once
     check(err_seen == '0, "no own error before the control fault");
     @(negedge clk);
-    dut.ctrl_complement_q.busy = ~dut.ctrl_complement_q.busy;
+    dut.u_ctrl_b.stored_o.busy = ~dut.u_ctrl_b.stored_o.busy;
     @(posedge clk);
     @(posedge clk);
     check(drain_err[RB_ERR_CTRL_DRAIN], "control copy disagreement reported");

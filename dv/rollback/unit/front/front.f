@@ -1,5 +1,6 @@
 rtl/pdl_pkg.sv
 rtl/pdl_rb_pkg.sv
+rtl/pdl_rb_control_copy.sv
 rtl/pdl_rb_front_input.sv
 rtl/pdl_rb_front_read.sv
 rtl/pdl_rb_front_write.sv
