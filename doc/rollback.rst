@@ -1298,6 +1298,13 @@ Locked path, per channel:
        WIN_BASE), the window offset, AxCACHE[1] and AxLOCK are decoded into the register,
        and for an AW also the step of its beat addresses. Byte parity of W data is
        generated here.
+
+       The registered ready alone would let a second request of the kind in at t+1, so
+       an irrevocable or window access at the register's head lowers the ready of its
+       kind in that cycle, from its registered decode. If it is not the head, the
+       register is full at t+1 and its ready is already low. Either way no request of
+       the kind is taken in the cycle after the handshake, as `Order of answers`_
+       requires.
    * - t+1
      - Sort from the registered decode, with a discard's sink applied. A passed read is
        presented at the manager port from this register and sent to the merge tracker at

@@ -420,6 +420,32 @@ module pdl_rb_checker
   assert property (@(posedge clk_i) disable iff (!checking_q)
       locked && port_w_new && drain_owns |-> rb_port_req_o.w.last);
 
+  // One irrevocable or window access of a kind pending: no request of its kind is taken in
+  // the cycle after its handshake, in which it is sorted
+  logic aw_locked_take;
+  logic ar_locked_take;
+  logic aw_holds_kind;
+  logic ar_holds_kind;
+
+  assign aw_locked_take = epoch_front_ctrl.locked_path && frame_rb_req_i.aw_valid
+                          && rb_frame_rsp_o.aw_ready;
+  assign ar_locked_take = epoch_front_ctrl.locked_path && frame_rb_req_i.ar_valid
+                          && rb_frame_rsp_o.ar_ready;
+  assign aw_holds_kind = aw_locked_take && !epoch_front_ctrl.sink && !epoch_front_ctrl.discard
+                         && (window_hit(frame_rb_req_i.aw.addr, regs_cfg.win_base)
+                             || !frame_rb_req_i.aw.cache[1] || frame_rb_req_i.aw.lock);
+  assign ar_holds_kind = ar_locked_take && !epoch_front_ctrl.sink && !epoch_front_ctrl.discard
+                         && (window_hit(frame_rb_req_i.ar.addr, regs_cfg.win_base)
+                             || !frame_rb_req_i.ar.cache[1] || frame_rb_req_i.ar.lock);
+
+  a_aw_one_pending :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      aw_holds_kind |=> !aw_locked_take || epoch_front_ctrl.sink || epoch_front_ctrl.discard);
+
+  a_ar_one_pending :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      ar_holds_kind |=> !ar_locked_take || epoch_front_ctrl.sink || epoch_front_ctrl.discard);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
