@@ -552,12 +552,19 @@ Reads keep flowing.
        mask) in the same cycle.
    * - h+8+L
      - Last B.
+   * - h+9+L
+     - The drain shows the end of its pass.
    * - h+10+L
-     - COMMIT B presented to the group. State REVOCABLE (or FIXED on failure).
+     - State REVOCABLE (or FIXED on failure). The commit answer reaches the front.
+   * - h+12+L
+     - COMMIT B presented to the group.
 
-The bound of the specification is h + CONFIRM_CYCLES + L + 16. A read beat merged in the
-same cycle as a drain read of the same way delays the drain by one cycle. With L = 0 the
-COMMIT B is presented in h+8.
+The COMMIT write's B queue entry holds the answer from h+11+L, and it is loaded into
+the B output register at the end of that cycle, so the B follows the state by two cycles.
+Both stages are registers of the front, which keeps the controller's decode off the B
+channel. The bound of the specification is h + CONFIRM_CYCLES + L + 16. A read beat merged
+in the same cycle as a drain read of the same way delays the drain by one cycle. With L = 0
+the COMMIT B is presented in h+10.
 
 Each drained line stays in the buffer as a clean copy, used only for read merges, until
 every read issued before its drain write's B has returned (see `Drain generations`_). A
