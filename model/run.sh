@@ -22,12 +22,16 @@ runs="seq_pipeline:OPEN_SIZE=3,VERDICT=1,CST_STARTS=0,STRAY_ACCESSES=0
       seq_pipeline:OPEN_SIZE=3,VERDICT=1,CST_STARTS=1,PLATFORM_RESETS=0,STRAY_ACCESSES=0
       seq_pipeline:OPEN_SIZE=3,VERDICT=2,CST_STARTS=1,PLATFORM_RESETS=0,STRAY_ACCESSES=0
       seq_pipeline:OPEN_SIZE=2,VERDICT=1,CST_STARTS=1,PLATFORM_RESETS=0,STRAY_ACCESSES=0
-      join_protocol:FAULTY=0 join_protocol:FAULTY=1 join_protocol:FAULTY=2 join_protocol:FAULTY=3"
+      join_protocol:FAULTY=0 join_protocol:FAULTY=1 join_protocol:FAULTY=2 join_protocol:FAULTY=3
+      rb_epoch:EVENTS=1,IRREVOCABLE=1,LOCK_DROPS=0,BUS_ERRORS=0,STORES=2,READS=2,COMMITS=1
+      rb_epoch:EVENTS=2,IRREVOCABLE=0,LOCK_DROPS=0,BUS_ERRORS=0,STORES=2,READS=2,COMMITS=2
+      rb_epoch:EVENTS=1,IRREVOCABLE=0,LOCK_DROPS=0,BUS_ERRORS=1,STORES=2,READS=2,COMMITS=2
+      rb_epoch:EVENTS=1,IRREVOCABLE=0,LOCK_DROPS=1,BUS_ERRORS=0,STORES=2,READS=2,COMMITS=1"
 
 runs=${MODEL_RUNS:-$runs}
 
 jobs=${MODEL_JOBS:-1}
-rm -f "$build"/join_protocol.*.log "$build"/seq_pipeline.*.log "$build"/*.result
+rm -f "$build"/join_protocol.*.log "$build"/seq_pipeline.*.log "$build"/rb_epoch.*.log "$build"/*.result
 
 # One part: build, run and judge, with its verdict line left in a result file
 run_part() {
@@ -117,7 +121,7 @@ for run in $runs; do
 done
 
 # Every cover of a model must be hit in one of its runs
-for model in join_protocol seq_pipeline; do
+for model in $(for run in $runs; do echo "${run%%:*}"; done | sort -u); do
   while IFS= read -r cover; do
     hits=$(cat "$build/$model".*.log 2>/dev/null |
       sed -n "s/^[[:space:]]*cover \"$cover\" hit \([0-9]*\) times$/\1/p" |
