@@ -691,7 +691,7 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - FORCE
    * - FIXED
      - error event
-     - Discard. Not revocable, so no count.
+     - Discard. Not revocable, so no count, except before the arm settle has passed (below).
      - DISCARD
    * - FIXED
      - unlock
@@ -807,6 +807,12 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
        buffer.
      - UNLOCK
    * - UNLOCK
+     - irrevocable access
+     - An irrevocable access taken before the lock dropped is passed once it is confirmed
+       and the unlock drain has ended, because the group issued it while locked. An error
+       event before it is presented answers it SLVERR, as in DISCARD.
+     - UNLOCK
+   * - UNLOCK
      - lock
      - The unit first reaches FREE, then locks as from FREE.
      - FREE
@@ -819,9 +825,15 @@ Rollback count and limit
 ------------------------
 
 The rollback count counts the error events that found the epoch revocable since the last
-commit's drain started. While it equals ROLLBACK_LIMIT (default 2) the unit is not armed,
-and the next error takes the frame's safe state, so a permanent fault cannot loop. A limit
-of 0 never arms the unit. The count clears in FREE.
+commit's drain started. An error event that arrives in FIXED, COMMIT or FORCE before the
+arm settle has passed counts as well, because the frame may have judged it while the arm
+pair showed armed and then restarts the members all the same. This happens only after a
+commit whose drain failed (a bus error or an uncorrectable byte), which ends in FIXED with
+no forced drain to wait for the arm settle. After such a discard the state is FIXED, memory
+holds the new checkpoint except the lines whose drain writes failed, and STATUS shows the
+count and the bus error to the restore code. While the count equals ROLLBACK_LIMIT (default
+2) the unit is not armed, and the next error takes the frame's safe state, so a permanent
+fault cannot loop. A limit of 0 never arms the unit. The count clears in FREE.
 
 Requests in each state
 ----------------------
