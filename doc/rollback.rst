@@ -1655,7 +1655,14 @@ For a write handshake in cycle h it reaches CONFIRM_CYCLES at the end of h+5 (th
 the pins of h+4), and the drain command registered then is seen in h+6. The arm-settle
 count restarts while the arm pair shows armed. With d the last armed cycle it reaches
 ``RB_ARM_SETTLE_CYCLES`` at the end of d+4, so a release or a drain command registered then
-takes effect in d+5.
+takes effect in d+5. An error event decoded in FIXED, COMMIT or FORCE while the count is
+below ``RB_ARM_SETTLE_CYCLES``, that is from pins shown up to d+3, counts as a rollback (see
+`Rollback count and limit`_). The count resets to ``RB_ARM_SETTLE_CYCLES``, because the arm
+pair has not shown armed since reset.
+
+In UNLOCK, an error event met with no pass running raises the discard pulse when lines are
+dirty or an irrevocable access waits, so the front answers the access SLVERR. A running pass
+takes the discard at its end, as for dirty lines.
 
 The controller reads the front's state, given with the front above, and these signals of
 the buffer and the drain. A pulse is high for one cycle.

@@ -44,13 +44,15 @@ module pdl_rb_epoch_copy
   localparam logic [RB_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [1:0] CHECKS_ON = 2'd2;
 
-  // Reset: FREE, not armed, empty, phase 0, and every request held for the first cycle
+  // Reset: FREE, not armed and settled, empty, phase 0, and every request held for the first
+  // cycle
   function automatic rb_epoch_copy_t reset_state();
     rb_epoch_copy_t state;
     state = '0;
     state.ctrl.state = RB_EPOCH_FREE;
     state.ctrl.hold = 1'b1;
     state.drain.kind = RB_DRAIN_COMMIT;
+    state.settle = SETTLE_DONE;
     state.empty = 1'b1;
     return state;
   endfunction
@@ -110,6 +112,7 @@ module pdl_rb_epoch_copy
   logic [RB_QUIET_W-1:0] quiet_d;
   logic confirmed;
   logic settled;
+  logic unsettled;
   logic quiet_done;
 
   always_comb begin
@@ -137,6 +140,11 @@ module pdl_rb_epoch_copy
   assign confirmed = confirm_d == CONFIRM_DONE;
   assign settled = settle_d == SETTLE_DONE;
   assign quiet_done = quiet_d == QUIET_DONE;
+
+  // An event seen up to the cycle in which the settle completes may answer a judgment made
+  // while the arm pair showed armed. The frame then restarts the members, so the event counts
+  // as a rollback also when the epoch is not revocable.
+  assign unsettled = state.settle != SETTLE_DONE;
 
   // Unit state
   logic buffered;
@@ -213,7 +221,7 @@ module pdl_rb_epoch_copy
           next = RB_EPOCH_DISCARD;
           discard = 1'b1;
           target_revocable = state.ctrl.state == RB_EPOCH_REVOCABLE;
-          count_hit = state.ctrl.state == RB_EPOCH_REVOCABLE;
+          count_hit = state.ctrl.state == RB_EPOCH_REVOCABLE || unsettled;
           answer = commit_request;
           answer_error = 1'b1;
           commit_pending = 1'b0;
@@ -238,7 +246,7 @@ module pdl_rb_epoch_copy
             next = RB_EPOCH_DISCARD;
             discard = 1'b1;
             target_revocable = state.before_revocable;
-            count_hit = state.before_revocable;
+            count_hit = state.before_revocable || unsettled;
             answer = 1'b1;
             answer_error = 1'b1;
           end else if (confirmed && stores_done) begin
@@ -275,7 +283,7 @@ module pdl_rb_epoch_copy
             next = RB_EPOCH_DISCARD;
             discard = 1'b1;
             target_revocable = state.before_revocable;
-            count_hit = state.before_revocable;
+            count_hit = state.before_revocable || unsettled;
             answer = commit_request;
             answer_error = 1'b1;
             commit_pending = 1'b0;
@@ -314,13 +322,15 @@ module pdl_rb_epoch_copy
       end
 
       RB_EPOCH_UNLOCK: begin
-        // A COMMIT taken as the lock dropped is refused, the unlock drains the buffer
+        // A COMMIT taken as the lock dropped is refused, the unlock drains the buffer. An
+        // irrevocable access taken before the drop is released once the buffer is empty, and
+        // an event before it is presented answers it SLVERR through the discard.
         answer = commit_request;
         answer_error = 1'b1;
         commit_pending = 1'b0;
         if (!state.pass) begin
           if (event_now) begin
-            discard = buffered;
+            discard = buffered || irrevocable;
           end else if (buffered) begin
             start = confirmed && settled && stores_done;
           end else begin
