@@ -146,6 +146,7 @@ module pdl_rb_tb;
   `include "rb_rows.svh"
   `include "rb_faults.svh"
   `include "rb_random.svh"
+  `include "rb_model_cases.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -177,6 +178,8 @@ module pdl_rb_tb;
       "unit_rb_ecc_double": test_ecc_double();
       "unit_rb_ctrl_copy": test_ctrl_copy();
       "unit_rb_random": test_random();
+      "unit_rb_model_failed_commit_event": test_model_failed_commit_event();
+      "unit_rb_model_unlock_irrevocable": test_model_unlock_irrevocable();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
