@@ -199,6 +199,7 @@ class rb_scoreboard;
     retire_pass.delete();
     retire_end.delete();
     retire_ready = NEVER;
+    late_discard_due = NEVER;
     w_unrouted.delete();
     deferred.delete();
     locked_w.delete();
@@ -425,14 +426,38 @@ class rb_scoreboard;
   longint unsigned force_by_read = NEVER;
   longint unsigned force_start = NEVER;
 
+  longint unsigned unlock_start = NEVER;
+
+  // No W beat is taken while a pass runs, so a beat taken after the start the model assumed
+  // shows that the pass had not started
+  function void note_unlock_start();
+    if (model.state != RB_EPOCH_UNLOCK || !model.pass_active ||
+        (unlock_start != NEVER && last_write >= unlock_start))
+      unlock_start = NEVER;
+    else if (unlock_start == NEVER && cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
+             cycle >= last_write + model.confirm_cycles + 1 && !irrevocable_beats_owed())
+      unlock_start = cycle;
+  endfunction
+
+  // A released irrevocable write must have shown all its beats at the manager port first
+  function bit irrevocable_beats_owed();
+    foreach (port_writes[i])
+      if (!port_writes[i].drain && !port_writes[i].free_path &&
+          port_writes[i].w_presented <= port_writes[i].ax.len)
+        return 1;
+    return 0;
+  endfunction
+
   function void note_force_start();
     if (model.state != RB_EPOCH_FORCE) force_start = NEVER;
     else if (force_start == NEVER && cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
              cycle >= last_write + model.confirm_cycles + 1 && cycle > force_entered + 1 &&
-             (deferred.size() == 0 || model.overflow_waiting))
+             (deferred.size() == 0 || model.overflow_waiting) && !irrevocable_beats_owed())
       force_start = cycle;
   endfunction
   bit force_after_commit;
+  bit commit_after_force;
+  longint unsigned late_discard_due = NEVER;
   longint unsigned commit_finish_cycle;
 
   function void force_drain(int unsigned hold_delay = 1);
@@ -1178,7 +1203,8 @@ class rb_scoreboard;
       logic [7:0] seen;
       bit ok;
       seen = beat.data[b*8+:8];
-      model.merge_choices(request, line * 16 + b, raw.data[b*8+:8], cycle, choices);
+      model.merge_choices(request, line * 16 + b, raw.data[b*8+:8], request.port.beat_cycles[k],
+                          cycle, choices);
       ok = 0;
       foreach (choices[i]) if (choices[i] == seen) ok = 1;
       if (!ok)
@@ -1219,6 +1245,17 @@ class rb_scoreboard;
         end
       end
       FATE_BUFFER, FATE_SINK: begin
+        // The B follows the store of the write's last beat, so a beat the model still holds
+        // for a clean copy was stored: the copies it waited for have retired
+        if (request.fate == FATE_BUFFER && request.strobed_stored < request.strobed_taken &&
+            !model.overflow_waiting) begin
+          while (retire_pass.size() != 0) begin
+            model.retire_pass(retire_pass.pop_front());
+            void'(retire_end.pop_front());
+          end
+          retire_ready = NEVER;
+          store_deferred();
+        end
         if (request.expect_slverr && !request.resp_any) begin
           if (resp != AXI_RESP_SLVERR)
             tb_error($sformatf("BRESP %0d for %s, a COMMIT waiting at a discard", resp,
@@ -1384,6 +1421,8 @@ class rb_scoreboard;
       end
       if (request.fate == FATE_BUFFER) request.fate = FATE_SINK;
       if (request.fate == FATE_PASS && request.port == null) request.local_allowed = 1;
+      // A waiting STATUS read gets SLVERR, whenever its answer leaves
+      if (request.fate == FATE_WINDOW && !request.write) request.sink_allowed = 1;
       if (!request.write) request.check_data = 0;
     end
   endfunction
@@ -1413,13 +1452,12 @@ class rb_scoreboard;
         // A pass whose start command was registered before the event cannot be recalled, and
         // its first beat shows up to five cycles after the event.
         // The controller gives the start command as soon as the arm has settled, the last
-        // write is confirmed and every beat taken is stored. An event decoded before that
-        // discards at once, one after it lets the pass finish, and in the cycles around it
-        // the first drain beat tells.
+        // write is confirmed, every beat taken is stored and a released irrevocable write has
+        // shown its beats. An event decoded before that discards at once, and one decoded with
+        // it or after it lets the pass finish.
         if (force_entered == cycle || force_start == NEVER || cycle < force_start)
           discard(model.prior == RB_EPOCH_REVOCABLE, 1, unsettled);
-        else if (cycle > force_start + 1 || model.pass_first_beat != NEVER) model.late_discard = 1;
-        else force_event = at;
+        else model.late_discard = 1;
       end
       RB_EPOCH_DISCARD: model.quiet = 0;
       RB_EPOCH_UNLOCK: begin
@@ -1438,15 +1476,19 @@ class rb_scoreboard;
             open_requests[i].pass_allowed = 0;
           if (open_requests[i].fate == FATE_WINDOW) open_requests[i].sink_allowed = 1;
         end
+        // A pass that has taken its start command runs to its end, as in FORCE
         if (!model.pass_active) unlock_drop();
-        else if (model.pass_first_beat != NEVER) unlock_drop_after_pass = 1;
-        else unlock_event = at;
+        else if (model.pass_first_beat != NEVER || (unlock_start != NEVER && cycle > unlock_start + 1))
+          unlock_drop_after_pass = 1;
+        else if (unlock_start == NEVER || cycle < unlock_start) begin
+          unlock_drop();
+          model.pass_active = 0;
+        end else unlock_event = at;
       end
       default: ;
     endcase
   endfunction
 
-  longint unsigned force_event = NEVER;
   longint unsigned unlock_event = NEVER;
   bit unlock_sink;
   bit unlock_drop_after_pass;
@@ -1468,20 +1510,6 @@ class rb_scoreboard;
       unlock_event = NEVER;
       unlock_drop();
       model.pass_active = 0;
-    end
-  endfunction
-
-  function void force_decision();
-    if (force_event == NEVER || model.state != RB_EPOCH_FORCE) begin
-      force_event = NEVER;
-      return;
-    end
-    if (model.pass_first_beat != NEVER) begin
-      model.late_discard = 1;
-      force_event = NEVER;
-    end else if (cycle >= force_event + 5) begin
-      force_event = NEVER;
-      discard(model.prior == RB_EPOCH_REVOCABLE);
     end
   endfunction
 
@@ -1541,13 +1569,15 @@ class rb_scoreboard;
         commit_finish_cycle = cycle + 1;
       end
       RB_DRAIN_FORCE: begin
-        model.state = RB_EPOCH_FIXED;
-        if (model.commit_waiting != null && !model.late_discard) begin
-          begin_commit(model.commit_waiting, model.commit_waiting.complete);
-          model.commit_waiting = null;
+        // An event during the pass discards in the cycle after the drain's finish, two
+        // cycles after the last B, straight from FORCE
+        if (model.late_discard) late_discard_due = cycle + 1;
+        else begin
+          model.state = RB_EPOCH_FIXED;
+          // A COMMIT that waited for the forced drain is taken in the next cycle, from FIXED
+          if (model.commit_waiting != null) commit_after_force = 1;
+          if (model.overflow_waiting) store_overflowed();
         end
-        if (model.late_discard) discard(0);
-        else if (model.overflow_waiting) store_overflowed();
       end
       RB_DRAIN_UNLOCK: if (unlock_drop_after_pass) begin
         unlock_drop_after_pass = 0;
@@ -1562,11 +1592,18 @@ class rb_scoreboard;
         open_requests.size() == 0;
   endfunction
 
+  // The pass-through counts its outstanding transactions in registers, so it shows idle in
+  // the cycle after the last one ends
+  longint unsigned free_idle_since = NEVER;
+
   function void tick(rb_obs_t o);
+    if (free_outstanding() != 0) free_idle_since = NEVER;
+    else if (free_idle_since == NEVER) free_idle_since = cycle;
     // Requests taken before this cycle are sorted with its state, then the pins registered on
     // entry act: first the event, then the lock
     sort_and_route();
     note_force_start();
+    note_unlock_start();
     if (event_at.exists(cycle - 1)) apply_event(cycle - 1);
 
     case (model.path)
@@ -1588,7 +1625,8 @@ class rb_scoreboard;
         if (!lock_registered) begin
           model.path = PATH_FREE;
           model.path_since = cycle;
-        end else if (free_outstanding() == 0 && cycle > model.path_since) switch_locked();
+        end else if (free_outstanding() == 0 && cycle > model.path_since && cycle > free_idle_since)
+          switch_locked();
       end
       // A lock decoded again as the port returns makes it switch back as from FREE
       PATH_RETURN: if (lock_registered) begin
@@ -1608,8 +1646,19 @@ class rb_scoreboard;
         model.state != RB_EPOCH_UNLOCK)
       model.unlock_pending = 0;
 
-    force_decision();
     unlock_decision();
+    if (late_discard_due <= cycle) begin
+      late_discard_due = NEVER;
+      if (model.state == RB_EPOCH_FORCE) discard(0);
+    end
+    if (commit_after_force) begin
+      commit_after_force = 0;
+      if (model.state == RB_EPOCH_FIXED && model.commit_waiting != null) begin
+        model.cover_epoch(RB_EV_COMMIT);
+        begin_commit(model.commit_waiting, model.commit_waiting.complete);
+        model.commit_waiting = null;
+      end
+    end
     if (force_after_commit) begin
       force_after_commit = 0;
       if (model.state == RB_EPOCH_REVOCABLE && model.irrevocable_held != 0) force_drain();
