@@ -397,7 +397,7 @@ task automatic test_empty_held();
 endtask
 
 // The cycles of the specification's commit table, with the interconnect always ready and each
-// B in the cycle after its beat: the COMMIT B in h+10+L, or h+8 without a line
+// B in the cycle after its beat: the COMMIT B in h+12+L, or h+10 without a line
 int unsigned timed_commit_lines[4] = '{0, 1, 4, 9};
 
 task automatic test_commit_timing();
@@ -417,7 +417,7 @@ task automatic test_commit_timing();
     item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
     do_write(item);
     h = item.aw_cycle > item.last_w_cycle ? item.aw_cycle : item.last_w_cycle;
-    expected = h + (lines == 0 ? 8 : 10 + lines);
+    expected = h + (lines == 0 ? 10 : 12 + lines);
     tb_info($sformatf("COMMIT of %0d lines: handshake %0d, B %0d, %0d drain writes", lines, h,
                       item.b_cycle, scoreboard.drain_writes - drained));
     if (item.b_cycle != expected)
