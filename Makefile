@@ -1,6 +1,8 @@
 # Porpoise-DCLS build and check targets
 
 RTL_F := rtl/pdl_frame.f
+RB_RTL_F := rtl/pdl_rollback.f
+RB_MACROS_F := dv/macros/macros.f
 BUILD := build
 SEED ?= 1
 JOBS ?= $(shell nproc)
@@ -12,7 +14,7 @@ include tools/tools.mk
 include tools/pnr.mk
 
 .PHONY: mutants-equiv coverage formal formal-ci faultsim pnr gatesim
-.PHONY: all lint lint-verilator lint-slang lint-tb lint-units test test-unit test-top elab mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-tb lint-units test test-unit test-top test-rollback elab mutants model synth clean
 
 all: lint test elab
 
@@ -20,9 +22,12 @@ lint: lint-verilator lint-slang lint-tb lint-units
 
 lint-verilator:
 	verilator --lint-only -Wall -Wno-MULTITOP --top-module pdl_frame rtl/lint.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module pdl_rollback rtl/lint.vlt rtl/pdl_rollback.vlt \
+	  -f $(RB_RTL_F) -f $(RB_MACROS_F)
 
 lint-slang:
 	slang --top pdl_frame -f $(RTL_F)
+	slang --top pdl_rollback -f $(RB_RTL_F) -f $(RB_MACROS_F)
 
 lint-tb:
 	verilator --lint-only -Wall --timing --timescale 1ns/1ps -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
@@ -31,17 +36,25 @@ lint-tb:
 lint-units:
 	python3 dv/lint_units.py --jobs $(JOBS)
 
-test: test-unit test-top
+test: test-unit test-top test-rollback
 
 test-unit:
 	python3 dv/run_units.py --sim $(SIM) --build $(BUILD)/unit --jobs $(JOBS)
 	python3 dv/unit/regs/check_header.py
+	python3 dv/unit/rollback/check_rb_header.py
 
 test-top:
 	python3 dv/run_tests.py --sim $(SIM) --build $(BUILD)/test --jobs $(JOBS)
 
+# The rollback unit alone, from its own test list. Its random initial state is the frame's
+# option applied to the unit.
+test-rollback:
+	python3 dv/rollback/run_tests.py --sim $(SIM) --build $(BUILD)/rollback --jobs $(JOBS) \
+	  --random-init "$(subst pdl_frame,pdl_rollback,$(call SIM_RANDOM_INIT,{seed}))"
+
 elab:
 	$(ELAB_CMD)
+	$(RB_ELAB_CMD)
 
 # Each mutant builds its own copy once, so its builds are not kept
 mutants:
@@ -53,8 +66,15 @@ formal:
 formal-ci:
 	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal ci sim
 
+# The frame over the top-level tests, then the rollback unit over its own tests. Either one
+# failing fails the target.
 coverage:
-	python3 dv/coverage.py --sim $(VERILATOR_SIM) --build $(BUILD)/coverage --jobs $(JOBS)
+	status=0; \
+	python3 dv/coverage.py --sim $(VERILATOR_SIM) --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
+	python3 dv/coverage.py --unit rollback --sim $(VERILATOR_SIM) --build $(BUILD)/coverage_rollback \
+	  --jobs $(JOBS) --random-init "$(subst pdl_frame,pdl_rollback,$(call SIM_RANDOM_INIT,{seed}))" \
+	  || status=1; \
+	exit $$status
 
 mutants-equiv:
 	for id in $$(grep -o '^M[0-9]*' dv/mutants/equivalent.txt); do \

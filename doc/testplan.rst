@@ -22,7 +22,8 @@ run, which also writes every run that hit each bin to ``build/coverage/cover_poi
 branch coverage falls under 90 percent, when a bin of a cover point here is not hit and not
 listed in ``dv/coverage_holes.txt``, or when a cover point here and the cover module do not
 match. The holes list gives a reason for each bin that no current test reaches, and the
-known holes are repeated in `Holes`_.
+known holes are repeated in `Holes`_. The same target then measures the rollback unit over
+its own tests with the same rules (see `Rollback unit`_).
 
 Joining
 =======
@@ -355,7 +356,7 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
 The whole corner point is ``cg_corner.corner``.
 
 Races of the random test
-========================
+=================
 
 The random test (``top_random_*``) sets up races on purpose. A race event brings two events
 into the few cycles in which their order decides the outcome, and the reference model accepts
@@ -407,6 +408,163 @@ weight and requires none.
    * - ``short_reset``
      - ``rst_ni`` is low at a single rising clock edge.
      - top_random_race_reset
+=======
+Rollback unit
+=============
+
+The rollback unit (``pdl_rollback``) has a class-based testbench of its own in
+``dv/rollback/``, run by ``make test-rollback`` as part of ``make test``. An AXI manager
+model drives the locked group side with bursts of every length, size and kind, narrow and
+unaligned writes, sparse strobes, device and exclusive accesses, window accesses and W
+beats ahead of their AW. An interconnect model answers with random readiness and latency,
+can serve a read before an older write and answers chosen writes with SLVERR or DECERR. A
+pin driver gives the lock, phase and event pairs as the frame's alternating pins, with bad
+codes on request, and an APB requester reads and writes the registers, or reads EPOCH in
+every free cycle so that the scoreboard follows the epoch state.
+
+The reference model is written from the unit's specification alone. It follows the epoch
+state, the buffer's bytes and lines, the clean copies of each drain and the memory the
+group expects, and it predicts every B and R answer, every byte of merged read data, the
+drain writes, the arm and empty pairs, the integrity pair, the interrupt and every
+register. Where the specification leaves the order or the cycle open (a read against a
+buffered write still in flight, a read served before or after a drain write, the cycle in
+which a state shows in EPOCH), the scoreboard accepts each allowed outcome. Memory is
+compared with the expected image at every commit, at the end of every discard and at an
+unlock. Added cycles are measured against the specification's targets and printed as
+``TARGET`` lines, and a missed target fails the test.
+
+The cover points live in ``dv/rollback/tb/pdl_rb_cover.svh`` and are sampled from the
+model once per cycle, for each event the model took in that cycle, with the state the
+event found. ``make coverage`` runs the unit's tests under Verilator as well, after the
+frame's, and fails when line or branch coverage of the unit's RTL falls under 90 percent or
+when a bin below is neither hit nor listed with its reason in
+``dv/rollback/coverage_holes.txt``. Points of the RTL that no test can reach would be listed
+in ``dv/rollback/coverage_exclusions.txt``, which is empty. The run writes the tests that hit
+each bin to ``build/coverage_rollback/cover_points.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``rb_epoch_cover.state``
+     - ``free``, ``fixed``, ``revocable``, ``commit``, ``force_drain``, ``discard``,
+       ``unlock``
+     - unit_rb_lock_unlock, unit_rb_irrevocable, unit_rb_discard
+   * - ``rb_epoch_cover.epoch_event``
+     - ``lock``, ``unlock``, ``error_event``, ``commit``, ``irrevocable``, ``overflow``,
+       ``bus_error``, ``quiet`` (end of a discard), ``own_error``, ``request`` (sorted or
+       sunk)
+     - unit_rb_random
+   * - ``rb_epoch_cover.state_event``
+     - the 70 cells ``STATE_x_EVENT`` of the two points above. 26 of them are listed as
+       holes: 25 cannot occur and one is not reached (see below).
+     - unit_rb_random, unit_rb_event_table, unit_rb_commit_event, unit_rb_irrevocable,
+       unit_rb_overflow, unit_rb_lock_unlock, unit_rb_pin_codes
+   * - ``rb_row_cover.review_row``
+     - ``rb1_clean_merge`` (a clean copy merged over older memory data),
+       ``rb2_irrevocable_first`` (an irrevocable write answered before later buffered
+       writes of its ID), ``rb2_device_read_first`` (a device read answered before later
+       memory reads of its ID), ``rb2_status_behind_read`` (STATUS behind an older read of
+       its ID), ``rb3_empty_after_commit`` (an empty buffer after a commit),
+       ``rb5_latency`` (added cycles measured)
+     - unit_rb_merge_generation, unit_rb_single_id, unit_rb_latency
+
+The cells of ``rb_epoch_cover.state_event`` that cannot occur are these, each with its
+reason in the holes list. In FREE nothing is sorted, buffered or drained, so only the lock,
+an error event and an own error can occur there. The lock is taken in FREE only, because a
+relock during UNLOCK first reaches FREE, and the lock drop is taken once, when UNLOCK is
+entered. The quiet end belongs to DISCARD. Drain B responses come only during a pass of
+COMMIT, FORCE or UNLOCK, so not in FIXED, REVOCABLE or DISCARD. An overflow cannot occur in
+COMMIT, because the COMMIT's beat follows every earlier beat, nor in DISCARD, where beats
+are sunk. A second COMMIT is not taken while the first one's answer is pending. One cell can
+occur but no test reaches it: an overflow in UNLOCK, by a beat owed to an AW taken before
+the unlock, for which the specification's table gives no action.
+
+The directed tests follow the specification's table of epoch events and its review rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - unit_rb_free_smoke, unit_rb_free_backpressure
+     - Free port: every kind of transfer passes with no added cycle, with backpressure on
+       every channel.
+   * - unit_rb_free_window
+     - The window is not decoded on a free port.
+   * - unit_rb_reset_first_cycle, unit_rb_reset_traffic
+     - An access presented in the first cycle after reset, and a reset in the middle of
+       locked traffic, after which memory still equals the checkpoint.
+   * - unit_rb_registers
+     - Reset values, every field, strobes, read-only and unmapped offsets, the rollback
+       vector and the cycle counter.
+   * - unit_rb_buffer_merge
+     - Buffered writes of every size and burst kind, read back merged, then committed.
+   * - unit_rb_commit
+     - Commits of 0 to 60 lines from FIXED and REVOCABLE, against the commit bound.
+   * - unit_rb_window
+     - STATUS and every illegal window access, at the reset base and at another base.
+   * - unit_rb_discard
+     - Error events in FIXED and REVOCABLE, requests sunk during the discard, and an event
+       that restarts the quiet count.
+   * - unit_rb_commit_event
+     - An event in each cycle from the COMMIT handshake to the end of its drain.
+   * - unit_rb_irrevocable
+     - Device and exclusive accesses with and without dirty lines, events before and after
+       the forced drain starts, and a device access held behind a commit.
+   * - unit_rb_overflow
+     - A full set alone, in the middle of a burst, and with an event while the beat waits.
+   * - unit_rb_empty_held
+     - Buffered writes presented behind a device read that forces the drain of an empty
+       buffer: they are stored ahead of the drain or held, and the empty pair follows.
+   * - unit_rb_commit_timing
+     - The cycles of the commit table, with the interconnect always ready and each B in
+       the cycle after its beat, for 0, 1, 4 and 9 lines.
+   * - unit_rb_phase_code
+     - A phase code of 11 or 00 followed by the alternating value counts as one event, so
+       its discard lasts as long as after a plain event.
+   * - unit_rb_event_table
+     - The rarer cells of the event table: own errors in FIXED, COMMIT, FORCE and UNLOCK,
+       overflows in FIXED and FORCE, a COMMIT met by FORCE in the same or the next cycle
+       and by an unlock, an irrevocable read sorted in UNLOCK and a drain bus error in
+       UNLOCK.
+   * - unit_rb_irrevocable_late_event
+     - An irrevocable burst whose beats were confirmed before an event but are held by
+       the interconnect keeps its data.
+   * - unit_rb_irrevocable_overflow
+     - An irrevocable write presented at the manager port while earlier buffered writes
+       still owe beats, one of which overflows: the unit must not deadlock.
+   * - unit_rb_irrevocable_empty_beats
+     - W beats without strobes on their way keep neither the empty pair nor an irrevocable
+       read in FIXED from acting as if the buffer were empty.
+   * - unit_rb_drain_slverr
+     - Drain writes answered SLVERR and DECERR, the bus-error record and its re-arming.
+   * - unit_rb_rollback_limit
+     - ROLLBACK_LIMIT 2, 1 and 0.
+   * - unit_rb_lock_unlock
+     - Lock with the pass-through busy, unlock with dirty lines, unlock during a commit,
+       and a lock drop in the cycle of an event.
+   * - unit_rb_pin_codes
+     - Bad lock and event codes and phase faults, and two own errors in one cycle.
+   * - unit_rb_merge_generation
+     - RB-1: a long-latency read across a commit and across forced drains (device access
+       and overflow), with memory serving the read before the drain write.
+   * - unit_rb_single_id
+     - RB-2: one ID for an irrevocable write and later buffered writes, a held device read
+       and later memory reads, and STATUS behind an outstanding read.
+   * - unit_rb_latency
+     - RB-5 and the targets: added cycles on every channel, throughput and the commit bound.
+   * - unit_rb_ecc_single, unit_rb_ecc_double, unit_rb_ctrl_copy
+     - A single and a double bit error forced on the read data of the data macro of way 0
+       and column bank 0, and the irrevocable flag of the epoch controller's complement
+       copy forced to disagree, at the instance paths of the specification's design part.
+   * - unit_rb_random
+     - Ten seeds of random traffic with backpressure, commits, error events at every phase,
+       bad pin codes, lock and unlock, overflows and drain bus errors.
 
 Holes
 =====
