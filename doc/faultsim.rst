@@ -308,6 +308,67 @@ activated 1,280 of its 4,095 simulated faults and replayed 60 of them. All 60 we
 in time (49 before an effect, 11 without one), an interval of 94.0 to 100 percent that is
 too wide to stand for the unit's figure.
 
+Run on the RTL with the answer gate
+-----------------------------------
+
+The RTL with both holds formed twice and the sequencer's rail check was run at a reduced
+size, because the release size did not fit the time we had::
+
+    make faultsim FAULTSIM_JOBS=6 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=150,compare_matrix=150,sequencer=150,firewall=150,fw_stage=150,error_gate=150"
+
+All 63 null replays reproduced the good run. Kyupy was done after 1,520 s, and the run took
+40 minutes on 6 jobs of a loaded machine. No replayed fault escaped.
+
+.. list-table:: Reduced run on the RTL with the answer gate (``make faultsim``)
+   :header-rows: 1
+   :widths: 22 10 14 14 14 26
+
+   * - Unit
+     - Cells
+     - Activated
+     - Replayed
+     - In time or no effect
+     - 95 percent interval
+   * - compare matrix
+     - 13,293
+     - 2,897 of 4,095
+     - 150
+     - 150
+     - 97.5 to 100
+   * - voter
+     - 549
+     - 1,339 of 3,650
+     - 150
+     - 150
+     - 97.5 to 100
+   * - sequencer
+     - 6,938
+     - 1,944 of 4,095
+     - 150
+     - 150
+     - 97.5 to 100
+   * - firewall region sets
+     - 3,525
+     - 1,284 of 4,095
+     - 150
+     - 150
+     - 97.5 to 100
+   * - firewall stages
+     - 3,997
+     - 816 of 4,095
+     - 150
+     - 150
+     - 97.5 to 100
+   * - answer gate
+     - 549
+     - 1,280 of 4,095
+     - 150
+     - 150
+     - 97.5 to 100
+
+The pooled figure is 900 of 900 (99.6 to 100 percent). The tables below are of the earlier,
+larger run.
+
 .. list-table:: Faults per unit (``make faultsim``)
    :header-rows: 1
    :widths: 22 12 14 14 12 14 12
