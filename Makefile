@@ -56,9 +56,13 @@ elab:
 	$(ELAB_CMD)
 	$(RB_ELAB_CMD)
 
-# Each mutant builds its own copy once, so its builds are not kept
+# Each mutant builds its own copy once, so its builds are not kept. MUTANTS_ARGS passes
+# further words to the runner, such as --only M49 M50.
+MUTANTS_ARGS ?=
 mutants:
-	SIM_CACHE= python3 dv/mutants/run_mutants.py --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS)
+	SIM_CACHE= python3 dv/mutants/run_mutants.py --sim $(SIM) --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --rollback-random-init "$(subst pdl_frame,pdl_rollback,$(call SIM_RANDOM_INIT,{seed}))" \
+	  $(MUTANTS_ARGS)
 
 formal:
 	$(MAKE) -C formal -j$(JOBS) -k BUILD=$(abspath $(BUILD))/formal detect vote port lock sim

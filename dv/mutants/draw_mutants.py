@@ -36,6 +36,12 @@ OPERATORS = [
     ("!", ""),
 ]
 
+# The table's own header is kept; this one starts a new table
+DEFAULT_HEADER = [
+    "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n",
+    "# never to the product. Drawn by dv/mutants/draw_mutants.py; rows are only added.\n",
+]
+
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|hold|flush|enable|_en\b|count|ptr|pointer|busy|pending|accept|reject|"
     r"release|lock|safe|isolat|expire|timer|grant|select|push|pop|credit|clear|start|done|mode"
@@ -89,10 +95,12 @@ def main():
     args = parser.parse_args()
 
     rows = []
+    header = DEFAULT_HEADER
     if TABLE.exists():
-        with TABLE.open() as handle:
-            rows = [row for row in csv.DictReader(
-                (line for line in handle if not line.startswith("#")), delimiter="\t")]
+        text = TABLE.read_text().splitlines(keepends=True)
+        header = [line for line in text if line.startswith("#")]
+        rows = [row for row in csv.DictReader(
+            (line for line in text if not line.startswith("#")), delimiter="\t")]
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
 
@@ -114,8 +122,7 @@ def main():
         next_id += 1
 
     with TABLE.open("w") as handle:
-        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n")
-        handle.write("# never to the product. Drawn by dv/mutants/draw_mutants.py; rows are only added.\n")
+        handle.writelines(header)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
