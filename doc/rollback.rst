@@ -570,7 +570,8 @@ Forced drain
 An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an overflow
 move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
-confirmed, and every W beat taken has been stored, except the beat that overflowed. Writes
+confirmed, every W beat taken has been stored, except the beat that overflowed, and an
+irrevocable write released earlier has shown all its beats at the manager port. Writes
 are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
 flowing. One exception keeps the port live: while an irrevocable write whose AW was
 already presented at the manager port still waits for W beats, the W beats of the group
@@ -606,8 +607,12 @@ Discard
 
 An error event sampled in cycle e discards the buffer: the state is DISCARD from e+2, every
 line is invalid from e+3, and every store still in flight is dropped. Nothing goes to
-memory. From e+2 the unit takes everything the group presents and answers it: writes with B
-OKAY (data dropped, window writes included), reads with SLVERR, and held irrevocable
+memory. An event that finds a pass running waits for its end (see `Events in each state`_).
+The discard then comes in the cycle after the drain's ``finish``, two cycles after the
+pass's last B, and a request sorted before it is handled as in the state before.
+
+From e+2 the unit takes everything the group presents and answers it: writes with B OKAY
+(data dropped, window writes included), reads with SLVERR, and held irrevocable
 accesses that were not yet presented with SLVERR. A STATUS read still waiting for its
 answer also gets SLVERR, because it would otherwise wait through the discard, and so does a
 COMMIT write not yet answered. Buffered writes whose stores were dropped are answered OKAY.
@@ -1390,32 +1395,35 @@ front reads the state only through them.
    * - ``quiet``
      - ``locked_idle``, and the group presents no AW, W or AR in this cycle.
    * - ``store_pending``
-     - A W beat is on its way into the buffer: it is routed to the store queue in this
-       cycle, waits in the queue, or was taken by the buffer and has not completed. Beats
-       in the W input register behind a stalled store are not counted, so an overflowing
-       beat shows here until it is stored.
+     - A W beat with strobes is on its way into the buffer: it is routed to the store queue
+       in this cycle, waits in the queue, or was taken by the buffer and has not completed.
+       Beats in the W input register behind a stalled store are not counted, so an
+       overflowing beat shows here until it is stored.
    * - ``buffer_pending``
      - A W beat with strobes of a buffered write was taken and is not yet stored: it waits
        in the W input register, or ``store_pending`` holds. Each taken AW is marked as
        buffered or not in AW order, so a beat is counted from its handshake, also while
        its AW waits to be sorted. The empty pair is formed from it.
 
-The store queue holds two requests, and its ready toward the W routing is registered, so
-the buffer's store ready reaches only the queue's read side. The buffer may make
-``buffer_front_store_ready_i`` depend on the request of the same cycle, and a request stays
-until taken unless a discard drops it. A discard empties the queue. The W input register
-takes a beat only while the queue will have room in the next cycle, so at most two beats are
-taken behind a store that waits, one in each register. The buffer reports every store
+The store queue (``pdl_rb_front_store``) holds two requests, and its ready toward the W
+routing is registered, so the buffer's store ready reaches only the queue's read side. The
+buffer may make ``buffer_front_store_ready_i`` depend on the request of the same cycle, and
+a request stays until taken unless a discard drops it. A discard empties the queue and
+takes its head off the buffer's input in that cycle. The W input register takes a beat only
+while the queue will have room in the next cycle, so at most two beats are taken behind a
+store that waits, one in each register. The buffer reports every store
 once, in store order, in S2 (``buffer_front_store_done_i``). A discard settles the answers
 of the writes whose stores are in flight, so the front ignores the completions that arrive
-for them afterwards. A last beat without strobes whose write stored an earlier beat is sent
-with no strobe to that beat's line, which it hits, so its completion keeps the store order.
+for them afterwards. A beat without strobes goes through the store queue like the others,
+and the buffer takes it without storing or allocating, so it never passes a store that waits
+and a last beat's completion keeps the store order.
 
 While a pass runs, WREADY is low, so no beat reaches the buffer during it. The drain takes
 AW, W and BREADY of the manager port once no write of the group is outstanding there, and
-keeps them to the end of its pass. If the epoch controller starts a pass while an
-irrevocable write is still outstanding, the drain waits for that write's B, so its beats
-are never taken as that write's data. The drain's BREADY reaches the port only while it
+keeps them to the end of its pass. The epoch controller starts no pass while a released
+irrevocable write has not shown all its beats at the manager port, because the front takes
+no W beat during a pass and the write could not complete. Once the write's beats are out,
+the drain waits for its B, so drain data is never taken as that write's data. The drain's BREADY reaches the port only while it
 owns it.
 
 The marks that complete a B queue entry (beats routed, the port's B, a discard's SLVERR)

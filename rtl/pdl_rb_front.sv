@@ -528,40 +528,26 @@ module pdl_rb_front
       .copy_error_o     (write_error)
   );
 
-  // Store queue. The buffer takes its requests from these registers, because its store stage
-  // spends most of the cycle on the tag read and compare, and its ready reaches only the
-  // queue's read side. The W input register takes a beat only while the queue will have
-  // room, so no more than two beats are taken behind a store that waits, as without the
-  // queue. A discard empties the queue, and the buffer drops a request it takes in that
-  // cycle.
+  // Store queue. The W input register takes a beat only while the queue will have room in
+  // the next cycle, so no more than two beats are taken behind a store that waits.
   logic store_push_fire;
-  logic store_valid;
-  rb_store_req_t store_head;
+  logic store_pending;
   logic store_error;
 
   assign store_push_fire = store_push.valid && store_room;
 
-  pdl_rb_front_input #(
-      .entry_t(rb_store_req_t)
-  ) u_store (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (store_push_fire),
-      .entry_i     (store_push),
-      .room_i      (1'b1),
-      .ready_o     (store_room),
-      .room_o      (store_room_next),
-      .pop_i       (store_valid && buffer_front_store_ready_i),
-      .flush_i     (epoch_front_ctrl_i.discard),
-      .valid_o     (store_valid),
-      .entry_o     (store_head),
-      .copy_error_o(store_error)
+  pdl_rb_front_store u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (store_push),
+      .room_o        (store_room),
+      .room_next_o   (store_room_next),
+      .discard_i     (epoch_front_ctrl_i.discard),
+      .buffer_o      (front_buffer_store_o),
+      .buffer_ready_i(buffer_front_store_ready_i),
+      .pending_o     (store_pending),
+      .copy_error_o  (store_error)
   );
-
-  always_comb begin
-    front_buffer_store_o = store_head;
-    front_buffer_store_o.valid = store_valid;
-  end
 
   // Confirmation delay line of irrevocable W beats
   logic   port_w_valid;
@@ -706,8 +692,8 @@ module pdl_rb_front
           pass_idle: pass_idle,
           locked_idle: locked_idle,
           quiet: quiet,
-          store_pending: store_push.valid || stores_open,
-          buffer_pending: store_push.valid || stores_open || unstored_q.beats != '0
+          store_pending: store_pending,
+          buffer_pending: store_pending || unstored_q.beats != '0
       };
 
   // Own errors: byte parity where R and W data leave, and the control copies
