@@ -146,6 +146,7 @@ module pdl_rb_tb;
   `include "rb_rows.svh"
   `include "rb_faults.svh"
   `include "rb_random.svh"
+  `include "rb_mutant_kills.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -177,7 +178,7 @@ module pdl_rb_tb;
       "unit_rb_ecc_double": test_ecc_double();
       "unit_rb_ctrl_copy": test_ctrl_copy();
       "unit_rb_random": test_random();
-      default: tb_error($sformatf("unknown test %s", name));
+      default: run_mutant_kill_test(name);
     endcase
   endtask
 
