@@ -2,8 +2,9 @@
 """Prove a surviving mutant equivalent to the RTL with eqy, module by module.
 
 The module that holds the mutated line is compared, before and after the fault, with every
-other file of the frame read alongside. A pass is recorded in equivalent.txt by hand, with
-the reasoning; this script only runs the proof.
+other file of its design (the frame, or the rollback unit with its macro model) read
+alongside. A pass is recorded in equivalent.txt by hand, with the reasoning; this script only
+runs the proof.
 """
 
 import argparse
@@ -49,6 +50,10 @@ def main():
     (work / "gold").mkdir(parents=True)
     (work / "gate").mkdir(parents=True)
     sources = frame_sources("rtl/pdl_frame.f")
+    if row["file"] not in sources:
+        sources = frame_sources("rtl/pdl_rollback.f") + frame_sources("dv/macros/macros.f")
+    if row["file"] not in sources:
+        sys.exit(f"{row['id']}: {row['file']} is in no design's file list")
     for source in sources:
         shutil.copy(ROOT / source, work / "gold")
         shutil.copy(ROOT / source, work / "gate")
