@@ -552,12 +552,19 @@ Reads keep flowing.
        mask) in the same cycle.
    * - h+8+L
      - Last B.
+   * - h+9+L
+     - The drain shows the end of its pass.
    * - h+10+L
-     - COMMIT B presented to the group. State REVOCABLE (or FIXED on failure).
+     - State REVOCABLE (or FIXED on failure). The commit answer reaches the front.
+   * - h+12+L
+     - COMMIT B presented to the group.
 
-The bound of the specification is h + CONFIRM_CYCLES + L + 16. A read beat merged in the
-same cycle as a drain read of the same way delays the drain by one cycle. With L = 0 the
-COMMIT B is presented in h+8.
+The COMMIT write's B queue entry holds the answer from h+11+L, and it is loaded into
+the B output register at the end of that cycle, so the B follows the state by two cycles.
+Both stages are registers of the front, which keeps the controller's decode off the B
+channel. The bound of the specification is h + CONFIRM_CYCLES + L + 16. A read beat merged
+in the same cycle as a drain read of the same way delays the drain by one cycle. With L = 0
+the COMMIT B is presented in h+10.
 
 Each drained line stays in the buffer as a clean copy, used only for read merges, until
 every read issued before its drain write's B has returned (see `Drain generations`_). A
@@ -698,7 +705,7 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - FORCE
    * - FIXED
      - error event
-     - Discard. Not revocable, so no count.
+     - Discard. Not revocable, so no count, except before the arm settle has passed (below).
      - DISCARD
    * - FIXED
      - unlock
@@ -818,6 +825,12 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
        buffer.
      - UNLOCK
    * - UNLOCK
+     - irrevocable access
+     - An irrevocable access taken before the lock dropped is passed once it is confirmed
+       and the unlock drain has ended, because the group issued it while locked. An error
+       event before it is presented answers it SLVERR, as in DISCARD.
+     - UNLOCK
+   * - UNLOCK
      - lock
      - The unit first reaches FREE, then locks as from FREE.
      - FREE
@@ -830,9 +843,15 @@ Rollback count and limit
 ------------------------
 
 The rollback count counts the error events that found the epoch revocable since the last
-commit's drain started. While it equals ROLLBACK_LIMIT (default 2) the unit is not armed,
-and the next error takes the frame's safe state, so a permanent fault cannot loop. A limit
-of 0 never arms the unit. The count clears in FREE.
+commit's drain started. An error event that arrives in FIXED, COMMIT or FORCE before the
+arm settle has passed counts as well, because the frame may have judged it while the arm
+pair showed armed and then restarts the members all the same. This happens only after a
+commit whose drain failed (a bus error or an uncorrectable byte), which ends in FIXED with
+no forced drain to wait for the arm settle. After such a discard the state is FIXED, memory
+holds the new checkpoint except the lines whose drain writes failed, and STATUS shows the
+count and the bus error to the restore code. While the count equals ROLLBACK_LIMIT (default
+2) the unit is not armed, and the next error takes the frame's safe state, so a permanent
+fault cannot loop. A limit of 0 never arms the unit. The count clears in FREE.
 
 Requests in each state
 ----------------------
@@ -1080,7 +1099,9 @@ show an error within 3 cycles after the faulty value reaches its check.
   syndrome, not from the corrected byte.
 - Control. The epoch controller, the front's sorting and holds, the merge tracker and the
   drain counters are each held twice, the second copy in complement form, and compared in
-  every cycle.
+  every cycle. Each copy of the front, the merge and the drain is a register of its own
+  kept module (``pdl_rb_control_copy``), and the epoch controller's copies are kept modules
+  too, so synthesis cannot join a flop with its complement.
 
 .. list-table:: Own error sources (``rb_err_src_e``), the bit numbers of ERR_STATUS
    :header-rows: 1
@@ -1296,6 +1317,13 @@ Locked path, per channel:
        WIN_BASE), the window offset, AxCACHE[1] and AxLOCK are decoded into the register,
        and for an AW also the step of its beat addresses. Byte parity of W data is
        generated here.
+
+       The registered ready alone would let a second request of the kind in at t+1, so
+       an irrevocable or window access at the register's head lowers the ready of its
+       kind in that cycle, from its registered decode. If it is not the head, the
+       register is full at t+1 and its ready is already low. Either way no request of
+       the kind is taken in the cycle after the handshake, as `Order of answers`_
+       requires.
    * - t+1
      - Sort from the registered decode, with a discard's sink applied. A passed read is
        presented at the manager port from this register and sent to the merge tracker at
