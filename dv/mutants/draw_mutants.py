@@ -92,6 +92,8 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="test expected to catch the unit's faults")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
+                        help="draw only one kind, to replace a row that left the table")
     args = parser.parse_args()
 
     rows = []
@@ -107,8 +109,11 @@ def main():
     candidates = [item for item in candidate_lines(args.files) if (item[1], str(item[2])) not in taken]
     control = shuffled([item for item in candidates if item[0] == "control"], args.seed)
     data = shuffled([item for item in candidates if item[0] == "data"], args.seed + 1)
-    want_control = (args.count + 1) // 2
-    picked = control[:want_control] + data[: args.count - min(want_control, len(control))]
+    if args.kind == "both":
+        want_control = (args.count + 1) // 2
+        picked = control[:want_control] + data[: args.count - min(want_control, len(control))]
+    else:
+        picked = (control if args.kind == "control" else data)[: args.count]
     if len(picked) < args.count:
         sys.exit(f"only {len(picked)} candidate lines in {args.unit}")
 
