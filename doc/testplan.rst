@@ -440,6 +440,18 @@ The directed tests follow the specification's table of epoch events and its revi
    * - unit_rb_random
      - Ten seeds of random traffic with backpressure, commits, error events at every phase,
        bad pin codes, lock and unlock, overflows and drain bus errors.
+   * - unit_rb_store_at_event
+     - Buffered stores still streaming when an error event comes, one event cycle per
+       round, with full strobes and with a last beat that has none.
+   * - unit_rb_event_in_drain
+     - Events after a commit's drain started (with lines, with an empty buffer and from
+       FIXED), two events in one drain, and an event in an overflow's forced drain.
+   * - unit_rb_event_in_unlock
+     - Events while an unlock waits for a commit's or a forced drain, and around the start
+       of the unlock's own pass with reads of the drained lines outstanding.
+   * - unit_rb_unlock_trickle
+     - A buffered burst whose W beats trickle in as the lock drops, with an event in the
+       unlock. Listed as a known issue.
 
 Holes
 =====
