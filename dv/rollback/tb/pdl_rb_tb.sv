@@ -146,6 +146,7 @@ module pdl_rb_tb;
   `include "rb_rows.svh"
   `include "rb_faults.svh"
   `include "rb_random.svh"
+  `include "rb_model_cases.svh"
   `include "rb_mutant_kills.svh"
 
   task automatic run_test(string name);
@@ -166,6 +167,9 @@ module pdl_rb_tb;
       "unit_rb_commit_timing": test_commit_timing();
       "unit_rb_phase_code": test_phase_code();
       "unit_rb_event_table": test_event_table();
+      "unit_rb_irrevocable_late_event": test_irrevocable_late_event();
+      "unit_rb_irrevocable_overflow": test_irrevocable_overflow();
+      "unit_rb_irrevocable_empty_beats": test_irrevocable_empty_beats();
       "unit_rb_drain_slverr": test_drain_slverr();
       "unit_rb_rollback_limit": test_rollback_limit();
       "unit_rb_lock_unlock": test_lock_unlock();
@@ -178,6 +182,8 @@ module pdl_rb_tb;
       "unit_rb_ecc_double": test_ecc_double();
       "unit_rb_ctrl_copy": test_ctrl_copy();
       "unit_rb_random": test_random();
+      "unit_rb_model_failed_commit_event": test_model_failed_commit_event();
+      "unit_rb_model_unlock_irrevocable": test_model_unlock_irrevocable();
       default: run_mutant_kill_test(name);
     endcase
   endtask
