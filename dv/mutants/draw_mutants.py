@@ -36,6 +36,12 @@ OPERATORS = [
     ("!", ""),
 ]
 
+# The table's own header is kept; this one starts a new table
+DEFAULT_HEADER = [
+    "# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n",
+    "# never to the product. Drawn by dv/mutants/draw_mutants.py; rows are only added.\n",
+]
+
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|hold|flush|enable|_en\b|count|ptr|pointer|busy|pending|accept|reject|"
     r"release|lock|safe|isolat|expire|timer|grant|select|push|pop|credit|clear|start|done|mode"
@@ -86,21 +92,28 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="test expected to catch the unit's faults")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
+                        help="draw only one kind, to replace a row that left the table")
     args = parser.parse_args()
 
     rows = []
+    header = DEFAULT_HEADER
     if TABLE.exists():
-        with TABLE.open() as handle:
-            rows = [row for row in csv.DictReader(
-                (line for line in handle if not line.startswith("#")), delimiter="\t")]
+        text = TABLE.read_text().splitlines(keepends=True)
+        header = [line for line in text if line.startswith("#")]
+        rows = [row for row in csv.DictReader(
+            (line for line in text if not line.startswith("#")), delimiter="\t")]
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
 
     candidates = [item for item in candidate_lines(args.files) if (item[1], str(item[2])) not in taken]
     control = shuffled([item for item in candidates if item[0] == "control"], args.seed)
     data = shuffled([item for item in candidates if item[0] == "data"], args.seed + 1)
-    want_control = (args.count + 1) // 2
-    picked = control[:want_control] + data[: args.count - min(want_control, len(control))]
+    if args.kind == "both":
+        want_control = (args.count + 1) // 2
+        picked = control[:want_control] + data[: args.count - min(want_control, len(control))]
+    else:
+        picked = (control if args.kind == "control" else data)[: args.count]
     if len(picked) < args.count:
         sys.exit(f"only {len(picked)} candidate lines in {args.unit}")
 
@@ -114,8 +127,7 @@ def main():
         next_id += 1
 
     with TABLE.open("w") as handle:
-        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n")
-        handle.write("# never to the product. Drawn by dv/mutants/draw_mutants.py; rows are only added.\n")
+        handle.writelines(header)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)

@@ -147,6 +147,7 @@ module pdl_rb_tb;
   `include "rb_faults.svh"
   `include "rb_random.svh"
   `include "rb_model_cases.svh"
+  `include "rb_mutant_kills.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -183,7 +184,7 @@ module pdl_rb_tb;
       "unit_rb_random": test_random();
       "unit_rb_model_failed_commit_event": test_model_failed_commit_event();
       "unit_rb_model_unlock_irrevocable": test_model_unlock_irrevocable();
-      default: tb_error($sformatf("unknown test %s", name));
+      default: run_mutant_kill_test(name);
     endcase
   endtask
 
