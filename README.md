@@ -54,6 +54,31 @@ The specification is `doc/interface.rst` and the design-review record is
 (`doc/testplan.rst`), the flat layout flow (`doc/layout.rst`), the stuck-at fault simulation (`doc/faultsim.rst`) and the proofs
 (`formal/README.rst`).
 
+## Checkpoint-and-rollback unit
+
+The first companion block, `pdl_rollback`, sits on one AXI4 port between a lockstep checker
+and the interconnect. On a free port it passes every channel through with no added cycle.
+While the port is locked it holds the group's writes in an 8 KiB epoch buffer until software
+commits a checkpoint, merges buffered bytes into the group's reads, and discards the epoch on
+the checker's error event, so that a pair can go back to its last checkpoint without a frame
+reset. Its specification is `doc/rollback.rst`.
+
+- Request sorting on a locked port: modifiable writes buffered and answered by the unit,
+  modifiable reads passed and merged, device and exclusive accesses drained ahead and held
+  until confirmed, and a window with COMMIT and STATUS, ordered by the local-answer rule.
+- Epoch buffer of 512 lines of 16 bytes, 4-way, in 16 ASAP7 register-file macros with
+  per-byte SECDED, tags, byte masks and line states in flops with parity, and clean copies
+  kept for reads issued before a drain write (drain generations).
+- Commit, forced and unlock drains, one line per cycle, with the bus-error record.
+- Epoch controller with confirmation delay, arm settle, rollback count and limit, and arm
+  and empty pairs for the frame, held twice with the second copy in complement form.
+- Control copies of the front, merge and drain in kept modules, compared every cycle;
+  byte parity from entry to exit; alternating dual-rail integrity and phase pins.
+- APB4 register block and a C register header (`sw/include/pdl_rb_regs.h`).
+
+The frame's side of the recovery (arm, empty and error-event pins, the recovery reaction)
+and the cluster top `pdl_cluster` are not built yet.
+
 ## Measured results
 
 Each figure names the make target that measured it. The limits are the requirements' own.
@@ -73,16 +98,16 @@ commit that carries this README.
 | exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
 | an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts, with the members' RREADY high, low on random cycles, and holding the SUCCESS beat for 3 or 5 cycles | `make test` |
 | unit and top-level tests, directed and random | all pass | 25 unit runs and 274 top-level runs pass; 4 runs of 2 tests are listed as known to fail (`top_random_race_cst_drain`, `top_random_race_win_base`, design faults, see known issues); among them 44 random runs of about 16,500 cycles each (`top_random_*`) | `make test` |
-| planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
-| RTL line and branch coverage over the top-level tests | 90 percent | not rerun on this commit | `make coverage` |
-| cover points of the test plan | every bin hit | not rerun on this commit | `make coverage` |
+| planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows of the frame: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 12 rows, 59 rows and 2 waivers in all | `make mutants` |
+| RTL line and branch coverage over the top-level tests | 90 percent | not measured on this commit: the frame's coverage build in `.ci/run` had not finished when this README was written (see known issues); 99.8 percent of lines and 96.7 percent of branches on the frame before the answer gate and the new tests | `make coverage` |
+| cover points of the test plan | every bin hit | not measured on this commit (as above); the new bins of `cg_exit_ready` and `cg_random_race` were hit in runs of their own tests under Verilator | `make coverage` |
 | every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), except a divergence judged while the voted path is flushed, where the bounded check `triple.flushed` fails at step 6 (see known issues); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
 | no voted output without a majority (proof) | never | proved by k-induction, depth 6 | `make formal-ci` |
 | no AXI transaction lost or duplicated across a regrouping (port proof) | never | proved by k-induction, depth 2, full environment | `make formal-ci` |
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
-| join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`), on the frame's model files of this commit | `make model` |
-| CI from a clean clone with an empty HOME | passes | not rerun on this commit | `.ci/run` |
+| join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`) | `make model` |
+| CI from a clean clone with an empty HOME | passes | on this commit's code, lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task 856 s), `make test` and all 59 mutants passed, and the rollback unit's coverage passed when run on its own; the frame's coverage part was still building after 25 minutes when this README was written, so the run as a whole was not timed | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +38.0 ps worst setup slack, 0 ps total negative slack; 127,764 cells (19,033 registers), area 17,334; hold -8.9 ps before repair, reported only (see known issues) | `make synth` |
@@ -90,6 +115,26 @@ commit that carries this README.
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized frame netlist from unknown values, a pair and a triple test | pass, every control output known from the first edge after reset | 6 of 6 runs pass (`top_pair_traffic` seeds 1 and 2, `top_triple_join` seeds 1 to 4), known-output check in every run | `make gatesim` |
 | activated stuck-at faults detected in time or without effect | 99 percent per unit | met at a reduced sample (see known issues): 150 activated faults replayed per unit in one workload test each, 100 percent in every unit (95 percent interval 97.5 to 100): compare matrix, voter, sequencer, firewall region sets, firewall stages and the answer gate; all six pooled 100 percent of 900 (99.6 to 100); 40 minutes on 6 jobs | `make faultsim FAULTSIM_JOBS=6 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=150,compare_matrix=150,sequencer=150,firewall=150,fw_stage=150,error_gate=150"` |
+
+### Checkpoint-and-rollback unit
+
+Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of this commit.
+
+| figure | limit | measured | make target |
+|---|---|---|---|
+| added cycles on a free port, every channel | 0 | 0 on AW, W, AR, R and B | `make test` |
+| added cycles on a locked port, requests | at most 1 | 1 | `make test` |
+| added cycles on a locked port, read data per beat, merged or not | at most 3 | 3 | `make test` |
+| buffered write's B after its last W beat | within 4 cycles | 4 | `make test` |
+| throughput on a locked port | one beat per cycle on W and R | no W stall and no R gap in a burst | `make test` |
+| COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L) | at most 12 + L | `make test` |
+| tests of the unit alone, directed and random | all pass | 51 runs pass, among them `unit_rb_random` on ten seeds with backpressure on every channel; 5 runs of 5 tests are listed as known to fail (see known issues) | `make test` |
+| containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
+| epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
+| planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
+| RTL line and branch coverage of the unit | 90 percent | 98.1 percent of lines (208 of 212), 97.0 percent of branches (389 of 401), Verilator, procedural code only, 51 passing runs counted | `make coverage` |
+| cover points of the unit's test plan | every bin hit or listed | 67 of 93 bins hit; the other 26 are epoch state and event pairs listed with their reasons in `dv/rollback/coverage_holes.txt` (25 that cannot occur, and an overflow in UNLOCK that no test plants) | `make coverage` |
+| lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box | `make lint`, `make elab` |
 
 ## Known issues
 
@@ -219,8 +264,58 @@ Each line is a test, target or feature that is not met or not built, with its re
   have made still counts for the unlock rule, and EXIT reads count from the moment a port
   locks (`formal/README.rst`).
 - Mutant M10 is waived: it widens a select to a port that never leads a group.
+- The frame's coverage build under Verilator now compiles one translation unit of about
+  100 MB, the top-level testbench's test dispatch, which took over 25 minutes on its own in
+  the last `.ci/run`. The test dispatch should be split before more tests are added.
 - The ECC-protected cluster cache, which the requirements name as the second companion
   block, is not started.
+
+### Checkpoint-and-rollback unit
+
+- Four tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
+  a bad phase code followed by the next alternating value counts twice, so the discard lasts
+  one cycle longer (`unit_rb_phase_code`); at a discard every beat of an irrevocable burst not
+  yet presented leaves empty, also beats confirmed before the event
+  (`unit_rb_irrevocable_late_event`); the unit deadlocks when a buffered beat taken ahead of
+  an irrevocable write whose AW is already at the manager port overflows its set and more
+  beats than the W input register holds lie between them, a case the specification leaves
+  open (`unit_rb_irrevocable_overflow`); and W beats without strobes count as on their way
+  into the buffer, so the empty pair shows not empty and an irrevocable read forces a drain
+  (`unit_rb_irrevocable_empty_beats`). A fifth, `unit_rb_unlock_trickle`, fails because the
+  empty pair shows not empty for one cycle when a beat is taken in the cycle after a lock drop
+  and an event of the same cycle, where the reference model expects empty; by the
+  specification's definition of empty, the model is the likelier fault. A fix for the deadlock that holds the irrevocable write
+  until older writes have sent their beats was tried and not merged, because the reference
+  model did not yet follow it.
+- Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
+  80 and 117 (the cases above), and seeds 130, 158 and 184 fail and are not triaged; 158
+  meets an overflow in UNLOCK, for which the specification's event table gives no action.
+- The reference model checks STATUS fields within four cycles and the arm and empty pairs
+  within three, estimates when clean copies retire, and infers when the forced and unlock
+  drains start, so a timing fault smaller than that slack is not seen.
+- After an uncorrectable byte has stopped a forced drain, a waiting irrevocable access is
+  never released in UNLOCK, so the port does not return to free until reset. A STATUS read
+  waiting at an error event in UNLOCK gets its normal answer, where the UNLOCK row gives
+  SLVERR.
+- The control copies of the front, merge and drain share their next-state logic, so a design
+  error common to both copies is not caught by the compare. The drain checks the ID only of
+  B responses it takes.
+- Mutant M57 is waived: it drops the discard that follows an unlock drain when an event
+  comes during it. Every output of the unit was traced with and without it over 112 runs and
+  none differed, and eqy cannot prove it equivalent because the state bit itself differs, so
+  that logic may be redundant.
+- The macro's Liberty file does not give the polarity of its enables and mask; the
+  simulation model and the wrapper take them as active high (`doc/rollback.rst`).
+- Drain writes carry the unit's own AxPROT (`CTRL.DRAIN_PROT`), not the stores' own. A reset
+  of the unit alone while its port is locked loses the buffered epoch.
+- The unit has no synthesis, layout, gate-level or fault-simulation target yet. A trial
+  synthesis outside the project met the clock in the synthesis tool's layout estimate, while
+  the ideal-clock static report showed a high-fanout strobe net in the buffer's store stage
+  about 1.4 ns short, which buffering must close. `pdl_rb_front.sv` is at the size at which
+  the house style splits a module.
+- The protocol model of the epochs (`model/rb_epoch.m`) runs one set with one way, two
+  addresses, one ID and single beats, with two stores and two reads per part; parts with
+  three stores were stopped at the five-minute limit (`model/README.rst`).
 
 ## Release 1.0
 
@@ -231,34 +326,35 @@ divergence in a triple that is not reported when the voted path is flushed in it
 cycle. Two new random race runs fail on design faults: a comparator self-test START during
 a join's drain is refused against the specification, and a triple's window access can be
 decoded with a WIN_BASE written after its handover, which sends a window write to the
-interconnect. `.ci/run`, `make synth`, `make pnr`, `make gatesim` and `make mutants-equiv`
-ran on the RTL of this commit, and `make model` on its model files. The version register
+interconnect. `make synth`, `make pnr`, `make gatesim`, `make model` and `make mutants-equiv`
+ran on the RTL of this commit, and `.ci/run` up to its coverage part (see the results table). The version register
 reads 0x0001_0000 and agrees with the register header and the specification.
 
 ## Repository
 
 | folder | contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, one module per file, `pdl_frame.f` lists the whole frame |
-| `dv/` | top-level testbench, reference model and tests, unit testbenches, bound checkers, mutants, fault-simulation scripts, gate-level check |
-| `doc/` | specification, design-review record, test plan, layout flow and fault simulation |
+| `rtl/` | SystemVerilog RTL, one module per file, `pdl_frame.f` lists the whole frame and `pdl_rollback.f` the rollback unit |
+| `dv/` | top-level testbench, reference model and tests, unit testbenches, bound checkers, mutants, fault-simulation scripts, gate-level check; the rollback unit's testbench in `dv/rollback/` and the register-file macro's simulation model in `dv/macros/` |
+| `doc/` | specifications of the frame (`interface.rst`) and the rollback unit (`rollback.rst`), design-review record, test plan, layout flow and fault simulation |
 | `formal/` | SymbiYosys proofs |
-| `model/` | Murphi models of the join and leave protocol (Rumur) |
+| `model/` | Murphi models of the join and leave protocol and of the rollback unit's epochs (Rumur) |
 | `syn/` | timing constraints of the frame, the setup check of `make synth`, its hold report, and the flat layout flow in `syn/pnr/` |
-| `sw/include/` | register header |
+| `sw/include/` | register headers of the frame and the rollback unit |
 | `tools/` | the team's simulation, synthesis and equivalence tool wrappers (see `tools/README.rst`) |
 
 ## Running the checks
 
-The test command is `make test`: the unit and top-level tests in the simulator, each
-with a summary line "N passed, N failed", and the register header check. `make lint` runs
+The test command is `make test`: the unit and top-level tests of the frame and the tests of
+the rollback unit in the simulator, each with a summary line "N passed, N failed", and the
+register header checks. Lint, elaboration, coverage and mutants cover both blocks. `make lint` runs
 Verilator -Wall and slang on the RTL and Verilator on every testbench, `make elab` checks the
 elaborated design for latches, loops and undriven or multiply driven nets, `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`, `make coverage` measures line, branch
 and cover-point coverage with Verilator, and `make formal-ci` runs the proofs that fit CI's
 budget. CI runs these six through `.ci/run`. Outside CI: `make synth`, `make model`,
-`make formal` (all proofs, adding the failing flushed-triple check to the CI set), `make
-mutants-equiv`, `make pnr` (the flat layout of the frame, about ten minutes), `make
-gatesim` and `make faultsim` (over an hour with `FAULTSIM_JOBS=4` at the sizes above). The simulator, synthesis,
+`make formal` (all proofs of the frame, adding the failing flushed-triple check to the CI set), `make
+mutants-equiv`, `make pnr` (the flat layout of the frame, ten to thirty minutes), `make
+gatesim` and `make faultsim` (40 minutes with `FAULTSIM_JOBS=6` at the reduced sample above, and several hours at the release size). The simulator, synthesis,
 layout and equivalence tools are called only through `tools/`, whose README gives their
 versions and which step each one runs.
