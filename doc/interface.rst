@@ -677,8 +677,10 @@ Opening a join
 
 A join is requested by a REQUEST write from any port, by an APB write to JOIN_CMD, or by
 a rising edge of the synchronized trigger while JOIN_CFG.TRIGGER_EN is set (the size is
-JOIN_CFG.TRIGGER_SIZE). An edge while TRIGGER_EN is clear is ignored. A request is
-refused when any of these holds:
+JOIN_CFG.TRIGGER_SIZE). An APB write to JOIN_CMD makes its request in the cycle after its
+access phase, so its join opens two cycles after the access phase. A REQUEST write makes
+its request in the cycle after its W beat is taken by the port. An edge while TRIGGER_EN is
+clear is ignored. A request is refused when any of these holds:
 
 - a join is running (JOIN_STATUS.state not idle),
 - N is not 2 or 3,
@@ -773,13 +775,14 @@ in this section are binding.
      - What is seen
    * - 0
      - APB access phase writes 2 to JOIN_CMD.
-   * - 1
+   * - 2
      - JOIN_STATUS reads state 1 (barrier), call 0xF, opened 1. ``frame_core_msip_o``
        is high for all four cores.
    * - 40
      - Core 3 hands over a JOIN read (AR handshake).
    * - 41
-     - Core 3 has arrived (JOIN_STATUS.arrived bit 3). Its ARREADY is low from here.
+     - Core 3 arrives. Its ARREADY is low from here, and JOIN_STATUS.arrived shows bit 3
+       from cycle 42.
    * - 52
      - Core 1 hands over a JOIN read.
    * - 53
@@ -854,7 +857,8 @@ request that member 0 hands over in the cycle the code is chosen counts as outst
 the code is BUSY. If the code chosen in cycle c is SUCCESS, the group's request readys
 (AWREADY, WREADY and ARREADY) are low from c+1, in slot-0 time, until each member's release,
 and a member in slot k sees them low from c+1+k. A request that a member presents in that
-time is taken from its release on, at its own port.
+time is taken at its own port, the port owner's in its release cycle and another member's
+from the cycle after its release cycle.
 
 The members receive the answer through their normal input path. Each member is released in
 the cycle after it consumes the answer (its R handshake as it sees it), unless it was
@@ -1659,19 +1663,24 @@ access in the first cycle after a reset ends is handled as follows.
    * - ``rst_ni`` (APB)
      - An APB transfer is served normally and reads reset values.
    * - ``rst_ni`` (cores)
-     - Cores are still in warm reset for ``FRAME_RESET_CYCLES``. A core's request in its
-       first cycle out of warm reset is taken by its idle port under the normal rules.
+     - Cores are still in warm reset for ``FRAME_RESET_CYCLES``. The port keeps its readys
+       low in the core's first cycle out of warm reset and takes its request from the
+       second cycle under the normal rules.
    * - Free core warm reset
-     - Taken if the port has nothing outstanding, otherwise the readys stay low until it
-       has.
+     - The readys are low in the core's first cycle out of warm reset. From the second
+       cycle a request is taken if the port has nothing outstanding, otherwise the readys
+       stay low until it has.
    * - Join or group warm reset (release)
      - Slot 0's request in its first cycle out of reset is taken by the group's port (a
        triple's credits are full, so its readys are high).
    * - ISO_RELEASE
-     - Taken like a free core's after its warm reset.
+     - Taken like a free core's after its warm reset, so the readys are low in the core's
+       first cycle out of warm reset.
    * - Exit release
-     - The member's request in its release cycle is taken by its port as a free core's,
-       and a write passes the firewall.
+     - The port owner's request in its release cycle is taken by its port as a free
+       core's. A member whose port carried no traffic (a pair's checker, a triple's slots
+       1 and 2) has its request taken from the cycle after its release cycle. A write
+       passes the firewall.
 
 Interrupts stay aligned across a release. Because each member leaves reset and receives
 the owner's interrupts with the same slot delay, an interrupt edge that leaves the
@@ -1907,7 +1916,7 @@ Status registers
    * - [7:4]
      - Call mask.
    * - [11:8]
-     - Cores that have arrived and are held.
+     - Cores that have arrived and are held. An arrival shows from the cycle after it.
    * - [15:12]
      - Accepted cores.
    * - [17:16]
