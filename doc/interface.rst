@@ -70,7 +70,8 @@ The platform interrupts and the join trigger are asynchronous. Each line passes 
 two-flop synchronizer once, so a level change reaches a free core two or three cycles
 after it occurs. All other inputs are synchronous. The warm reset requests pass one
 register at the frame boundary before any logic sees them. Reset vectors and hart IDs are
-quasi-static and must be stable while any core that uses them is held in warm reset.
+quasi-static. They may change only while every core that uses them is held in warm reset,
+and not in the last two cycles before it leaves warm reset.
 
 Ports
 =====
@@ -188,7 +189,8 @@ pin is ``logic [1:0]`` with rail [1] the true rail and rail [0] the complement r
      - ``logic``
      - 1
      - External join trigger. Asynchronous. A rising edge after synchronization is a
-       join request.
+       join request. It must stay high, and low between two requests, for at least two
+       ``clk_i`` periods.
    * - ``frame_sm_integrity_o``
      - out
      - ``logic [3:0][1:0]``
@@ -523,6 +525,8 @@ that drives the group's port. If member 0 hands a request over in cycle t and th
 of its channel holds nothing ahead of it, the request is presented on the port in cycle
 t+5. A member that has been named by the voter takes no part in later votes, so when
 member 0 is outvoted, t is the slot-0 time of the first handover by a member still voting. Otherwise it is presented in the cycle after the request ahead of it was accepted.
+A W beat handed over before its AW is taken on credit and presented with its AW or after
+it, and its 5-cycle bound counts from its AW's handover.
 
 The readys seen by the members come from credits, not from the port. A channel's ready is
 high for member 0 only if the buffer occupancy plus the handovers still in the voting
@@ -535,7 +539,9 @@ cycle.
 
 The port's R and B go into response buffers of eight entries each. Member 0 sees a beat
 in the cycle it arrives at the port, and members 1 and 2 see the same beat one and two
-cycles later. Each member consumes the beats with its RREADY and BREADY. The port's
+cycles later. Each member consumes the beats with its RREADY and BREADY. While RVALID or
+BVALID is low, the R or B payload seen by a member is undefined and may differ between
+members. The port's
 RREADY and BREADY are high while the matching buffer has a free entry, and an entry is
 freed when every live member has consumed it.
 
@@ -556,8 +562,9 @@ W routing
 AXI lets a W beat arrive before its AW. Each port, and the voted path in front of it,
 keeps an in-order record of the destination of each accepted AW: the port, a local
 answer, or swallowed by the firewall. A W beat is taken from its source only once its AW
-is known, that is, accepted earlier or presented in the same cycle. Until then WREADY is
-low. On a free port an AW is known when it leaves the firewall stage, because only then is
+is known, that is, accepted earlier or presented in the same cycle. Until then the port's
+WREADY is low, while a triple's members hand W beats over on credit (see `Triples`_). On a
+free port an AW is known when it leaves the firewall stage, because only then is
 the firewall decision made. On a pair leader's port an AW is known in the cycle of its
 handshake.
 
@@ -744,7 +751,8 @@ Join failures
      - Outcome
    * - Barrier timer expires (TIMER_BARRIER) with fewer than N arrivals
      - Held JOIN reads rejected, join closes, call drops. ERR_TIMER_BARRIER naming the
-       called cores.
+       called cores. An arrival in the barrier's last cycle is taken, one a cycle later is
+       rejected.
    * - Drain timer expires (TIMER_DRAIN)
      - Accepted JOIN reads rejected, join closes. ERR_TIMER_DRAIN naming the accepted
        cores.
@@ -829,6 +837,9 @@ cycle before the answer's R beat is presented.
   voted path,
 - BUSY (2) otherwise.
 
+A transaction whose last response is handed over in the cycle the code is chosen still
+counts as outstanding, so the code is BUSY.
+
 Like any window read, the answer leaves the port only once the port has no read
 outstanding at the interconnect (see `Order of local answers`_). A BUSY answer clears the
 arrival bits in the cycle after its code is chosen, before its R beat can reach any member,
@@ -837,8 +848,9 @@ in the very next cycle. The group is shown in EXIT, and its exit timer keeps run
 the answer has left. A BUSY answer held behind a read that outlasts the TIMER_EXIT limit
 therefore ends in ERR_TIMER_EXIT and the safe state, and the safe state drops the answer.
 
-Let b be the cycle in which the port hands the BUSY answer's R beat over (to the leader in a
-pair, to member 0 in a triple). The group is shown in EXIT up to b+1 and as LOCKED in b+2,
+Let b be the cycle in which the port hands the BUSY answer's R beat over to the leader in a
+pair. In a triple, b is the cycle the BUSY beat enters the voted response buffer. The group
+is shown in EXIT up to b+1 and as LOCKED in b+2,
 whether or not a retry has arrived, and the exit timer stops in b+2. A retry that arrives in
 b+1 or b+2 shows the group in EXIT again from b+3, and a later one from the cycle after its
 arrival, as a first arrival does. The exit timer then counts afresh from the first cycle the
@@ -1174,7 +1186,8 @@ dissolves. In the table, members means the members of the group concerned.
      - ERR_MISMATCH
      - integrity
      - The two members of a pair differ in any compared bit (AW, W, AR, RREADY, BREADY,
-       halt and WFI status, payload parity).
+       halt and WFI status, payload parity). A payload is compared only in cycles in
+       which its valid is high.
      - both members
      - t+4 (see below)
    * - 2
@@ -1442,7 +1455,8 @@ names. When several errors occur in the same cycle, the lowest source number is 
 The stamp is the value of the cycle counter in the cycle before the pins show the error.
 Each error also sets its ERR_STATUS bit and the ERR_PORT bits of the ports it lights.
 These stay set until software clears them. A bit being cleared in the same cycle as a new
-error of that bit stays set.
+error of that bit stays set. ERR_FIRST, ERR_STAMP and ERR_PORT show an error from the cycle
+its pins first show it, and ERR_STATUS from the cycle after.
 
 Safety-manager pins
 -------------------
@@ -1541,7 +1555,8 @@ its call mask or accepted), or if the entry compares a group's outputs in the cy
 START write's access phase or in one of the two cycles after it. The last case covers the
 held compare of a degraded triple of slots 0 and 1, whose entry compares in the cycle after
 the group dissolves (see `Exit tail`_), so a START written in that cycle or in one of the
-two cycles before it is refused. Refusal rather than a deferred start keeps the self-test
+two cycles before it is refused. A pair's entry compares a group's outputs up to and
+including the cycle of its last release. Refusal rather than a deferred start keeps the self-test
 pattern away from a compare that is still judged, and software simply retries. An accepted
 start clears pass, fail and refused and sets busy.
 While the test runs, both cores run on as free cores and are left out of join snapshots.
@@ -1600,8 +1615,10 @@ all cores are free. ``frame_core_reset_o`` stays high for 8 more cycles
 and then falls for all cores together. A core whose platform warm reset request is high
 stays in reset until the request falls.
 
-``rst_ni`` is meant to be applied together with the interconnect's and the cores' resets.
-Applied alone, it abandons the transactions in flight. The frame keeps no record of them.
+``rst_ni`` must be applied together with the interconnect's reset, because AXI gives both
+ends of an interface one reset. Applied alone while the interconnect holds an open write
+burst, that burst takes the beats of the port's next write. The frame keeps no record of
+the transactions in flight.
 While a core is held in warm reset after the frame reset, its port sinks any response that
 still arrives (RREADY and BREADY high from the second cycle after ``rst_ni`` is released,
 because the port's state registers leave reset at the first clock edge). A response that arrives after the core has left
@@ -1947,7 +1964,8 @@ changes neither refused nor opened, because its SLVERR already tells the request
      - untested
    * - [8c+6]
      - platform warm reset request of this core is high (as registered at the frame
-       boundary, whether or not it is acted on)
+       boundary, whether or not it is acted on). It reads 1 from the second cycle after
+       the request is first sampled high.
 
 .. list-table:: GROUP0 (0x028) and GROUP1 (0x02C)
    :header-rows: 1
@@ -2009,8 +2027,8 @@ Side effects
    * - ELIGIBLE
      - Used by the next join snapshot.
    * - WIN_BASE
-     - Decodes accesses handed over from the next cycle. Pending window accesses are not
-       affected.
+     - Decodes accesses handed over from the next cycle. An access already presented at
+       the port keeps its decode. Pending window accesses are not affected.
 
 PSLVERR rules
 -------------
