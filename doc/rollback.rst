@@ -590,9 +590,10 @@ irrevocable access sorted in FIXED with no dirty line, no W beat of the buffer o
 and no beat waiting for a clean copy only waits for its confirmation.
 
 An irrevocable access taken in cycle t is sorted in t+1, and the state is FORCE from t+2,
-as COMMIT follows its handshake. The arm pair shows not armed from t+3, and the drain of an
-armed epoch starts in t+7 at the earliest. A read waits in the front's input register while
-an older passed read is presented, so its sort, and FORCE with it, can come later.
+as COMMIT follows its handshake. The arm pair shows not armed from t+2, because the access
+waits from its sort on, and the drain of an armed epoch starts in t+6 at the earliest. A
+read waits in the front's input register while an older passed read is presented, so its
+sort, and FORCE with it, can come later.
 
 A started pass cannot be recalled, so "before the first drain beat" in the table below
 means before the drain's start command. The drain starts no earlier than d+5, so an event
