@@ -444,10 +444,12 @@ gets one B with BRESP SLVERR.
      - ERR_STATUS is not zero.
    * - ``irrevocable_seen``
      - [13]
-     - An irrevocable access was taken since the last commit.
+     - An irrevocable access was taken since the last commit. Kept across a discard, and
+       not set by an access that a discard sinks.
    * - ``overflow_seen``
      - [12]
-     - An overflow occurred since the last commit.
+     - An overflow occurred since the last commit. Kept across a discard, and not set by
+       an access that a discard sinks.
    * - ``count``
      - [11:8]
      - Rollbacks since the last commit. Not zero in the restore code after a rollback.
@@ -587,7 +589,8 @@ write presented at the manager port always has its B before a drain uses the por
 the last B has returned, the state becomes FIXED. Then the overflowing beat is stored in the
 empty buffer, or the irrevocable access is passed once it is itself confirmed. An
 irrevocable access sorted in FIXED with no dirty line, no W beat of the buffer on its way
-and no beat waiting for a clean copy only waits for its confirmation.
+and no beat waiting for a clean copy only waits for its confirmation. A W beat without
+strobes is never on its way to the buffer.
 
 An irrevocable access taken in cycle t is sorted in t+1, and the state is FORCE from t+2,
 as COMMIT follows its handshake. The arm pair shows not armed from t+2, because the access
@@ -616,8 +619,8 @@ Discard
 An error event sampled in cycle e discards the buffer: the state is DISCARD from e+2, every
 line is invalid from e+3, and every store still in flight is dropped. Nothing goes to
 memory. An event that finds a pass running waits for its end (see `Events in each state`_).
-The discard then comes in the cycle after the drain's ``finish``, two cycles after the
-pass's last B, and a request sorted before it is handled as in the state before.
+The discard then comes at the later of e+2 and two cycles after the pass's last B, and a
+request sorted before it is handled as in the state before.
 
 From e+2 the unit takes everything the group presents and answers it: writes with B OKAY
 (data dropped, window writes included), reads with SLVERR, and held irrevocable
@@ -629,9 +632,10 @@ the frame sinks them.
 
 DISCARD ends after ``RB_QUIET_CYCLES`` (8) consecutive cycles in which the group presents no
 AW, W or AR, no W burst is open, nothing of the group is outstanding at the manager port
-and no local answer is pending. The frame holds a restarting group in warm reset for
-RESET_CYCLES (16) after its flush, so DISCARD ends before the members run again. The state
-becomes REVOCABLE if the event found the epoch revocable, otherwise FIXED.
+and no local answer is pending. The quiet count starts in the first DISCARD cycle and
+restarts two cycles after each further event. The frame holds a restarting group in warm
+reset for RESET_CYCLES (16) after its flush, so DISCARD ends before the members run again.
+The state becomes REVOCABLE if the event found the epoch revocable, otherwise FIXED.
 
 Drain generations
 -----------------
@@ -757,7 +761,8 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - overflow, COMMIT
      - Cannot occur with the software protocol: writes are held, and the fence before
        COMMIT waits for every earlier store. A beat of an earlier write that overflows all
-       the same does not hold the commit's drain back and is stored after it.
+       the same does not hold the commit's drain back and is stored after it. A commit
+       during which an earlier beat overflows ends in FIXED with overflow_seen set.
      -
    * - COMMIT
      - unlock
@@ -822,14 +827,20 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - UNLOCK
    * - UNLOCK
      - COMMIT
-     - A COMMIT taken as the lock dropped is answered SLVERR. The unlock drains the
-       buffer.
+     - Let u be the first cycle in which the lock pair is sampled free. A COMMIT whose
+       handshake is in u or earlier is taken as in FIXED or REVOCABLE, and the commit
+       finishes first. One whose handshake is in u+1 or later is answered SLVERR. The
+       unlock drains the buffer either way.
      - UNLOCK
    * - UNLOCK
      - irrevocable access
      - An irrevocable access taken before the lock dropped is passed once it is confirmed
        and the unlock drain has ended, because the group issued it while locked. An error
        event before it is presented answers it SLVERR, as in DISCARD.
+     - UNLOCK
+   * - UNLOCK
+     - overflow
+     - The set is drained, then the beat is stored and drained.
      - UNLOCK
    * - UNLOCK
      - lock
@@ -852,7 +863,8 @@ no forced drain to wait for the arm settle. After such a discard the state is FI
 holds the new checkpoint except the lines whose drain writes failed, and STATUS shows the
 count and the bus error to the restore code. While the count equals ROLLBACK_LIMIT (default
 2) the unit is not armed, and the next error takes the frame's safe state, so a permanent
-fault cannot loop. A limit of 0 never arms the unit. The count clears in FREE.
+fault cannot loop. A limit of 0 never arms the unit. The count saturates at 15 and clears
+in FREE.
 
 Requests in each state
 ----------------------
@@ -1198,6 +1210,8 @@ Contention
        it completes.
    * - Lock drop and error event in one cycle
      - The discard is taken, then UNLOCK.
+   * - A COMMIT and an irrevocable access taken in the same cycle
+     - The COMMIT is taken first. The access waits for the commit's end.
    * - APB write to WIN_BASE and a window access in one cycle
      - The access is decoded with the old base.
    * - IRQ_STATUS or ERR_STATUS cleared in the cycle of a new occurrence
