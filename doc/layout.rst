@@ -97,7 +97,7 @@ Timing exceptions
      - asynchronous, and each reaches only its two-flop synchronizer
    * - false path from the platform reset vectors and hart IDs
      - quasi-static, they change only while every core that uses them is held in warm
-       reset
+       reset, and not in the last two cycles before it leaves warm reset
    * - false path from ``rst_ni`` to the asynchronous reset pins of the registers, until
        CTS
      - the net is unbuffered until placement buffers it, so only data pins are timed

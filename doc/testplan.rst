@@ -481,7 +481,7 @@ COMMIT, FORCE or UNLOCK, so not in FIXED, REVOCABLE or DISCARD. An overflow cann
 COMMIT, because the COMMIT's beat follows every earlier beat, nor in DISCARD, where beats
 are sunk. A second COMMIT is not taken while the first one's answer is pending. One cell can
 occur but no test reaches it: an overflow in UNLOCK, by a beat owed to an AW taken before
-the unlock, for which the specification's table gives no action.
+the unlock.
 
 The directed tests follow the specification's table of epoch events and its review rows.
 

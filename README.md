@@ -289,7 +289,7 @@ Each line is a test, target or feature that is not met or not built, with its re
   model did not yet follow it.
 - Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
   80 and 117 (the cases above), and seeds 130, 158 and 184 fail and are not triaged; 158
-  meets an overflow in UNLOCK, for which the specification's event table gives no action.
+  meets an overflow in UNLOCK, which the reference model reports as an error.
 - The reference model checks STATUS fields within four cycles and the arm and empty pairs
   within three, estimates when clean copies retire, and infers when the forced and unlock
   drains start, so a timing fault smaller than that slack is not seen.
