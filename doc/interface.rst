@@ -1556,9 +1556,9 @@ START write's access phase or in one of the two cycles after it. The last case c
 held compare of a degraded triple of slots 0 and 1, whose entry compares in the cycle after
 the group dissolves (see `Exit tail`_), so a START written in that cycle or in one of the
 two cycles before it is refused. A pair's entry compares a group's outputs up to and
-including the cycle of its last release. Refusal rather than a deferred start keeps the self-test
-pattern away from a compare that is still judged, and software simply retries. An accepted
-start clears pass, fail and refused and sets busy.
+including the cycle of its last release. Refusal rather than a deferred start keeps the
+self-test pattern away from a compare that is still judged, and software simply retries. An
+accepted start clears pass, fail and refused and sets busy.
 While the test runs, both cores run on as free cores and are left out of join snapshots.
 
 During the test both comparator inputs are taken from the first core of the entry, and a
