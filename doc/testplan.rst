@@ -356,7 +356,7 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
 The whole corner point is ``cg_corner.corner``.
 
 Races of the random test
-=================
+========================
 
 The random test (``top_random_*``) sets up races on purpose. A race event brings two events
 into the few cycles in which their order decides the outcome, and the reference model accepts
@@ -408,7 +408,7 @@ weight and requires none.
    * - ``short_reset``
      - ``rst_ni`` is low at a single rising clock edge.
      - top_random_race_reset
-=======
+
 Rollback unit
 =============
 
