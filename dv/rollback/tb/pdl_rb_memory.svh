@@ -58,6 +58,7 @@ class rb_memory;
   int unsigned aw_count;
   int unsigned w_count;
   int unsigned ar_count;
+  longint unsigned ar_cycle_of[axi_addr_t];
 
   function new();
     rng = new(64'h6d65_6d6f);
@@ -225,6 +226,7 @@ class rb_memory;
           entry.snapshot.push_back(line_value(line_of(beat_address(req.ar, i))));
       reads.push_back(entry);
       ar_count++;
+      ar_cycle_of[req.ar.addr] = cycle;
     end
 
     // Read data, in order per ID, interleaved across IDs if asked

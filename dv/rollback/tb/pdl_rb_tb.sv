@@ -38,7 +38,15 @@ module pdl_rb_tb;
     clk = 0;
   end
 
-  pdl_rollback u_dut (
+  // A run may set the detection bound with a define, so one build covers each value
+`ifndef RB_TB_CONFIRM_CYCLES
+`define RB_TB_CONFIRM_CYCLES RB_CONFIRM_CYCLES
+`endif
+  localparam int unsigned CONFIRM = `RB_TB_CONFIRM_CYCLES;
+
+  pdl_rollback #(
+      .CONFIRM_CYCLES(CONFIRM)
+  ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_ni),
       .frame_rb_req_i   (frame_rb_req),
@@ -79,6 +87,7 @@ module pdl_rb_tb;
     scoreboard = new(targets);
     scoreboard.memory = memory;
     model = scoreboard.model;
+    model.confirm_cycles = CONFIRM;
     frame_rb_req = '0;
     port_rb_rsp = '0;
     apb_rb_req = '0;
@@ -148,6 +157,9 @@ module pdl_rb_tb;
   `include "rb_random.svh"
   `include "rb_model_cases.svh"
   `include "rb_mutant_kills.svh"
+  `include "rb_release.svh"
+  `include "rb_counts.svh"
+  `include "rb_answers.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -184,6 +196,20 @@ module pdl_rb_tb;
       "unit_rb_random": test_random();
       "unit_rb_model_failed_commit_event": test_model_failed_commit_event();
       "unit_rb_model_unlock_irrevocable": test_model_unlock_irrevocable();
+      "unit_rb_overflow_release": test_overflow_release();
+      "unit_rb_same_id_order": test_same_id_order();
+      "unit_rb_irrevocable_confirmed_beat": test_irrevocable_confirmed_beat();
+      "unit_rb_irrevocable_confirmed_beat_15": begin
+        if (CONFIRM != 15) tb_error($sformatf("built with CONFIRM_CYCLES %0d, not 15", CONFIRM));
+        test_irrevocable_confirmed_beat();
+      end
+      "unit_rb_free_write_count": test_free_write_count();
+      "unit_rb_free_read_count": test_free_read_count();
+      "unit_rb_empty_strobeless": test_empty_strobeless();
+      "unit_rb_status_unlock_event": test_status_unlock_event();
+      "unit_rb_phase_code_drain": test_phase_code_drain();
+      "unit_rb_read_tracker_full": test_read_tracker_full();
+      "unit_rb_read_after_irrevocable": test_read_after_irrevocable();
       default: run_mutant_kill_test(name);
     endcase
   endtask
