@@ -322,13 +322,71 @@ class rb_scoreboard;
     model.state = RB_EPOCH_FIXED;
   endfunction
 
+  // Transactions outstanding on the pass-through at the start of this cycle and the last
+  localparam int unsigned FREE_COUNT_FULL = 255;
+  int unsigned free_writes_open;
+  int unsigned free_reads_open;
+  int unsigned free_writes_open_last;
+  int unsigned free_reads_open_last;
+
+  function void count_free_open();
+    free_writes_open_last = free_writes_open;
+    free_reads_open_last = free_reads_open;
+    free_writes_open = 0;
+    free_reads_open = 0;
+    foreach (open_requests[i])
+      if (open_requests[i].fate == FATE_FREE) begin
+        if (open_requests[i].write) free_writes_open++;
+        else free_reads_open++;
+      end
+  endfunction
+
+  // A channel whose count is full is held: its valid toward the interconnect and its ready
+  // toward the group are low. The hold is taken from registered counts, so it may last one
+  // cycle after a transaction ends.
   function void check_pass_through(rb_obs_t o);
-    axi_req_t expect_req;
+    axi_req_t port_req;
+    axi_req_t group_req;
+    axi_rsp_t port_rsp;
+    axi_rsp_t group_rsp;
+    if (!free_path()) return;
+    if (free_writes_open >= FREE_COUNT_FULL && o.group_req.aw_valid && o.group_rsp.aw_ready)
+      tb_error($sformatf("free port: AW passed with %0d writes outstanding", free_writes_open));
+    if (free_reads_open >= FREE_COUNT_FULL && o.group_req.ar_valid && o.group_rsp.ar_ready)
+      tb_error($sformatf("free port: AR passed with %0d reads outstanding", free_reads_open));
+    // Responses pass until the locked path is selected
+    if (model.path == PATH_SWITCH && free_outstanding() != 0 &&
+        (o.group_rsp.b_valid != o.port_rsp.b_valid || o.group_req.b_ready != o.port_req.b_ready ||
+         o.group_rsp.r_valid != o.port_rsp.r_valid || o.group_req.r_ready != o.port_req.r_ready ||
+         (o.port_rsp.b_valid && o.group_rsp.b != o.port_rsp.b) ||
+         (o.port_rsp.r_valid && o.group_rsp.r != o.port_rsp.r)))
+      tb_error($sformatf("free port: responses not passed with %0d transactions outstanding before the switch",
+                         free_outstanding()));
     if (model.path != PATH_FREE || cycle < model.path_since + 2 || lock_pins_locked) return;
-    if (o.port_req != o.group_req)
+    port_req = o.port_req;
+    group_req = o.group_req;
+    port_rsp = o.port_rsp;
+    group_rsp = o.group_rsp;
+    if (free_writes_open >= FREE_COUNT_FULL || free_writes_open_last >= FREE_COUNT_FULL) begin
+      if (!port_req.aw_valid && !group_rsp.aw_ready) begin
+        group_req.aw_valid = 0;
+        port_rsp.aw_ready = 0;
+      end
+      if (!port_req.w_valid && !group_rsp.w_ready) begin
+        group_req.w_valid = 0;
+        group_req.w = port_req.w;
+        port_rsp.w_ready = 0;
+      end
+    end
+    if ((free_reads_open >= FREE_COUNT_FULL || free_reads_open_last >= FREE_COUNT_FULL) &&
+        !port_req.ar_valid && !group_rsp.ar_ready) begin
+      group_req.ar_valid = 0;
+      port_rsp.ar_ready = 0;
+    end
+    if (port_req != group_req)
       tb_error($sformatf("free port: requests differ at the manager port (%h, group %h)", o.port_req,
                          o.group_req));
-    if (o.group_rsp != o.port_rsp)
+    if (group_rsp != port_rsp)
       tb_error("free port: responses toward the group differ from the interconnect's");
   endfunction
 
@@ -2065,6 +2123,7 @@ class rb_scoreboard;
                      model.path, o.arm, o.empty, o.integrity, o.irq, model.err_status));
     end
     check_stability(o);
+    count_free_open();
     sort_reads();
     apb(o);
     if ({model.vector_hi, model.vector_lo} !== last_vector_value) begin
