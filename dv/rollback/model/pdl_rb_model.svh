@@ -68,6 +68,8 @@ class rb_request;
   logic [1:0] port_resp;
   bit resp_any;
   bit expect_slverr;
+  longint unsigned slverr_from = NEVER;
+  int unsigned tracked_at_take;
   bit commit_finished;
   logic [1:0] commit_resp;
   longint unsigned commit_h;

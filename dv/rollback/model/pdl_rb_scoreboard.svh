@@ -474,10 +474,51 @@ class rb_scoreboard;
     model.irrevocable_seen = 1;
     case (model.state)
       RB_EPOCH_REVOCABLE: force_drain();
-      RB_EPOCH_FIXED: if (model.dirty() || unstored_beats()) force_drain();
+      RB_EPOCH_FIXED:
+        if (model.dirty() || unstored_beats() || (request.write && older_writes_owe(request)))
+          force_drain();
       RB_EPOCH_COMMIT: model.irrevocable_after_commit = 1;
       default: ;
     endcase
+  endfunction
+
+  // An irrevocable write is released only once every older write's beats are stored and
+  // drained, so a later write of the same ID never lands under an older one's bytes
+  function rb_request older_write_owing(rb_request request);
+    foreach (open_requests[i])
+      if (open_requests[i].write && open_requests[i].serial < request.serial &&
+          open_requests[i].fate == FATE_BUFFER &&
+          (!open_requests[i].all_beats() ||
+           open_requests[i].strobed_stored < open_requests[i].strobed_taken))
+        return open_requests[i];
+    return null;
+  endfunction
+
+  function bit older_writes_owe(rb_request request);
+    return older_write_owing(request) != null;
+  endfunction
+
+  function string release_blocker(rb_request request);
+    rb_request older;
+    older = older_write_owing(request);
+    if (older != null)
+      return $sformatf("%s has %0d of %0d beats taken, %0d of %0d strobed beats stored",
+                       older.describe(), older.beats_taken, older.ax.len + 1, older.strobed_stored,
+                       older.strobed_taken);
+    return $sformatf("%0d dirty lines, %0d beats waiting", model.dirty_lines(), deferred.size());
+  endfunction
+
+  function bit release_blocked(rb_request request);
+    return older_writes_owe(request) || model.dirty() || deferred.size() != 0 || model.overflow_waiting;
+  endfunction
+
+  // The irrevocable write sorted and not yet presented, if any
+  function rb_request held_irrevocable_write();
+    foreach (open_requests[i])
+      if (open_requests[i].write && open_requests[i].fate == FATE_IRREVOCABLE &&
+          open_requests[i].port == null && !open_requests[i].answered)
+        return open_requests[i];
+    return null;
   endfunction
 
   longint unsigned force_entered = NEVER;
@@ -562,6 +603,15 @@ class rb_scoreboard;
     return 0;
   endfunction
 
+  // A beat of a buffered write older than a held irrevocable write, taken in FORCE before the
+  // drain's start: the write must be stored before the release
+  function bit owed_before_release(rb_request request);
+    rb_request held;
+    held = held_irrevocable_write();
+    return model.state == RB_EPOCH_FORCE && held != null && request.serial < held.serial &&
+        (force_start == NEVER || cycle < force_start) && model.pass_first_beat == NEVER;
+  endfunction
+
   function bit writes_held();
     return cycle >= writes_held_from && model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE};
   endfunction
@@ -641,6 +691,7 @@ class rb_scoreboard;
       port_reads.push_back(access);
     end else begin
       locked_handshake(request);
+      request.tracked_at_take = tracked_reads();
       ar_unsorted.push_back(request);
       if (ar_unsorted.size() > INPUT_DEPTH)
         tb_error($sformatf("%s taken with %0d reads in the input register", request.describe(),
@@ -729,7 +780,7 @@ class rb_scoreboard;
       return;
     end
     request = locked_w[0];
-    if (writes_held() && !irrevocable_burst_open())
+    if (writes_held() && !irrevocable_burst_open() && !owed_before_release(request))
       tb_error($sformatf("W beat of %s taken in %s", request.describe(), model.state.name()));
     if (o.group_req.w.last != (request.beats_taken == request.ax.len))
       tb_error($sformatf("test stimulus: WLAST wrong for %s", request.describe()));
@@ -904,6 +955,41 @@ class rb_scoreboard;
     port_reads.push_back(access);
     if (request.fate == FATE_IRREVOCABLE) check_irrevocable(request, "AR");
     else if (measure) targets.record("locked_request_added", cycle - request.taken);
+    // The front takes no AR while the merge tracker is full, counting the read in its input
+    // register, so a passed read waits only for the manager port's ARREADY
+    if (request.fate == FATE_PASS && !request.sink_allowed && cycle > request.taken + 1 &&
+        port_ar_stall_last < request.taken)
+      tb_error($sformatf("%s presented at the manager port %0d cycles after its handshake, with ARREADY high there (%0d reads tracked at the handshake)",
+                         request.describe(), cycle - request.taken, request.tracked_at_take));
+  endfunction
+
+  longint unsigned port_ar_stall_last;
+
+  // Reads of the group that the merge tracker holds or will hold
+  function int unsigned tracked_reads();
+    int unsigned total;
+    total = 0;
+    foreach (port_reads[i]) if (!port_reads[i].free_path) total++;
+    return total;
+  endfunction
+
+  // ARREADY on the locked path is low only for a reason the specification gives: a window or
+  // irrevocable read pending, a full input register or tracker, or the holds of COMMIT, FORCE,
+  // DISCARD and UNLOCK. Controls are registered, so the check allows a few cycles.
+  int unsigned ar_idle_run;
+
+  function void check_ar_live(rb_obs_t o);
+    bit unexplained;
+    unexplained = model.path == PATH_LOCKED && lock_registered && !model.unlock_pending &&
+        model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE} && cycle > state_since + 3 &&
+        o.group_req.ar_valid && !o.group_rsp.ar_ready && ar_unsorted.size() == 0 &&
+        tracked_reads() + 1 < RB_TRACK_DEPTH && !event_between(cycle > 4 ? cycle - 4 : 0, cycle);
+    foreach (open_requests[i]) if (!open_requests[i].write && holding(open_requests[i])) unexplained = 0;
+    if (last_read_handover + 3 > cycle) unexplained = 0;
+    ar_idle_run = unexplained ? ar_idle_run + 1 : 0;
+    if (ar_idle_run == 4)
+      tb_error($sformatf("ARREADY low for 4 cycles in %s with no read pending and the tracker at %0d",
+                         model.state.name(), tracked_reads()));
   endfunction
 
   function void check_irrevocable(rb_request request, string what);
@@ -968,6 +1054,9 @@ class rb_scoreboard;
         return;
       end
       if (request.ax != aw) tb_error($sformatf("irrevocable AW changed on its way: %p", aw));
+      if (release_blocked(request))
+        tb_error($sformatf("%s released while older buffered writes' beats are not all stored and drained (%s)",
+                           request.describe(), release_blocker(request)));
       request.local_allowed = 0;
       access.owner = request;
       request.port = access;
@@ -1176,6 +1265,10 @@ class rb_scoreboard;
       if (read_outstanding_at_port())
         tb_error($sformatf("local answer to %s while a read is outstanding at the manager port",
                            request.describe()));
+      if (request.fate == FATE_WINDOW && request.op == RB_WIN_STATUS && cycle >= request.slverr_from &&
+          (beat.resp != AXI_RESP_SLVERR || beat.data != 0))
+        tb_error($sformatf("STATUS read waiting at an event in UNLOCK answered %0d with data %h, expected SLVERR and 0",
+                           beat.resp, beat.data));
       if (request.fate == FATE_WINDOW && request.op == RB_WIN_STATUS && beat.resp == AXI_RESP_OKAY &&
           !(request.sink_allowed && beat.resp == AXI_RESP_SLVERR)) begin
         rb_status_check check;
@@ -1205,12 +1298,15 @@ class rb_scoreboard;
     end
     request.beats_answered++;
     if (request.beats_answered > request.ax.len) begin
+      if (holding(request)) last_read_handover = cycle;
       request.answered = 1;
       request.answered_cycle = cycle;
       open_requests.delete(index);
       row_single_id(request);
     end
   endfunction
+
+  longint unsigned last_read_handover;
 
   // Last answers per ID, for the RB-2 cover points
   longint unsigned last_status_cycle;
@@ -1533,6 +1629,10 @@ class rb_scoreboard;
           if (open_requests[i].fate == FATE_IRREVOCABLE && open_requests[i].port == null)
             open_requests[i].pass_allowed = 0;
           if (open_requests[i].fate == FATE_WINDOW) open_requests[i].sink_allowed = 1;
+          // A waiting STATUS read gets SLVERR, once the decoded event has reached the front
+          if (open_requests[i].fate == FATE_WINDOW && !open_requests[i].write &&
+              open_requests[i].op == RB_WIN_STATUS && open_requests[i].beats_answered == 0)
+            open_requests[i].slverr_from = cycle + 2;
         end
         // A pass that has taken its start command runs to its end, as in FORCE
         if (!model.pass_active) unlock_drop();
@@ -1716,6 +1816,14 @@ class rb_scoreboard;
         begin_commit(model.commit_waiting, model.commit_waiting.complete);
         model.commit_waiting = null;
       end
+    end
+    // An irrevocable write held in FIXED behind stored beats forces a drain
+    begin
+      rb_request held;
+      held = held_irrevocable_write();
+      if (model.state == RB_EPOCH_FIXED && held != null && model.irrevocable_held != 0 &&
+          (model.dirty() || unstored_beats()))
+        force_drain();
     end
     if (force_after_commit) begin
       force_after_commit = 0;
@@ -2154,6 +2262,7 @@ class rb_scoreboard;
       end
     end else w_stall_run = 0;
     port_ar(o);
+    if (o.port_req.ar_valid && !o.port_rsp.ar_ready) port_ar_stall_last = cycle;
     port_aw(o);
     port_w(o);
     port_handshakes(o);
@@ -2163,6 +2272,7 @@ class rb_scoreboard;
     commit_presented(o);
     group_b(o);
     check_new_requests();
+    check_ar_live(o);
     check_pass_through(o);
     check_pins(o);
     tick(o);

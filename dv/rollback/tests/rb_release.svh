@@ -2,8 +2,9 @@
 // an irrevocable burst at an event
 
 // A set with every way dirty, then a buffered burst whose first beat overflows that set, then a
-// device write whose AW reaches the manager port before any W beat is handed over. The burst
-// puts 0 to 3 buffered beats between the overflowing beat and the device write's beat.
+// device write, all before any W beat. The group hands over the beats once the device write is
+// confirmed, when a unit that does not hold it presents its AW. The burst puts 0 to 3 buffered
+// beats between the overflowing beat and the device write's beat.
 task automatic test_overflow_release();
   for (int unsigned between = 0; between < 4; between++) begin
     rb_write_item device;
@@ -18,12 +19,10 @@ task automatic test_overflow_release();
     device = make_write(DEVICE_BASE + 40'h80, 0, 3, AXI_BURST_INCR, CACHE_DEVICE);
     manager.write(device);
     waited = 0;
-    while (memory.aw_count == port_aws && waited < 200) begin
+    while (memory.aw_count == port_aws && waited < model.confirm_cycles + RB_ARM_SETTLE_CYCLES + 12) begin
       @(negedge clk);
       waited++;
     end
-    if (memory.aw_count == port_aws)
-      tb_error($sformatf("%0d beats between: the device AW was not presented", between));
     manager.w_gap_percent = 0;
     wait_write(device, 3000);
     wait_idle(3000);
