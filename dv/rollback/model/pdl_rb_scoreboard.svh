@@ -547,8 +547,11 @@ class rb_scoreboard;
     return 0;
   endfunction
 
+  // A W beat taken after the start the model assumed, which only a write owed before a held
+  // irrevocable write's release may be, shows that the pass had not started
   function void note_force_start();
-    if (model.state != RB_EPOCH_FORCE) force_start = NEVER;
+    if (model.state != RB_EPOCH_FORCE || (force_start != NEVER && last_write >= force_start))
+      force_start = NEVER;
     else if (force_start == NEVER && cycle >= last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES &&
              cycle >= last_write + model.confirm_cycles + 1 && cycle > force_entered + 1 &&
              (deferred.size() == 0 || model.overflow_waiting) && !irrevocable_beats_owed())
@@ -604,12 +607,12 @@ class rb_scoreboard;
   endfunction
 
   // A beat of a buffered write older than a held irrevocable write, taken in FORCE before the
-  // drain's start: the write must be stored before the release
+  // drain presents a line: the write must be stored before the release
   function bit owed_before_release(rb_request request);
     rb_request held;
     held = held_irrevocable_write();
     return model.state == RB_EPOCH_FORCE && held != null && request.serial < held.serial &&
-        (force_start == NEVER || cycle < force_start) && model.pass_first_beat == NEVER;
+        model.pass_first_beat == NEVER;
   endfunction
 
   function bit writes_held();
