@@ -9,6 +9,7 @@ lists=()
 top=""
 seed=1
 plusargs=()
+defines=()
 random_init=0
 test_name=""
 
@@ -33,6 +34,10 @@ while [ $# -gt 0 ]; do
       ;;
     --two-state-module)
       shift 2
+      ;;
+    +define+*)
+      defines+=("$1")
+      shift
       ;;
     +TEST=*)
       test_name=${1#+TEST=}
@@ -80,6 +85,8 @@ sources() {
 build_flags=(--binary --assert --timing --coverage-line --coverage-user
   --x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS -O0
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ZERODLY)
+# Defines are build words, so each set of them gets a build of its own
+build_flags+=("${defines[@]}")
 
 # A pinned key keeps every run of a regression on one build while the
 # sources are being edited
