@@ -577,6 +577,37 @@ The directed tests follow the specification's table of epoch events and its revi
    * - unit_rb_unlock_trickle
      - A buffered burst whose W beats trickle in as the lock drops, with an event in the
        unlock. Listed as a known issue.
+   * - unit_rb_overflow_release
+     - A full set, a buffered burst whose first beat overflows it, and a device write, all
+       before any W beat, with 0 to 3 buffered beats between the overflowing beat and the
+       device write's beat: every request is answered.
+   * - unit_rb_same_id_order
+     - A 4-beat buffered write and a device or exclusive write of the same ID to its last
+       line, a fence and a COMMIT, in FIXED and in REVOCABLE: memory keeps the later
+       write's bytes.
+   * - unit_rb_irrevocable_confirmed_beat, unit_rb_irrevocable_confirmed_beat_15
+     - A device burst whose AW and beat 0 are taken together and whose later beats the
+       group holds back, with an event in h + CONFIRM_CYCLES, for CONFIRM_CYCLES 5 and 15:
+       beat 0 reaches memory, the later beats leave empty.
+   * - unit_rb_free_write_count, unit_rb_free_read_count
+     - 262 writes and 270 reads on a free port that answers after 600 and 700 cycles, then
+       the lock: each channel is held at 255 outstanding, every response passes and the
+       locked path is selected once nothing is outstanding.
+   * - unit_rb_empty_strobeless
+     - Single beats and a 4-beat burst without strobes, alone and with a device read 0 to 3
+       cycles behind: the empty pair stays empty and the read waits for its confirmation
+       only.
+   * - unit_rb_status_unlock_event
+     - A STATUS read waiting behind a slow read as the lock drops, then an event in UNLOCK:
+       the STATUS read is answered SLVERR.
+   * - unit_rb_phase_code_drain
+     - A phase code of 00 or 11 in a commit's drain counts one rollback.
+   * - unit_rb_read_tracker_full
+     - 40 reads back to back answered after 40, 9 and 17 cycles, and 8-beat bursts: each
+       read reaches the manager port in the cycle after its handshake.
+   * - unit_rb_read_after_irrevocable
+     - A slow read, then a device read and a normal read of other IDs, with an empty buffer
+       and with a dirty line: the normal read is taken once the device read is answered.
 
 Holes
 =====
