@@ -200,6 +200,7 @@ class rb_scoreboard;
     retire_end.delete();
     retire_ready = NEVER;
     late_discard_due = NEVER;
+    overflow_commit = null;
     w_unrouted.delete();
     deferred.delete();
     locked_w.delete();
@@ -699,8 +700,9 @@ class rb_scoreboard;
     beat = request.beats[k];
     if (request.fate == FATE_BUFFER && (model.state == RB_EPOCH_DISCARD || unlock_sink))
       request.fate = FATE_SINK;
-    // Beats after one that waits in the store path wait behind it, whatever their kind
-    if (model.overflow_waiting || deferred.size() != 0) begin
+    // Beats after one that waits in the store path wait behind it, whatever their kind, except
+    // a COMMIT beat that reaches the controller ahead of the overflow
+    if ((model.overflow_waiting && request != overflow_commit) || deferred.size() != 0) begin
       defer_beat(request, beat, addr);
       if (deferred.size() > INPUT_DEPTH + 1)
         tb_error($sformatf("W beat of %s taken with %0d beats waiting behind a stalled store",
@@ -758,6 +760,7 @@ class rb_scoreboard;
 
   function void begin_commit(rb_request request, longint unsigned handshake);
     hold_writes(cycle + 1);
+    model.commit_overflow = 0;
     commit_begun = cycle;
     model.commit_request = request;
     model.commit_h = handshake;
@@ -769,6 +772,11 @@ class rb_scoreboard;
     model.commit_answer_due = 0;
     model.late_discard = 0;
     model.irrevocable_after_commit = 0;
+    if (request == overflow_commit) begin
+      overflow_commit = null;
+      model.commit_overflow = 1;
+      model.cover_epoch(RB_EV_OVERFLOW);
+    end
   endfunction
 
   // Beats that wait in the store path: behind an overflowing beat, or for a clean copy to
@@ -792,8 +800,25 @@ class rb_scoreboard;
     end
   endfunction
 
+  // The controller sees an overflow two cycles after the model routes its beat, and a COMMIT in
+  // the cycle its beat is routed. So a COMMIT beat taken in the cycle that routes the
+  // overflowing beat takes the epoch to COMMIT first.
+  rb_request overflow_commit;
+
+  function rb_request commit_behind();
+    rb_request next;
+    if (w_unrouted.size() == 0 || deferred.size() != 0) return null;
+    next = w_unrouted[0];
+    if (next.write && next.holds_kind && next.all_beats() &&
+        model.window_hit(next.ax.addr, next.taken) && model.window_op(1, next.ax) == RB_WIN_COMMIT)
+      return next;
+    return null;
+  endfunction
+
   function void overflow(rb_request request, axi_w_t beat, axi_addr_t addr);
-    model.cover_epoch(RB_EV_OVERFLOW);
+    bit commit_first;
+    commit_first = model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE} && commit_behind() != null;
+    if (!commit_first) model.cover_epoch(RB_EV_OVERFLOW);
     tb_info($sformatf("overflow of set %0d by line %h", set_of(addr), line_of(addr)));
     model.overflows++;
     model.irq_status[RB_IRQ_OVERFLOW] = 1;
@@ -804,9 +829,12 @@ class rb_scoreboard;
     model.overflow_addr = addr;
     model.overflow_cycle = cycle;
     // A beat taken before COMMIT or FORCE that overflows waits for the running drain and is
-    // stored after it
-    if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) force_drain(3);
-    else if (!(model.state inside {RB_EPOCH_COMMIT, RB_EPOCH_FORCE}))
+    // stored after it, and a commit it meets ends in FIXED. In UNLOCK the unlock's pass drains
+    // the set first.
+    if (commit_first) overflow_commit = commit_behind();
+    else if (model.state inside {RB_EPOCH_FIXED, RB_EPOCH_REVOCABLE}) force_drain(3);
+    else if (model.state == RB_EPOCH_COMMIT) model.commit_overflow = 1;
+    else if (!(model.state inside {RB_EPOCH_FORCE, RB_EPOCH_UNLOCK}))
       tb_error($sformatf("overflow in %s", model.state.name()));
   endfunction
 
@@ -1357,6 +1385,8 @@ class rb_scoreboard;
 
   function void finish_commit(bit success);
     rb_request request;
+    bit revocable;
+    revocable = success && !model.commit_overflow;
     request = model.commit_request;
     request.commit_finished = 1;
     request.commit_resp = success ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
@@ -1367,14 +1397,19 @@ class rb_scoreboard;
     if (model.overflow_waiting) store_overflowed();
     if (success) begin
       model.commits++;
-      model.overflow_seen = 0;
       model.irrevocable_seen = model.irrevocable_after_commit;
-      model.state = RB_EPOCH_REVOCABLE;
-      if (!model.dirty()) row(RB_ROW_3_EMPTY_AFTER_COMMIT);
+      // The overflowing beat of an earlier write is not in memory, so memory is no checkpoint
+      if (model.commit_overflow) model.state = RB_EPOCH_FIXED;
+      else begin
+        model.overflow_seen = 0;
+        model.state = RB_EPOCH_REVOCABLE;
+        if (!model.dirty()) row(RB_ROW_3_EMPTY_AFTER_COMMIT);
+      end
     end else model.state = RB_EPOCH_FIXED;
+    model.commit_overflow = 0;
     check_image("commit");
     // An irrevocable access held by the commit moves the new epoch to FORCE in the next cycle
-    if (model.late_discard) discard(success, 0);
+    if (model.late_discard) discard(revocable, 0);
     else if (model.irrevocable_after_commit && model.irrevocable_held != 0 && success)
       force_after_commit = 1;
     model.irrevocable_after_commit = 0;
@@ -1400,6 +1435,8 @@ class rb_scoreboard;
     model.late_discard = 0;
     model.irrevocable_held = 0;
     model.discard_entered = cycle;
+    model.commit_overflow = 0;
+    overflow_commit = null;
     if (model.commit_waiting != null) begin
       model.commit_waiting.expect_slverr = 1;
       model.commit_waiting = null;
@@ -1582,7 +1619,7 @@ class rb_scoreboard;
       RB_DRAIN_UNLOCK: if (unlock_drop_after_pass) begin
         unlock_drop_after_pass = 0;
         unlock_drop();
-      end
+      end else if (model.overflow_waiting) store_overflowed();
       default: ;
     endcase
   endfunction
@@ -1661,7 +1698,8 @@ class rb_scoreboard;
     end
     if (force_after_commit) begin
       force_after_commit = 0;
-      if (model.state == RB_EPOCH_REVOCABLE && model.irrevocable_held != 0) force_drain();
+      if (model.state inside {RB_EPOCH_REVOCABLE, RB_EPOCH_FIXED} && model.irrevocable_held != 0)
+        force_drain();
     end
     if (model.commit_request != null && model.commit_answer_due && !model.commit_abandoned &&
         cycle >= commit_finish_cycle)
