@@ -459,10 +459,10 @@ each bin to ``build/coverage_rollback/cover_points.txt``.
        sunk)
      - unit_rb_random
    * - ``rb_epoch_cover.state_event``
-     - the 70 cells ``STATE_x_EVENT`` of the two points above. 26 of them are listed as
-       holes: 25 cannot occur and one is not reached (see below).
+     - the 70 cells ``STATE_x_EVENT`` of the two points above. 25 of them are listed as
+       holes: 24 cannot occur and one is reached only by a known failure (see below).
      - unit_rb_random, unit_rb_event_table, unit_rb_commit_event, unit_rb_irrevocable,
-       unit_rb_overflow, unit_rb_lock_unlock, unit_rb_pin_codes
+       unit_rb_overflow, unit_rb_lock_unlock, unit_rb_pin_codes, unit_rb_unlock_overflow
    * - ``rb_row_cover.review_row``
      - ``rb1_clean_merge`` (a clean copy merged over older memory data),
        ``rb2_irrevocable_first`` (an irrevocable write answered before later buffered
@@ -478,10 +478,10 @@ an error event and an own error can occur there. The lock is taken in FREE only,
 relock during UNLOCK first reaches FREE, and the lock drop is taken once, when UNLOCK is
 entered. The quiet end belongs to DISCARD. Drain B responses come only during a pass of
 COMMIT, FORCE or UNLOCK, so not in FIXED, REVOCABLE or DISCARD. An overflow cannot occur in
-COMMIT, because the COMMIT's beat follows every earlier beat, nor in DISCARD, where beats
-are sunk. A second COMMIT is not taken while the first one's answer is pending. One cell can
-occur but no test reaches it: an overflow in UNLOCK, by a beat owed to an AW taken before
-the unlock.
+DISCARD, where beats are sunk. A second COMMIT is not taken while the first one's answer is
+pending. One cell can occur but no passing run reaches it: an overflow in COMMIT, by a beat
+of an earlier write taken in the cycle before the COMMIT's handshake. unit_rb_commit_overflow
+reaches it and is a known failure, and the coverage counts passing runs only.
 
 The directed tests follow the specification's table of epoch events and its review rows.
 
@@ -577,6 +577,16 @@ The directed tests follow the specification's table of epoch events and its revi
    * - unit_rb_unlock_trickle
      - A buffered burst whose W beats trickle in as the lock drops, with an event in the
        unlock. Listed as a known issue.
+   * - unit_rb_commit_overflow
+     - A beat of an earlier write taken in the cycle before the COMMIT handshake finds its
+       set full, once handed over with its AW and once held back until the COMMIT's AW is
+       taken, from REVOCABLE and from FIXED. The commit drains the set without waiting for
+       the beat and ends in FIXED with overflow_seen set, and the next commit takes the
+       stored beat to memory. Listed as a known issue.
+   * - unit_rb_unlock_overflow
+     - A beat owed to an AW taken before the lock drops finds its set full in UNLOCK. The
+       set is drained, then the beat is stored and drained, memory holds every byte and
+       the port is free again.
 
 Holes
 =====

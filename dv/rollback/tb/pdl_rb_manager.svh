@@ -4,6 +4,8 @@ class rb_write_item;
   axi_ax_t aw;
   axi_w_t beats[$];
   bit w_first;
+  // The W beats wait while this is set, and so do the beats of later writes
+  bit w_held;
   int unsigned delay;
   bit aw_done;
   longint unsigned aw_cycle;
@@ -162,8 +164,8 @@ class rb_manager;
       if (w_queue.size() != 0 && !rng.chance(w_gap_percent)) begin
         rb_write_item item;
         item = w_queue[0];
-        if (item.aw_done || item.w_first ||
-            (next.aw_valid && aw_queue.size() != 0 && aw_queue[0] == item)) begin
+        if (!item.w_held && (item.aw_done || item.w_first ||
+                             (next.aw_valid && aw_queue.size() != 0 && aw_queue[0] == item))) begin
           next.w_valid = 1;
           next.w = item.beats[item.w_sent];
         end

@@ -148,6 +148,7 @@ module pdl_rb_tb;
   `include "rb_random.svh"
   `include "rb_model_cases.svh"
   `include "rb_mutant_kills.svh"
+  `include "rb_spec_rows.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -184,6 +185,8 @@ module pdl_rb_tb;
       "unit_rb_random": test_random();
       "unit_rb_model_failed_commit_event": test_model_failed_commit_event();
       "unit_rb_model_unlock_irrevocable": test_model_unlock_irrevocable();
+      "unit_rb_commit_overflow": test_commit_overflow();
+      "unit_rb_unlock_overflow": test_unlock_overflow();
       default: run_mutant_kill_test(name);
     endcase
   endtask

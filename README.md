@@ -128,12 +128,12 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | buffered write's B after its last W beat | within 4 cycles | 4 | `make test` |
 | throughput on a locked port | one beat per cycle on W and R | no W stall and no R gap in a burst | `make test` |
 | COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L) | at most 12 + L | `make test` |
-| tests of the unit alone, directed and random | all pass | 51 runs pass, among them `unit_rb_random` on ten seeds with backpressure on every channel; 5 runs of 5 tests are listed as known to fail (see known issues) | `make test` |
+| tests of the unit alone, directed and random | all pass | 53 runs pass, among them `unit_rb_random` on ten seeds with backpressure on every channel; 7 runs of 6 tests are listed as known to fail (see known issues) | `make test` |
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
 | planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage of the unit | 90 percent | 98.1 percent of lines (208 of 212), 97.0 percent of branches (389 of 401), Verilator, procedural code only, 51 passing runs counted | `make coverage` |
-| cover points of the unit's test plan | every bin hit or listed | 67 of 93 bins hit; the other 26 are epoch state and event pairs listed with their reasons in `dv/rollback/coverage_holes.txt` (25 that cannot occur, and an overflow in UNLOCK that no test plants) | `make coverage` |
+| cover points of the unit's test plan | every bin hit or listed | 67 of 93 bins hit when last measured in full, before `unit_rb_unlock_overflow`, which hits the overflow in UNLOCK (measured on the new tests alone); 25 epoch state and event pairs stay listed with their reasons in `dv/rollback/coverage_holes.txt` (24 that cannot occur, and an overflow in COMMIT that only the known failure `unit_rb_commit_overflow` reaches) | `make coverage` |
 | lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box | `make lint`, `make elab` |
 
 ## Known issues
@@ -272,24 +272,28 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ### Checkpoint-and-rollback unit
 
-- Four tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
+- Five tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
   a bad phase code followed by the next alternating value counts twice, so the discard lasts
   one cycle longer (`unit_rb_phase_code`); at a discard every beat of an irrevocable burst not
   yet presented leaves empty, also beats confirmed before the event
   (`unit_rb_irrevocable_late_event`); the unit deadlocks when a buffered beat taken ahead of
   an irrevocable write whose AW is already at the manager port overflows its set and more
   beats than the W input register holds lie between them, a case the specification leaves
-  open (`unit_rb_irrevocable_overflow`); and W beats without strobes count as on their way
-  into the buffer, so the empty pair shows not empty and an irrevocable read forces a drain
-  (`unit_rb_irrevocable_empty_beats`). A fifth, `unit_rb_unlock_trickle`, fails because the
-  empty pair shows not empty for one cycle when a beat is taken in the cycle after a lock drop
-  and an event of the same cycle, where the reference model expects empty; by the
+  open (`unit_rb_irrevocable_overflow`); W beats without strobes count as on their way into
+  the buffer, so the empty pair shows not empty and an irrevocable read forces a drain
+  (`unit_rb_irrevocable_empty_beats`); and when a beat of an earlier write, taken in the cycle
+  before the COMMIT handshake, overflows during the commit, the unit stays armed while the beat
+  waits and ends the commit in REVOCABLE with overflow_seen clear, where the epoch table ends it
+  in FIXED with overflow_seen set (`unit_rb_commit_overflow`). A sixth, `unit_rb_unlock_trickle`,
+  fails because the empty pair shows not empty for one cycle when a beat is taken in the cycle
+  after a lock drop and an event of the same cycle, where the reference model expects empty; by the
   specification's definition of empty, the model is the likelier fault. A fix for the deadlock that holds the irrevocable write
   until older writes have sent their beats was tried and not merged, because the reference
   model did not yet follow it.
 - Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
-  80 and 117 (the cases above), and seeds 130, 158 and 184 fail and are not triaged; 158
-  meets an overflow in UNLOCK, which the reference model reports as an error.
+  80 and 117 (the cases above), and seeds 130 and 184 fail and are not triaged. Seed 158,
+  which met an overflow in UNLOCK that the reference model reported as an error, passes now
+  that the model follows the UNLOCK overflow row.
 - The reference model checks STATUS fields within four cycles and the arm and empty pairs
   within three, estimates when clean copies retire, and infers when the forced and unlock
   drains start, so a timing fault smaller than that slack is not seen.
