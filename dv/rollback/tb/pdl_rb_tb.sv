@@ -160,6 +160,7 @@ module pdl_rb_tb;
   `include "rb_release.svh"
   `include "rb_counts.svh"
   `include "rb_answers.svh"
+  `include "rb_spec_rows.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -210,6 +211,8 @@ module pdl_rb_tb;
       "unit_rb_phase_code_drain": test_phase_code_drain();
       "unit_rb_read_tracker_full": test_read_tracker_full();
       "unit_rb_read_after_irrevocable": test_read_after_irrevocable();
+      "unit_rb_commit_overflow": test_commit_overflow();
+      "unit_rb_unlock_overflow": test_unlock_overflow();
       default: run_mutant_kill_test(name);
     endcase
   endtask
