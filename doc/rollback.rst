@@ -353,10 +353,11 @@ modifiable memory, which have no effect.
 
 The W beats of an irrevocable write follow its AW as soon as the AW is presented, because
 a subordinate may wait for WVALID before it takes the AW. An AW once presented stays
-presented until it is taken, and its burst must then be completed. If an error event
-revokes beats of that burst that were not yet presented, they leave with every strobe low
-and zero data, so the burst ends without writing anything of the revoked epoch. The
-write's B is passed to the group as the interconnect gives it.
+presented until it is taken, and its burst must then be completed. An error event in
+cycle e revokes the beats of that burst taken in e - CONFIRM_CYCLES + 1 or later. Those not
+yet presented leave with every strobe low and zero data, so the burst ends without writing
+anything of the revoked epoch. Beats taken earlier were confirmed and leave with their data
+and strobes. The write's B is passed to the group as the interconnect gives it.
 
 Order of answers
 ----------------
@@ -1341,11 +1342,15 @@ Locked path, per channel:
 
 The confirmation delay line holds the irrevocable AW or AR (one per kind, because the next
 request of the kind is held) and up to 8 W beats (``RB_HOLD_W_DEPTH``), each with an age
-counter that saturates at CONFIRM_CYCLES + 1. The age starts at 2 when the access is
-sorted, which is at least one cycle after its handshake, so the count never runs ahead of
-the confirmation. The head leaves when its age is reached, the epoch controller has
-released the kind, and for W when its AW has been presented. An error event before that
-turns the access into a local SLVERR answer. The B queue holds one entry
+counter. The AW or AR age starts at 2 when the access is sorted, which is at least one
+cycle after its handshake, so the count never runs ahead of the confirmation. A W beat's
+age counts from its handshake, also while the beat waits in the W input register, and
+saturates at CONFIRM_CYCLES + 2. The head leaves when its age reaches CONFIRM_CYCLES + 1,
+the epoch controller has released the kind, and for W when its AW has been presented. An
+error event before that turns the AW or AR into a local SLVERR answer. The discard of an
+event sampled in e comes in e+2, so the W beats of an AW already presented that it empties
+are those whose age is below CONFIRM_CYCLES + 2 then. The older ones leave with their data
+after the discard as well. The B queue holds one entry
 per taken AW in order, with its ID, its kind and its response once known. The R output to
 the group is the merge unit's output or a local read answer, the latter only when no read is
 outstanding.

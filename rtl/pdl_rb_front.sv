@@ -584,6 +584,8 @@ module pdl_rb_front
   ) u_hold (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .input_push_i  (w_take),
+      .input_pop_i   (w_pop),
       .push_i        (hold_push),
       .push_w_i      (w_input.w),
       .push_parity_i (w_input.parity),

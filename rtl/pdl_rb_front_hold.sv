@@ -1,7 +1,8 @@
-// Confirmation delay line of the W beats of an irrevocable write. Each beat carries an age
-// that saturates at CONFIRM_CYCLES + 1, and the head is presented at the manager port once
-// its AW has been shown there, its age is reached and the epoch controller releases writes.
-// After a discard the beats of an AW already shown leave with no strobes and no data.
+// Confirmation delay line of the W beats of an irrevocable write. Each beat carries its age
+// from its handshake, which we follow through the W input register, and the head is
+// presented at the manager port once its AW has been shown there, its age is reached and the
+// epoch controller releases writes. After a discard the beats of an AW already shown whose
+// confirmation the event revokes leave with no strobes and no data.
 module pdl_rb_front_hold
   import pdl_pkg::*;
   import pdl_rb_pkg::*;
@@ -10,6 +11,9 @@ module pdl_rb_front_hold
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
+    // W input register handshakes
+    input  logic         input_push_i,
+    input  logic         input_pop_i,
     // Beats from the W routing
     input  logic         push_i,
     input  axi_w_t       push_w_i,
@@ -36,9 +40,11 @@ module pdl_rb_front_hold
 
   localparam int unsigned DEPTH = RB_HOLD_W_DEPTH;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
-  localparam int unsigned AGE_W = $clog2(CONFIRM_CYCLES + 2);
-  localparam logic [AGE_W-1:0] AGE_START = AGE_W'(2);
-  localparam logic [AGE_W-1:0] AGE_DONE = AGE_W'(CONFIRM_CYCLES + 1);
+  localparam int unsigned INPUT_DEPTH = 2;
+  localparam int unsigned AGE_W = $clog2(CONFIRM_CYCLES + 3);
+  localparam logic [AGE_W-1:0] AGE_TAKEN = AGE_W'(1);
+  localparam logic [AGE_W-1:0] AGE_READY = AGE_W'(CONFIRM_CYCLES + 1);
+  localparam logic [AGE_W-1:0] AGE_CONFIRMED = AGE_W'(CONFIRM_CYCLES + 2);
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -47,13 +53,20 @@ module pdl_rb_front_hold
     rb_byte_par_t parity;
   } beat_t;
 
+  // The ages of the W input register's two entries, head first, follow its fill level. A
+  // keep mark saves a beat that was confirmed at a discard from the zeroing of the beats
+  // routed after it, and lets it leave once the epoch no longer releases writes.
   typedef struct packed {
     logic [DEPTH-1:0][AGE_W-1:0] age;
     logic [DEPTH-1:0] zero;
+    logic [DEPTH-1:0] keep;
     index_t head;
     index_t tail;
     logic [INDEX_W:0] count;
     logic presented;
+    logic [INPUT_DEPTH-1:0][AGE_W-1:0] input_age;
+    logic [INPUT_DEPTH-1:0] input_keep;
+    logic [1:0] input_count;
   } control_t;
 
   control_t control_q;
@@ -68,8 +81,8 @@ module pdl_rb_front_hold
 
   assign head_valid = control_q.count != '0;
   assign head_zero = control_q.zero[control_q.head];
-  assign confirmed = control_q.age[control_q.head] == AGE_DONE && release_i && !sink_i &&
-      !discard_i;
+  assign confirmed = control_q.age[control_q.head] >= AGE_READY && !discard_i &&
+      ((release_i && !sink_i) || control_q.keep[control_q.head]);
 
   // Head at the manager port
   beat_t head;
@@ -92,23 +105,39 @@ module pdl_rb_front_hold
   assign pop = port_w_valid_o && port_w_ready_i;
   assign parity_error_o = port_w_valid_o && rb_data_parity(port_w_o.data) != head_parity;
 
+  // Ages saturate once the beat is confirmed
+  function automatic logic [AGE_W-1:0] age_next(logic [AGE_W-1:0] age);
+    return (age == AGE_CONFIRMED) ? age : age + 1'b1;
+  endfunction
+
+  // A routed beat leaves the W input register's head
+  logic [AGE_W-1:0] push_age;
+  logic push_keep;
+  logic [1:0] input_slot;
+
+  assign push_age = age_next(control_q.input_age[0]);
+  assign push_keep = control_q.input_keep[0] || (zero_i && control_q.input_age[0] == AGE_CONFIRMED);
+  assign input_slot = control_q.input_count - 2'(input_pop_i);
+
   // Ages, pointers and the marks of a discard
   always_comb begin
     control_d = control_q;
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (control_q.age[i] != AGE_DONE) control_d.age[i] = control_q.age[i] + 1'b1;
-    end
+    for (int unsigned i = 0; i < DEPTH; i++) control_d.age[i] = age_next(control_q.age[i]);
     control_d.presented = port_w_valid_o && !port_w_ready_i;
 
-    // A beat already shown keeps its payload
+    // The discard comes two cycles after the event, so the event falls in the confirmation
+    // window of every beat not yet CONFIRM_CYCLES + 2 old. A beat already shown is older.
     if (zero_i) begin
-      control_d.zero = '1;
-      if (control_q.presented) control_d.zero[control_q.head] = head_zero;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (control_q.age[i] == AGE_CONFIRMED) control_d.keep[i] = 1'b1;
+        else control_d.zero[i] = 1'b1;
+      end
     end
 
     if (push_i) begin
-      control_d.age[control_q.tail] = AGE_START;
-      control_d.zero[control_q.tail] = push_zero_i;
+      control_d.age[control_q.tail] = push_age;
+      control_d.zero[control_q.tail] = push_zero_i && !push_keep;
+      control_d.keep[control_q.tail] = push_keep;
       control_d.tail = control_q.tail + 1'b1;
     end
     if (pop) control_d.head = control_q.head + 1'b1;
@@ -119,6 +148,22 @@ module pdl_rb_front_hold
       control_d.tail  = control_q.tail;
       control_d.count = '0;
     end
+
+    // W input register
+    for (int unsigned i = 0; i < INPUT_DEPTH; i++) begin
+      control_d.input_age[i] = age_next(control_q.input_age[i]);
+      if (zero_i && control_q.input_age[i] == AGE_CONFIRMED) control_d.input_keep[i] = 1'b1;
+    end
+    if (input_pop_i) begin
+      control_d.input_age[0] = age_next(control_q.input_age[1]);
+      control_d.input_keep[0] = control_q.input_keep[1] ||
+          (zero_i && control_q.input_age[1] == AGE_CONFIRMED);
+    end
+    if (input_push_i) begin
+      control_d.input_age[input_slot[0]]  = AGE_TAKEN;
+      control_d.input_keep[input_slot[0]] = 1'b0;
+    end
+    control_d.input_count = input_slot + 2'(input_push_i);
   end
 
   (* keep_hierarchy = "yes" *)
