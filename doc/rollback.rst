@@ -375,7 +375,10 @@ Buffered writes are answered locally too, but they do not hold later requests. T
 responses leave in AW order together with the other write answers, so a buffered write's B
 waits only behind an older irrevocable or window write. A passed read is outstanding from
 its handshake at the manager port until its last R beat is handed over. This keeps AXI's
-order per ID for one shared ID as well as for many IDs, without tracking IDs. For example,
+order per ID for one shared ID as well as for many IDs, without tracking IDs. An
+irrevocable write reaches the manager port only after every older write's beats have been
+stored and drained (see `Forced drain`_), so memory takes the writes of one ID in AW order
+as well. For example,
 with one ID for all traffic, an irrevocable UART store followed by two buffered stack
 stores returns its B first, because the stack stores' AWs are not taken until the UART's B
 has been handed over.
@@ -578,17 +581,28 @@ Forced drain
 An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an overflow
 move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
 hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
-confirmed, every W beat taken has been stored, except the beat that overflowed, and an
-irrevocable write released earlier has shown all its beats at the manager port. Writes
-are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
-flowing. One exception keeps the port live: while an irrevocable write whose AW was
-already presented at the manager port still waits for W beats, the W beats of the group
-are taken, because that burst must complete and its beats follow the earlier bursts'. A
-write presented at the manager port always has its B before a drain uses the port. When
-the last B has returned, the state becomes FIXED. Then the overflowing beat is stored in the
-empty buffer, or the irrevocable access is passed once it is itself confirmed. An
-irrevocable access sorted in FIXED with no dirty line, no W beat of the buffer on its way
-and no beat waiting for a clean copy only waits for its confirmation.
+confirmed, every W beat taken has been stored, every write taken before a waiting
+irrevocable write has handed over all its W beats, and an irrevocable write released
+earlier has shown all its beats at the manager port. While a beat overflows, the drain
+waits neither for that beat nor for the beats of older writes behind it. Writes are held
+from the cycle FORCE is entered (no AW and no W beat is taken), reads keep flowing. Two
+exceptions keep the port live. While an irrevocable write waits and an older write still
+owes W beats, the W beats of the group are taken, because they are that older write's and
+the drain waits for them. While an irrevocable write whose AW was already presented at the
+manager port still waits for W beats, the W beats of the group are taken, because that
+burst must complete and its beats follow the earlier bursts'. A write presented at the
+manager port always has its B before a drain uses the port. When the last B has returned,
+the state becomes FIXED. Then the overflowing beat is stored in the empty buffer, or the
+irrevocable access is passed once it is itself confirmed.
+
+An irrevocable write is passed only while no line is dirty, no W beat of the buffer is on
+its way or waits for a clean copy, and every write taken before it has handed over all its
+W beats. Every older write's bytes are then in memory before it, as `Order of answers`_
+requires. If a forced drain ends with beats of older writes still to be stored, the
+state is FIXED and the first of them stored moves it to FORCE again. An irrevocable
+access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
+waiting for a clean copy only waits for its confirmation, and a write also for the beats
+of the older writes.
 
 An irrevocable access taken in cycle t is sorted in t+1, and the state is FORCE from t+2,
 as COMMIT follows its handshake. The arm pair shows not armed from t+3, and the drain of an
@@ -697,8 +711,8 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - COMMIT
    * - FIXED
      - irrevocable access
-     - With dirty lines: forced drain. Without: wait for the access's confirmation and
-       pass it.
+     - With dirty lines: forced drain. Without: wait for the access's confirmation, and
+       for a write also for the older writes' beats, and pass it.
      - FORCE or FIXED
    * - FIXED
      - overflow
@@ -1376,7 +1390,8 @@ front reads the state only through them.
        in FREE while the lock is decoded, and in UNLOCK.
    * - ``hold_write``
      - AWREADY and WREADY low on the locked path, except that W beats are taken while an
-       irrevocable write presented at the manager port still waits for them. Set from the
+       irrevocable write presented at the manager port still waits for them, and while an
+       irrevocable write waits and an older write still owes beats. Set from the
        cycle COMMIT or FORCE is entered and while a drain runs.
    * - ``release_read``, ``release_write``
      - The confirmation delay line may present the head of that kind once its age is
@@ -1419,6 +1434,9 @@ front reads the state only through them.
    * - ``irrevocable_passed``
      - An irrevocable access was presented at the manager port and is not complete: a
        write until its B arrives, a read until its last beat is handed over.
+   * - ``older_owed``
+     - An irrevocable write is sorted and a write taken before it has a W beat not yet
+       routed, taken or not. Raised in the cycle of the sort.
    * - ``pass_idle``
      - Nothing is outstanding on the pass-through and no request is presented there in this
        cycle.
@@ -1709,7 +1727,10 @@ buffer.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
 stored, except a beat held by an overflow. The STATUS bit ``revocable`` is set in
 REVOCABLE only. An irrevocable access counts as sorted "with dirty lines" in FIXED also
-while a W beat of the buffer is on its way or waits for a clean copy.
+while a W beat of the buffer is on its way or waits for a clean copy. The controller
+releases an irrevocable write only in a cycle with none of these and without
+``older_owed``, and a forced drain waits for ``older_owed`` to fall unless the buffer
+reports an overflow.
 
 Registers (``pdl_rb_regs``)
 ---------------------------

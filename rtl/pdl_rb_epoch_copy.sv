@@ -152,6 +152,7 @@ module pdl_rb_epoch_copy
   logic irrevocable;
   logic unreleased;
   logic commit_request;
+  logic older_drained;
   logic finish;
   logic drain_fresh;
   logic pass_ecc;
@@ -160,16 +161,20 @@ module pdl_rb_epoch_copy
   assign buffered = buffer_epoch_stat_i.dirty || buffer_epoch_stat_i.wait_clean
                     || front_epoch_stat_i.store_pending;
 
-  // The beat held by an overflow waits for the drain, so it does not hold the drain back. A
-  // released irrevocable write owns the port's W channel until its last beat is shown, and
-  // the front takes no W beat during a pass, so no pass starts before then.
-  assign stores_done = (!front_epoch_stat_i.store_pending || buffer_epoch_stat_i.overflow)
-                       && !state.ctrl.release_write;
+  // The beat held by an overflow waits for the drain, and so do the beats behind it, so they
+  // do not hold the drain back. A released irrevocable write owns the port's W channel until
+  // its last beat is shown, and the front takes no W beat during a pass, so no pass starts
+  // before then.
+  assign stores_done = (!(front_epoch_stat_i.store_pending || front_epoch_stat_i.older_owed)
+                        || buffer_epoch_stat_i.overflow) && !state.ctrl.release_write;
 
   assign irrevocable = front_epoch_stat_i.irrevocable_read || front_epoch_stat_i.irrevocable_write;
   assign unreleased = (front_epoch_stat_i.irrevocable_read && !state.ctrl.release_read)
                       || (front_epoch_stat_i.irrevocable_write && !state.ctrl.release_write);
   assign commit_request = front_epoch_stat_i.commit || state.commit_pending;
+  // An irrevocable write is released only behind every beat of the older writes, stored and
+  // drained. Beats that an overflow kept out of a forced drain wait for the next one.
+  assign older_drained = !buffered && !front_epoch_stat_i.older_owed;
   assign finish = state.pass && drain_epoch_stat_i.finish;
 
   // The drain keeps the error flags of a pass until it takes the next start command, so in
@@ -409,7 +414,7 @@ module pdl_rb_epoch_copy
                                 && (state.ctrl.release_read || grant)
                                 && next != RB_EPOCH_REVOCABLE && next != RB_EPOCH_DISCARD;
     state_d.ctrl.release_write = front_epoch_stat_i.irrevocable_write && !event_now
-                                 && (state.ctrl.release_write || grant)
+                                 && (state.ctrl.release_write || (grant && older_drained))
                                  && next != RB_EPOCH_REVOCABLE && next != RB_EPOCH_DISCARD;
     state_d.ctrl.discard = discard;
     state_d.ctrl.sink = next == RB_EPOCH_DISCARD

@@ -113,6 +113,7 @@ module pdl_rb_front
   logic drain_active;
   logic write_passed;
   logic write_beats_owed;
+  logic older_beats_untaken;
 
   assign locked = epoch_front_ctrl_i.locked_path;
   assign hold = epoch_front_ctrl_i.hold;
@@ -180,7 +181,7 @@ module pdl_rb_front
 
   assign aw_ready = aw_input_ready && !hold && !epoch_front_ctrl_i.hold_write && !write_head_holds;
   assign w_ready = w_input_ready && !drain_pass &&
-      (!epoch_front_ctrl_i.hold_write || write_beats_owed) &&
+      (!epoch_front_ctrl_i.hold_write || write_beats_owed || older_beats_untaken) &&
       (control_q.beats_owed != '0 || (frame_front_req_i.aw_valid && aw_ready));
   assign ar_ready = ar_input_ready && !hold && !merge_front_stat_i.full && !read_head_holds;
 
@@ -485,6 +486,7 @@ module pdl_rb_front
   logic commit;
   logic write_pending;
   logic write_irrevocable;
+  logic write_older_owed;
   logic route_empty;
   logic write_error;
   rb_store_req_t store_push;
@@ -547,10 +549,14 @@ module pdl_rb_front
       .pending_o        (write_pending),
       .irrevocable_o    (write_irrevocable),
       .passed_o         (write_passed),
+      .older_owed_o     (write_older_owed),
       .beats_owed_o     (write_beats_owed),
       .route_empty_o    (route_empty),
       .copy_error_o     (write_error)
   );
+
+  // The irrevocable write is the last AW taken, so with two bursts owed an older one owes beats
+  assign older_beats_untaken = write_irrevocable && control_q.beats_owed > WRITES_W'(1);
 
   // Store queue. The W input register takes a beat only while the queue will have room in
   // the next cycle, so no more than two beats are taken behind a store that waits.
@@ -715,6 +721,7 @@ module pdl_rb_front
           irrevocable_read: read_irrevocable,
           irrevocable_write: write_irrevocable,
           irrevocable_passed: read_passed || write_passed,
+          older_owed: write_older_owed,
           pass_idle: pass_idle,
           locked_idle: locked_idle,
           quiet: quiet,

@@ -71,6 +71,7 @@ module pdl_rb_front_write
     output logic                        pending_o,
     output logic                        irrevocable_o,
     output logic                        passed_o,
+    output logic                        older_owed_o,
     output logic                        beats_owed_o,
     output logic                        route_empty_o,
     output logic                        copy_error_o
@@ -372,6 +373,9 @@ module pdl_rb_front_write
       !(control_q.slot_accepted && control_q.slot_last_in && hold_empty_i));
   assign passed_o = control_q.slot_valid && (control_q.slot_accepted || control_q.slot_presented);
   assign beats_owed_o = passed_o && !control_q.slot_last_in;
+  // Every queued AW ahead of the slot's own is older, because later AWs wait for its B
+  assign older_owed_o = (slot_load || control_q.slot_valid) && control_q.count != '0 &&
+      control_q.kind[control_q.head].dest != RB_SORT_IRREVOCABLE;
   assign route_empty_o = control_q.count == '0;
   assign copy_error_o = control_q != ~control_c_q;
 

@@ -250,6 +250,7 @@ package pdl_rb_pkg;
     logic irrevocable_read;
     logic irrevocable_write;
     logic irrevocable_passed;
+    logic older_owed;
     logic pass_idle;
     logic locked_idle;
     logic quiet;
