@@ -578,9 +578,10 @@ STATUS.
 Forced drain
 ------------
 
-An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an overflow
-move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
-hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
+An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, an irrevocable
+write sorted in FIXED while an older write still owes W beats, and an overflow move the
+epoch to FORCE. The unit disarms at once. The drain starts once all of these hold:
+``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
 confirmed, every W beat taken has been stored, every write taken before a waiting
 irrevocable write has handed over all its W beats, and an irrevocable write released
 earlier has shown all its beats at the manager port. While a beat overflows, the drain
@@ -592,17 +593,18 @@ the drain waits for them. While an irrevocable write whose AW was already presen
 manager port still waits for W beats, the W beats of the group are taken, because that
 burst must complete and its beats follow the earlier bursts'. A write presented at the
 manager port always has its B before a drain uses the port. When the last B has returned,
-the state becomes FIXED. Then the overflowing beat is stored in the empty buffer, or the
-irrevocable access is passed once it is itself confirmed.
+the state becomes FIXED, unless an irrevocable write still waits for older beats (below).
+Then the overflowing beat is stored in the empty buffer, or the irrevocable access is
+passed once it is itself confirmed.
 
 An irrevocable write is passed only while no line is dirty, no W beat of the buffer is on
 its way or waits for a clean copy, and every write taken before it has handed over all its
-W beats. Every older write's bytes are then in memory before it, as `Order of answers`_
-requires. If a forced drain ends with beats of older writes still to be stored, the
-state is FIXED and the first of them stored moves it to FORCE again. An irrevocable
-access sorted in FIXED with no dirty line, no W beat of the buffer on its way and no beat
-waiting for a clean copy only waits for its confirmation, and a write also for the beats
-of the older writes.
+W beats, so every older write's bytes are in memory before it, as `Order of answers`_
+requires. A forced drain that ends while beats of older writes that an overflow held back
+are still to be stored leaves the state in FORCE, and a further forced drain starts once
+they are stored. An irrevocable access sorted in FIXED with no dirty line, no W beat of the
+buffer on its way, no beat waiting for a clean copy and, for a write, no older write owing
+W beats only waits for its confirmation.
 
 An irrevocable access taken in cycle t is sorted in t+1, and the state is FORCE from t+2,
 as COMMIT follows its handshake. The arm pair shows not armed from t+3, and the drain of an
@@ -711,8 +713,8 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - COMMIT
    * - FIXED
      - irrevocable access
-     - With dirty lines: forced drain. Without: wait for the access's confirmation, and
-       for a write also for the older writes' beats, and pass it.
+     - With dirty lines, or for a write an older write owing W beats: forced drain.
+       Without: wait for the access's confirmation and pass it.
      - FORCE or FIXED
    * - FIXED
      - overflow
@@ -787,6 +789,11 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - The drain finishes (its lines were confirmed), then discard. No count: the frame
        saw the unit disarmed.
      - DISCARD
+   * - FORCE
+     - drain finished while an older write's beats are still to be stored before a waiting
+       irrevocable write
+     - A further forced drain once they are stored (see `Forced drain`_).
+     - FORCE
    * - FORCE
      - bus error, uncorrectable byte
      - As in COMMIT, without a COMMIT answer. An uncorrectable byte leaves the waiting
@@ -1727,10 +1734,10 @@ buffer.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
 stored, except a beat held by an overflow. The STATUS bit ``revocable`` is set in
 REVOCABLE only. An irrevocable access counts as sorted "with dirty lines" in FIXED also
-while a W beat of the buffer is on its way or waits for a clean copy. The controller
-releases an irrevocable write only in a cycle with none of these and without
-``older_owed``, and a forced drain waits for ``older_owed`` to fall unless the buffer
-reports an overflow.
+while a W beat of the buffer is on its way or waits for a clean copy, and an irrevocable
+write also with ``older_owed``. The controller releases an irrevocable write only in a
+cycle with none of these, and a forced drain waits for ``older_owed`` to fall unless the
+buffer reports an overflow.
 
 Registers (``pdl_rb_regs``)
 ---------------------------

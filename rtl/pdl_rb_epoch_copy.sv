@@ -150,6 +150,7 @@ module pdl_rb_epoch_copy
   logic buffered;
   logic stores_done;
   logic irrevocable;
+  logic write_unreleased;
   logic unreleased;
   logic commit_request;
   logic older_drained;
@@ -169,11 +170,12 @@ module pdl_rb_epoch_copy
                         || buffer_epoch_stat_i.overflow) && !state.ctrl.release_write;
 
   assign irrevocable = front_epoch_stat_i.irrevocable_read || front_epoch_stat_i.irrevocable_write;
+  assign write_unreleased = front_epoch_stat_i.irrevocable_write && !state.ctrl.release_write;
   assign unreleased = (front_epoch_stat_i.irrevocable_read && !state.ctrl.release_read)
-                      || (front_epoch_stat_i.irrevocable_write && !state.ctrl.release_write);
+                      || write_unreleased;
   assign commit_request = front_epoch_stat_i.commit || state.commit_pending;
   // An irrevocable write is released only behind every beat of the older writes, stored and
-  // drained. Beats that an overflow kept out of a forced drain wait for the next one.
+  // drained
   assign older_drained = !buffered && !front_epoch_stat_i.older_owed;
   assign finish = state.pass && drain_epoch_stat_i.finish;
 
@@ -237,7 +239,8 @@ module pdl_rb_epoch_copy
         end else if (!locked_now) begin
           next = RB_EPOCH_UNLOCK;
         end else if (!state.blocked && (buffer_epoch_stat_i.overflow
-            || (unreleased && (state.ctrl.state == RB_EPOCH_REVOCABLE || buffered)))) begin
+            || (unreleased && (state.ctrl.state == RB_EPOCH_REVOCABLE || buffered
+                               || front_epoch_stat_i.older_owed)))) begin
           next = RB_EPOCH_FORCE;
           before_revocable = state.ctrl.state == RB_EPOCH_REVOCABLE;
         end else begin
@@ -310,6 +313,9 @@ module pdl_rb_epoch_copy
               commit_pending = 1'b0;
             end else if (!locked_now) begin
               next = RB_EPOCH_UNLOCK;
+            end else if (write_unreleased && !older_drained && !pass_ecc) begin
+              // Beats of older writes that an overflow kept out need a drain of their own
+              next = RB_EPOCH_FORCE;
             end else begin
               next  = RB_EPOCH_FIXED;
               grant = !pass_ecc;

@@ -8,21 +8,23 @@ module pdl_rb_epoch_checker
   import pdl_pkg::*;
   import pdl_rb_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input rb_epoch_copy_t       stored_a,
-    input rb_epoch_copy_t       stored_b,
-    input rb_epoch_pins_t       pins_a,
-    input rb_epoch_pins_t       pins_b,
-    input logic           [1:0] arm,
-    input logic           [1:0] empty,
-    input logic           [1:0] integrity,
-    input logic           [1:0] phase,
-    input rb_cfg_t              cfg,
-    input logic                 err_active,
-    input rb_epoch_ctrl_t       ctrl,
-    input rb_drain_cmd_t        drain_cmd,
-    input rb_err_vec_t          errors
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input rb_epoch_copy_t        stored_a,
+    input rb_epoch_copy_t        stored_b,
+    input rb_epoch_pins_t        pins_a,
+    input rb_epoch_pins_t        pins_b,
+    input logic            [1:0] arm,
+    input logic            [1:0] empty,
+    input logic            [1:0] integrity,
+    input logic            [1:0] phase,
+    input rb_cfg_t               cfg,
+    input logic                  err_active,
+    input rb_epoch_ctrl_t        ctrl,
+    input rb_front_stat_t        front_stat,
+    input rb_buffer_stat_t       buffer_stat,
+    input rb_drain_cmd_t         drain_cmd,
+    input rb_err_vec_t           errors
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -119,6 +121,23 @@ module pdl_rb_epoch_checker
       |-> ctrl.state != RB_EPOCH_REVOCABLE && ctrl.state != RB_EPOCH_DISCARD
       && ctrl.state != RB_EPOCH_FREE);
 
+  // An irrevocable write follows every older write's beats into memory, and a forced drain
+  // waits for them unless an overflow holds them back
+  logic older_stored_q;
+  logic older_handed_q;
+  logic release_write_q;
+
+  always_ff @(posedge clk_i) begin
+    older_stored_q <= !front_stat.older_owed && !front_stat.store_pending && !buffer_stat.dirty &&
+        !buffer_stat.wait_clean;
+    older_handed_q <= !front_stat.older_owed || buffer_stat.overflow;
+    release_write_q <= ctrl.release_write;
+  end
+
+  a_release_write_behind_older :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      ctrl.release_write && !release_write_q |-> older_stored_q);
+
   a_release_not_armed :
   assert property (@(posedge clk_i) disable iff (!checking_q)
       ctrl.release_read || ctrl.release_write |-> arm != 2'b10);
@@ -149,6 +168,10 @@ module pdl_rb_epoch_checker
       drain_cmd.start |-> (drain_cmd.kind == RB_DRAIN_COMMIT) == (ctrl.state == RB_EPOCH_COMMIT)
       && (drain_cmd.kind == RB_DRAIN_FORCE) == (ctrl.state == RB_EPOCH_FORCE));
 
+  a_force_start_behind_older :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      drain_cmd.start && drain_cmd.kind == RB_DRAIN_FORCE |-> older_handed_q);
+
   a_start_alone :
   assert property (@(posedge clk_i) disable iff (!checking_q) drain_cmd.start |=> !drain_cmd.start);
 
@@ -165,19 +188,21 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind pdl_rb_epoch pdl_rb_epoch_checker u_rb_epoch_checker (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .stored_a  (stored_a),
-    .stored_b  (stored_b),
-    .pins_a    (pins_a),
-    .pins_b    (pins_b),
-    .arm       (epoch_frame_arm_o),
-    .empty     (epoch_frame_empty_o),
-    .integrity (epoch_sm_integrity_o),
-    .phase     (epoch_sm_phase_o),
-    .cfg       (regs_epoch_cfg_i),
-    .err_active(regs_epoch_err_active_i),
-    .ctrl      (epoch_front_ctrl_o),
-    .drain_cmd (epoch_drain_cmd_o),
-    .errors    (epoch_regs_err_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .stored_a   (stored_a),
+    .stored_b   (stored_b),
+    .pins_a     (pins_a),
+    .pins_b     (pins_b),
+    .arm        (epoch_frame_arm_o),
+    .empty      (epoch_frame_empty_o),
+    .integrity  (epoch_sm_integrity_o),
+    .phase      (epoch_sm_phase_o),
+    .cfg        (regs_epoch_cfg_i),
+    .err_active (regs_epoch_err_active_i),
+    .ctrl       (epoch_front_ctrl_o),
+    .front_stat (front_epoch_stat_i),
+    .buffer_stat(buffer_epoch_stat_i),
+    .drain_cmd  (epoch_drain_cmd_o),
+    .errors     (epoch_regs_err_o)
 );
