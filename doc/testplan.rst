@@ -535,9 +535,12 @@ The directed tests follow the specification's table of epoch events and its revi
    * - unit_rb_irrevocable_late_event
      - An irrevocable burst whose beats were confirmed before an event but are held by
        the interconnect keeps its data.
+   * - unit_rb_irrevocable_waiting_beats
+     - An irrevocable burst held by the interconnect with beats in the confirmation delay
+       line and in the W input register, all confirmed before an event, keeps its data.
    * - unit_rb_irrevocable_overflow
-     - An irrevocable write presented at the manager port while earlier buffered writes
-       still owe beats, one of which overflows: the unit must not deadlock.
+     - An irrevocable write taken while earlier buffered writes still owe beats, one of
+       which overflows: the write waits for their beats and the unit does not deadlock.
    * - unit_rb_irrevocable_empty_beats
      - W beats without strobes on their way keep neither the empty pair nor an irrevocable
        read in FIXED from acting as if the buffer were empty.

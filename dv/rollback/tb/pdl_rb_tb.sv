@@ -180,6 +180,7 @@ module pdl_rb_tb;
       "unit_rb_phase_code": test_phase_code();
       "unit_rb_event_table": test_event_table();
       "unit_rb_irrevocable_late_event": test_irrevocable_late_event();
+      "unit_rb_irrevocable_waiting_beats": test_irrevocable_waiting_beats();
       "unit_rb_irrevocable_overflow": test_irrevocable_overflow();
       "unit_rb_irrevocable_empty_beats": test_irrevocable_empty_beats();
       "unit_rb_drain_slverr": test_drain_slverr();

@@ -595,6 +595,34 @@ task automatic test_irrevocable_late_event();
   wait_state(RB_EPOCH_FIXED, 100);
 endtask
 
+// An irrevocable burst of ten beats behind a W channel the interconnect holds: eight beats
+// wait in the confirmation delay line and two in the W input register. All were confirmed
+// before the event, so every beat keeps its data.
+task automatic test_irrevocable_waiting_beats();
+  rb_write_item device;
+  start_unit(1, 0);
+  memory.w_mode = READY_STALL;
+  device = make_write(DEVICE_BASE + 40'h100, RB_HOLD_W_DEPTH + 1, 4, AXI_BURST_INCR,
+                      CACHE_DEVICE);
+  send_write(device);
+  while (device.w_sent < device.beats.size()) @(negedge clk);
+  cycles(RB_CONFIRM_CYCLES + RB_ARM_SETTLE_CYCLES + 4);
+  error_event(1);
+  cycles(4);
+  memory.w_mode = READY_ALWAYS;
+  wait_write(device);
+  wait_idle();
+  for (int k = 0; k < device.beats.size(); k++)
+    for (int b = 0; b < AXI_STRB_W; b++)
+      if (device.beats[k].strb[b] &&
+          memory.byte_value(beat_address(device.aw, k) + b) != device.beats[k].data[b*8+:8]) begin
+        tb_error($sformatf("beat %0d of a device burst confirmed before the event did not reach memory",
+                           k));
+        break;
+      end
+  wait_state(RB_EPOCH_FIXED, 100);
+endtask
+
 // An irrevocable write presented at the manager port while earlier buffered writes still
 // owe their beats, one of which then overflows: the unit must not hold the overflowing beat
 // behind a drain that waits for the irrevocable write's B, whose beats wait behind it
