@@ -280,9 +280,6 @@ Each line is a test, target or feature that is not met or not built, with its re
   the empty pair shows not empty for one cycle when a beat is taken in the cycle after a lock
   drop and an event of the same cycle, where the reference model expects empty; by the
   specification's definition of empty, the model is the likelier fault.
-  `unit_rb_irrevocable_overflow` and `unit_rb_overflow_release` fail only where the reference
-  model expects the further forced drain after an overflow to start before the older burst
-  has handed over its last beats.
 - Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
   80 and 117 (the cases above), and seeds 130, 158 and 184 fail and are not triaged; 158
   meets an overflow in UNLOCK, for which the specification's event table gives no action.
