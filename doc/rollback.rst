@@ -353,10 +353,11 @@ modifiable memory, which have no effect.
 
 The W beats of an irrevocable write follow its AW as soon as the AW is presented, because
 a subordinate may wait for WVALID before it takes the AW. An AW once presented stays
-presented until it is taken, and its burst must then be completed. If an error event
-revokes beats of that burst that were not yet presented, they leave with every strobe low
-and zero data, so the burst ends without writing anything of the revoked epoch. The
-write's B is passed to the group as the interconnect gives it.
+presented until it is taken, and its burst must then be completed. An error event in
+cycle e revokes the beats of that burst taken in e - CONFIRM_CYCLES + 1 or later. Those not
+yet presented leave with every strobe low and zero data, so the burst ends without writing
+anything of the revoked epoch. Beats taken earlier were confirmed and leave with their data
+and strobes. The write's B is passed to the group as the interconnect gives it.
 
 Order of answers
 ----------------
@@ -374,7 +375,10 @@ Buffered writes are answered locally too, but they do not hold later requests. T
 responses leave in AW order together with the other write answers, so a buffered write's B
 waits only behind an older irrevocable or window write. A passed read is outstanding from
 its handshake at the manager port until its last R beat is handed over. This keeps AXI's
-order per ID for one shared ID as well as for many IDs, without tracking IDs. For example,
+order per ID for one shared ID as well as for many IDs, without tracking IDs. An
+irrevocable write reaches the manager port only after every older write's beats have been
+stored and drained (see `Forced drain`_), so memory takes the writes of one ID in AW order
+as well. For example,
 with one ID for all traffic, an irrevocable UART store followed by two buffered stack
 stores returns its B first, because the stack stores' AWs are not taken until the UART's B
 has been handed over.
@@ -576,20 +580,33 @@ STATUS.
 Forced drain
 ------------
 
-An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, and an overflow
-move the epoch to FORCE. The unit disarms at once. The drain starts once all of these
-hold: ``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
-confirmed, every W beat taken has been stored, except the beat that overflowed, and an
-irrevocable write released earlier has shown all its beats at the manager port. Writes
-are held from the cycle FORCE is entered (no AW and no W beat is taken), reads keep
-flowing. One exception keeps the port live: while an irrevocable write whose AW was
-already presented at the manager port still waits for W beats, the W beats of the group
-are taken, because that burst must complete and its beats follow the earlier bursts'. A
-write presented at the manager port always has its B before a drain uses the port. When
-the last B has returned, the state becomes FIXED. Then the overflowing beat is stored in the
-empty buffer, or the irrevocable access is passed once it is itself confirmed. An
-irrevocable access sorted in FIXED with no dirty line, no W beat of the buffer on its way
-and no beat waiting for a clean copy only waits for its confirmation. A W beat without
+An irrevocable access sorted in REVOCABLE, or in FIXED with dirty lines, an irrevocable
+write sorted in FIXED while an older write still owes W beats, and an overflow move the
+epoch to FORCE. The unit disarms at once. The drain starts once all of these hold:
+``RB_ARM_SETTLE_CYCLES`` have passed since the arm pair fell, every write taken is
+confirmed, every W beat taken has been stored, every write taken before a waiting
+irrevocable write has handed over all its W beats, and an irrevocable write released
+earlier has shown all its beats at the manager port. While a beat overflows, the drain
+waits neither for that beat nor for the beats of older writes behind it. Writes are held
+from the cycle FORCE is entered (no AW and no W beat is taken), reads keep flowing. Two
+exceptions keep the port live. While an irrevocable write waits and an older write still
+owes W beats, the W beats of the group are taken, because they are that older write's and
+the drain waits for them. While an irrevocable write whose AW was already presented at the
+manager port still waits for W beats, the W beats of the group are taken, because that
+burst must complete and its beats follow the earlier bursts'. A write presented at the
+manager port always has its B before a drain uses the port. When the last B has returned,
+the state becomes FIXED, unless an irrevocable write still waits for older beats (below).
+Then the overflowing beat is stored in the empty buffer, or the irrevocable access is
+passed once it is itself confirmed.
+
+An irrevocable write is passed only while no line is dirty, no W beat of the buffer is on
+its way or waits for a clean copy, and every write taken before it has handed over all its
+W beats, so every older write's bytes are in memory before it, as `Order of answers`_
+requires. A forced drain that ends while beats of older writes that an overflow held back
+are still to be stored leaves the state in FORCE, and a further forced drain starts once
+they are stored. An irrevocable access sorted in FIXED with no dirty line, no W beat of the
+buffer on its way, no beat waiting for a clean copy and, for a write, no older write owing
+W beats only waits for its confirmation. A W beat without
 strobes is never on its way to the buffer.
 
 An irrevocable access taken in cycle t is sorted in t+1, and the state is FORCE from t+2,
@@ -701,8 +718,8 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - COMMIT
    * - FIXED
      - irrevocable access
-     - With dirty lines: forced drain. Without: wait for the access's confirmation and
-       pass it.
+     - With dirty lines, or for a write an older write owing W beats: forced drain.
+       Without: wait for the access's confirmation and pass it.
      - FORCE or FIXED
    * - FIXED
      - overflow
@@ -778,6 +795,11 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - The drain finishes (its lines were confirmed), then discard. No count: the frame
        saw the unit disarmed.
      - DISCARD
+   * - FORCE
+     - drain finished while an older write's beats are still to be stored before a waiting
+       irrevocable write
+     - A further forced drain once they are stored (see `Forced drain`_).
+     - FORCE
    * - FORCE
      - bus error, uncorrectable byte
      - As in COMMIT, without a COMMIT answer. An uncorrectable byte leaves the waiting
@@ -1356,11 +1378,15 @@ Locked path, per channel:
 
 The confirmation delay line holds the irrevocable AW or AR (one per kind, because the next
 request of the kind is held) and up to 8 W beats (``RB_HOLD_W_DEPTH``), each with an age
-counter that saturates at CONFIRM_CYCLES + 1. The age starts at 2 when the access is
-sorted, which is at least one cycle after its handshake, so the count never runs ahead of
-the confirmation. The head leaves when its age is reached, the epoch controller has
-released the kind, and for W when its AW has been presented. An error event before that
-turns the access into a local SLVERR answer. The B queue holds one entry
+counter. The AW or AR age starts at 2 when the access is sorted, which is at least one
+cycle after its handshake, so the count never runs ahead of the confirmation. A W beat's
+age counts from its handshake, also while the beat waits in the W input register, and
+saturates at CONFIRM_CYCLES + 2. The head leaves when its age reaches CONFIRM_CYCLES + 1,
+the epoch controller has released the kind, and for W when its AW has been presented. An
+error event before that turns the AW or AR into a local SLVERR answer. The discard of an
+event sampled in e comes in e+2, so the W beats of an AW already presented that it empties
+are those whose age is below CONFIRM_CYCLES + 2 then. The older ones leave with their data
+after the discard as well. The B queue holds one entry
 per taken AW in order, with its ID, its kind and its response once known. The R output to
 the group is the merge unit's output or a local read answer, the latter only when no read is
 outstanding.
@@ -1386,7 +1412,8 @@ front reads the state only through them.
        in FREE while the lock is decoded, and in UNLOCK.
    * - ``hold_write``
      - AWREADY and WREADY low on the locked path, except that W beats are taken while an
-       irrevocable write presented at the manager port still waits for them. Set from the
+       irrevocable write presented at the manager port still waits for them, and while an
+       irrevocable write waits and an older write still owes beats. Set from the
        cycle COMMIT or FORCE is entered and while a drain runs.
    * - ``release_read``, ``release_write``
      - The confirmation delay line may present the head of that kind once its age is
@@ -1429,6 +1456,9 @@ front reads the state only through them.
    * - ``irrevocable_passed``
      - An irrevocable access was presented at the manager port and is not complete: a
        write until its B arrives, a read until its last beat is handed over.
+   * - ``older_owed``
+     - An irrevocable write is sorted and a write taken before it has a W beat not yet
+       routed, taken or not. Raised in the cycle of the sort.
    * - ``pass_idle``
      - Nothing is outstanding on the pass-through and no request is presented there in this
        cycle.
@@ -1719,7 +1749,10 @@ buffer.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
 stored, except a beat held by an overflow. The STATUS bit ``revocable`` is set in
 REVOCABLE only. An irrevocable access counts as sorted "with dirty lines" in FIXED also
-while a W beat of the buffer is on its way or waits for a clean copy.
+while a W beat of the buffer is on its way or waits for a clean copy, and an irrevocable
+write also with ``older_owed``. The controller releases an irrevocable write only in a
+cycle with none of these, and a forced drain waits for ``older_owed`` to fall unless the
+buffer reports an overflow.
 
 Registers (``pdl_rb_regs``)
 ---------------------------
