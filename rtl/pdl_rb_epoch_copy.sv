@@ -155,6 +155,7 @@ module pdl_rb_epoch_copy
   logic commit_request;
   logic older_drained;
   logic finish;
+  logic commit_overflow;
   logic drain_fresh;
   logic pass_ecc;
   logic pass_failed;
@@ -178,6 +179,10 @@ module pdl_rb_epoch_copy
   // drained
   assign older_drained = !buffered && !front_epoch_stat_i.older_owed;
   assign finish = state.pass && drain_epoch_stat_i.finish;
+
+  // The commit's drain cleans the set of a beat that overflowed, so the buffer's flag falls
+  // while the beat still waits. We keep an overflow met by a commit until the commit ends.
+  assign commit_overflow = state.commit_overflow || buffer_epoch_stat_i.overflow;
 
   // The drain keeps the error flags of a pass until it takes the next start command, so in
   // the cycle of the command they still belong to the pass before
@@ -273,11 +278,11 @@ module pdl_rb_epoch_copy
             if (state.discard_after || event_now) begin
               next = RB_EPOCH_DISCARD;
               discard = 1'b1;
-              target_revocable = !pass_failed;
+              target_revocable = !pass_failed && !commit_overflow;
             end else if (!locked_now) begin
               next = RB_EPOCH_UNLOCK;
             end else begin
-              next = pass_failed ? RB_EPOCH_FIXED : RB_EPOCH_REVOCABLE;
+              next = (pass_failed || commit_overflow) ? RB_EPOCH_FIXED : RB_EPOCH_REVOCABLE;
             end
           end
         end
@@ -392,6 +397,7 @@ module pdl_rb_epoch_copy
     state_d.commit_pending = commit_pending;
     state_d.blocked = blocked;
     state_d.overflow_last = buffer_epoch_stat_i.overflow;
+    state_d.commit_overflow = next == RB_EPOCH_COMMIT && commit_overflow;
 
     // Counts
     state_d.confirm = confirm_d;
@@ -404,7 +410,9 @@ module pdl_rb_epoch_copy
     end
 
     // STATUS flags and counter pulses
-    state_d.overflow_seen = !free_next && ((state.overflow_seen && !commit_done) || overflow_edge);
+    state_d.overflow_seen = !free_next
+                            && ((state.overflow_seen && !(commit_done && !commit_overflow))
+                                || overflow_edge);
     state_d.irrevocable_seen = !free_next
                                && ((state.irrevocable_seen && !commit_done) || irrevocable);
     state_d.commit_done = commit_done;
@@ -443,7 +451,7 @@ module pdl_rb_epoch_copy
     // Pins
     state_d.arm = regs_epoch_cfg_i.arm_enable && !regs_epoch_err_active_i
                   && state.count < regs_epoch_cfg_i.limit && !irrevocable
-                  && !buffer_epoch_stat_i.overflow
+                  && !buffer_epoch_stat_i.overflow && !state.commit_overflow
                   && (state.ctrl.state == RB_EPOCH_REVOCABLE
                       || (state.ctrl.state == RB_EPOCH_COMMIT
                           && (state.pass || state.before_revocable)));

@@ -308,6 +308,7 @@ package pdl_rb_pkg;
     logic commit_pending;
     logic blocked;
     logic overflow_last;
+    logic commit_overflow;
     logic [RB_CONFIRM_W-1:0] confirm;
     logic [RB_SETTLE_W-1:0] settle;
     logic [RB_QUIET_W-1:0] quiet;

@@ -280,10 +280,6 @@ Each line is a test, target or feature that is not met or not built, with its re
   the empty pair shows not empty for one cycle when a beat is taken in the cycle after a lock
   drop and an event of the same cycle, where the reference model expects empty; by the
   specification's definition of empty, the model is the likelier fault.
-  When a beat of an earlier write, taken in the cycle before the COMMIT handshake, overflows
-  during the commit, the unit stays armed while the beat waits and ends the commit in
-  REVOCABLE with overflow_seen clear, where the epoch table ends it in FIXED with
-  overflow_seen set (`unit_rb_commit_overflow`).
 - Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
   80 and 117 (the cases above), and seeds 130 and 184 fail and are not triaged. Seed 158,
   which met an overflow in UNLOCK that the reference model reported as an error, passes now
