@@ -1747,7 +1747,12 @@ pass counts as a drain running from its start command to its finish, also when i
 dirty line, so the empty pair shows not empty for the two cycles of a commit of an empty
 buffer.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
-stored, except a beat held by an overflow. The STATUS bit ``revocable`` is set in
+stored, except a beat held by an overflow. The drain cleans the set of such a beat, so
+``buffer.overflow`` falls while the beat still waits for a clean copy to retire. The
+controller therefore keeps an overflow seen in COMMIT, or in the cycle the COMMIT is taken,
+in the flag ``commit_overflow`` of its state until the commit ends. The flag keeps the unit
+disarmed and ends the commit in FIXED with overflow_seen set, and a discard that follows
+the commit's drain then ends in FIXED as well. The STATUS bit ``revocable`` is set in
 REVOCABLE only. An irrevocable access counts as sorted "with dirty lines" in FIXED also
 while a W beat of the buffer is on its way or waits for a clean copy, and an irrevocable
 write also with ``older_owed``. The controller releases an irrevocable write only in a

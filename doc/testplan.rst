@@ -479,9 +479,8 @@ relock during UNLOCK first reaches FREE, and the lock drop is taken once, when U
 entered. The quiet end belongs to DISCARD. Drain B responses come only during a pass of
 COMMIT, FORCE or UNLOCK, so not in FIXED, REVOCABLE or DISCARD. An overflow cannot occur in
 DISCARD, where beats are sunk. A second COMMIT is not taken while the first one's answer is
-pending. One cell can occur but no passing run reaches it: an overflow in COMMIT, by a beat
-of an earlier write taken in the cycle before the COMMIT's handshake. unit_rb_commit_overflow
-reaches it and is a known failure, and the coverage counts passing runs only.
+pending. An overflow in COMMIT, by a beat of an earlier write taken in the cycle before the
+COMMIT's handshake, is reached by unit_rb_commit_overflow only.
 
 The directed tests follow the specification's table of epoch events and its review rows.
 
@@ -616,7 +615,7 @@ The directed tests follow the specification's table of epoch events and its revi
        set full, once handed over with its AW and once held back until the COMMIT's AW is
        taken, from REVOCABLE and from FIXED. The commit drains the set without waiting for
        the beat and ends in FIXED with overflow_seen set, and the next commit takes the
-       stored beat to memory. Listed as a known issue.
+       stored beat to memory.
    * - unit_rb_unlock_overflow
      - A beat owed to an AW taken before the lock drops finds its set full in UNLOCK. The
        set is drained, then the beat is stored and drained, memory holds every byte and

@@ -133,7 +133,7 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
 | planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage of the unit | 90 percent | 98.1 percent of lines (208 of 212), 97.0 percent of branches (389 of 401), Verilator, procedural code only, 51 passing runs counted | `make coverage` |
-| cover points of the unit's test plan | every bin hit or listed | 67 of 93 bins hit when last measured in full, before `unit_rb_unlock_overflow`, which hits the overflow in UNLOCK (measured on the new tests alone); 25 epoch state and event pairs stay listed with their reasons in `dv/rollback/coverage_holes.txt` (24 that cannot occur, and an overflow in COMMIT that only the known failure `unit_rb_commit_overflow` reaches) | `make coverage` |
+| cover points of the unit's test plan | every bin hit or listed | 67 of 93 bins hit when last measured in full, before `unit_rb_unlock_overflow`, which hits the overflow in UNLOCK (measured on the new tests alone); 24 epoch state and event pairs that cannot occur stay listed with their reasons in `dv/rollback/coverage_holes.txt`, and the overflow in COMMIT is hit by `unit_rb_commit_overflow` (measured on that test alone) | `make coverage` |
 | lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box | `make lint`, `make elab` |
 
 ## Known issues
