@@ -120,15 +120,18 @@ module pdl_rb_front
   assign drain_active = control_q.drain_owns;
 
   // Free path. A hold takes effect on a channel only once nothing shown there waits, and W
-  // and AW keep their bursts paired so the interconnect never waits for a held half.
+  // and AW keep their bursts paired so the interconnect never waits for a held half. A full
+  // write count holds the AW even behind a W burst passed ahead, so the count never wraps.
+  // That burst waits for its AW, and the B of an older write, whose beats have all passed,
+  // frees the count.
   logic aw_open;
   logic w_open;
   logic ar_open;
   axi_req_t free_req;
   axi_rsp_t free_rsp;
 
-  assign aw_open = control_q.live && !((hold || control_q.writes_full) &&
-      !control_q.aw_presented && !control_q.burst_ahead);
+  assign aw_open = control_q.live && (control_q.aw_presented ||
+      (!control_q.writes_full && (!hold || control_q.burst_ahead)));
   assign w_open = control_q.live && !((hold || control_q.lead_full) && !control_q.w_presented &&
       !control_q.burst_open && !control_q.burst_owed);
   assign ar_open = control_q.live && !((hold || control_q.reads_full) && !control_q.ar_presented);

@@ -139,13 +139,104 @@ module pdl_rb_checker
     else free_q <= free;
   end
 
+  // Transactions outstanding on the pass-through, counted from the manager port's handshakes
+  // one bit wider than the unit's counts. A channel whose count is full may be held once
+  // nothing shown there waits.
+  localparam int unsigned FREE_W = 10;
+  localparam logic signed [FREE_W-1:0] FREE_MAX = FREE_W'(255);
+
+  logic locked_q;
+  logic signed [FREE_W-1:0] free_reads_q;
+  logic signed [FREE_W-1:0] free_writes_q;
+  logic signed [FREE_W-1:0] free_lead_q;
+  logic free_burst_q;
+  logic free_w_fire;
+  logic aw_full_held;
+  logic w_full_held;
+  logic ar_full_held;
+
+  assign free_w_fire = !locked && rb_port_req_o.w_valid && port_rb_rsp_i.w_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q      <= 1'b0;
+      free_reads_q  <= '0;
+      free_writes_q <= '0;
+      free_lead_q   <= '0;
+      free_burst_q  <= 1'b0;
+    end else begin
+      locked_q <= locked;
+      if (!locked) begin
+        free_reads_q <= free_reads_q
+            + FREE_W'(rb_port_req_o.ar_valid && port_rb_rsp_i.ar_ready)
+            - FREE_W'(port_rb_rsp_i.r_valid && rb_port_req_o.r_ready && port_rb_rsp_i.r.last);
+        free_writes_q <= free_writes_q
+            + FREE_W'(rb_port_req_o.aw_valid && port_rb_rsp_i.aw_ready)
+            - FREE_W'(port_rb_rsp_i.b_valid && rb_port_req_o.b_ready);
+        free_lead_q <= free_lead_q + FREE_W'(free_w_fire && !free_burst_q)
+            - FREE_W'(rb_port_req_o.aw_valid && port_rb_rsp_i.aw_ready);
+        if (free_w_fire) free_burst_q <= !rb_port_req_o.w.last;
+      end
+    end
+  end
+
+  assign aw_full_held = free_writes_q == FREE_MAX && !port_aw_wait_q;
+  assign w_full_held  = free_lead_q == FREE_MAX && !free_burst_q && !port_w_wait_q;
+  assign ar_full_held = free_reads_q == FREE_MAX && !port_ar_wait_q;
+
+  a_free_counts_bound :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      free_reads_q <= FREE_MAX && free_writes_q <= FREE_MAX && free_lead_q <= FREE_MAX);
+
+  a_free_idle_at_lock :
+  assert property (@(posedge clk_i) disable iff (!checking_q)
+      locked && !locked_q |-> free_reads_q == '0 && free_writes_q == '0 && free_lead_q == '0
+      && !free_burst_q);
+
+  // The pass-through with its valids and readys set aside, which are checked one by one
+  axi_req_t port_req_rest;
+  axi_req_t frame_req_rest;
+  axi_rsp_t frame_rsp_rest;
+  axi_rsp_t port_rsp_rest;
+
+  always_comb begin
+    port_req_rest = rb_port_req_o;
+    port_req_rest.aw_valid = 1'b0;
+    port_req_rest.w_valid = 1'b0;
+    port_req_rest.ar_valid = 1'b0;
+    frame_req_rest = frame_rb_req_i;
+    frame_req_rest.aw_valid = 1'b0;
+    frame_req_rest.w_valid = 1'b0;
+    frame_req_rest.ar_valid = 1'b0;
+    frame_rsp_rest = rb_frame_rsp_o;
+    frame_rsp_rest.aw_ready = 1'b0;
+    frame_rsp_rest.w_ready = 1'b0;
+    frame_rsp_rest.ar_ready = 1'b0;
+    port_rsp_rest = port_rb_rsp_i;
+    port_rsp_rest.aw_ready = 1'b0;
+    port_rsp_rest.w_ready = 1'b0;
+    port_rsp_rest.ar_ready = 1'b0;
+  end
+
   a_free_requests_pass :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      free && free_q |-> rb_port_req_o == frame_rb_req_i);
+      free && free_q |-> port_req_rest == frame_req_rest
+      && (rb_port_req_o.aw_valid == frame_rb_req_i.aw_valid
+          || (frame_rb_req_i.aw_valid && aw_full_held))
+      && (rb_port_req_o.w_valid == frame_rb_req_i.w_valid
+          || (frame_rb_req_i.w_valid && w_full_held))
+      && (rb_port_req_o.ar_valid == frame_rb_req_i.ar_valid
+          || (frame_rb_req_i.ar_valid && ar_full_held)));
 
   a_free_responses_pass :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      free && free_q |-> rb_frame_rsp_o == port_rb_rsp_i);
+      free && free_q |-> frame_rsp_rest == port_rsp_rest
+      && (rb_frame_rsp_o.aw_ready == port_rb_rsp_i.aw_ready
+          || (port_rb_rsp_i.aw_ready && aw_full_held))
+      && (rb_frame_rsp_o.w_ready == port_rb_rsp_i.w_ready
+          || (port_rb_rsp_i.w_ready && w_full_held))
+      && (rb_frame_rsp_o.ar_ready == port_rb_rsp_i.ar_ready
+          || (port_rb_rsp_i.ar_ready && ar_full_held)));
 
   // Writes and their age
   logic [AGE_W-1:0] write_age_q;

@@ -154,6 +154,7 @@ module pdl_rb_tb;
       "unit_rb_free_smoke": test_free_smoke();
       "unit_rb_free_backpressure": test_free_backpressure();
       "unit_rb_free_window": test_free_window();
+      "unit_rb_free_count_hold": test_free_count_hold();
       "unit_rb_reset_first_cycle": test_reset_first_cycle();
       "unit_rb_registers": test_registers();
       "unit_rb_buffer_merge": test_buffer_merge();

@@ -100,6 +100,25 @@ task automatic test_free_window();
     tb_error("window accesses on a free port did not reach the interconnect");
 endtask
 
+// A free port behind a manager with more than 255 transactions open: each count holds at 255,
+// and the lock selects the locked path only once every B and R beat has passed
+task automatic test_free_count_hold();
+  start_unit(0);
+  manager.max_writes = 300;
+  manager.max_reads = 300;
+  memory.set_latency(600, 600);
+  for (int unsigned i = 0; i < 262; i++) manager.write(make_write(MEM_BASE + 16 * i, 0, 4));
+  while (manager.aw_queue.size() != 0) @(negedge clk);
+  lock_port(2000);
+  wait_idle();
+  unlock_port();
+  memory.set_latency(700, 700);
+  for (int unsigned i = 0; i < 270; i++) manager.read(make_read(MEM_BASE + 16 * i, 0, 4));
+  while (manager.ar_queue.size() != 0) @(negedge clk);
+  lock_port(2000);
+  wait_idle();
+endtask
+
 // An access presented in the first cycle after reset is taken from the second cycle on
 task automatic test_reset_first_cycle();
   for (int round = 0; round < 4; round++) begin
