@@ -1518,9 +1518,9 @@ clears the clean states of its generation. It touches no dirty or invalid line, 
 cancels no store.
 
 The buffer tells the epoch controller three levels, each registered from the last cycle:
-``dirty`` (a dirty line, or a beat in S2 in this cycle or the last), ``overflow`` (the beat
-in S1 waits with every way of its set dirty and no line of its own) and ``wait_clean`` (the
-beat in S1 waits for a clean copy to retire). A beat raises ``overflow`` once, because no
+``dirty`` (a dirty line, or a beat with strobes in S2 in this cycle or the last),
+``overflow`` (the beat in S1 waits with every way of its set dirty and no line of its own)
+and ``wait_clean`` (the beat in S1 waits for a clean copy to retire). A beat raises ``overflow`` once, because no
 other beat enters its set while it waits, and the controller counts the rising edges. The
 own-error outputs are registered as well. Tags and masks are checked for valid lines only,
 because those of an invalid line are never written. Every line state is checked in every

@@ -95,6 +95,7 @@ module pdl_rb_buffer
   store_ctrl_t s2_ctrl_q;
   store_beat_t s2_beat_q;
   logic        s2_done_q;
+  logic        s2_wrote_q;
 
   // Lookup stage R2 and drain stage D1, with the entries read in R1 and D0
   logic                          r2_valid_q;
@@ -217,6 +218,7 @@ module pdl_rb_buffer
     if (!rst_ni) begin
       s2_ctrl_q <= '0;
       s2_done_q <= 1'b0;
+      s2_wrote_q <= 1'b0;
     end else begin
       if (store_accept || s2_ctrl_q.valid) begin
         s2_ctrl_q.valid <= store_accept;
@@ -225,6 +227,7 @@ module pdl_rb_buffer
         s2_ctrl_q.last  <= store_accept && store.last;
       end
       s2_done_q <= s2_ctrl_q.valid;
+      s2_wrote_q <= s2_ctrl_q.write;
     end
   end
 
@@ -511,7 +514,8 @@ module pdl_rb_buffer
   assign buffer_drain_line_o.uncorrectable = |rd_uncorrectable;
 
   // Buffer state for the epoch controller, registered. A line written in S2 shows in the
-  // dirty summary two cycles later, and the S2 flags cover the gap.
+  // dirty summary two cycles later, and the S2 write flags cover the gap. A beat without
+  // strobes writes nothing, so it does not show as dirty.
   rb_buffer_stat_t stat_q;
   logic            s1_full;
 
@@ -527,7 +531,7 @@ module pdl_rb_buffer
     end
   end
 
-  assign buffer_epoch_stat_o.dirty      = stat_q.dirty || s2_ctrl_q.valid || s2_done_q;
+  assign buffer_epoch_stat_o.dirty      = stat_q.dirty || s2_ctrl_q.write || s2_wrote_q;
   assign buffer_epoch_stat_o.overflow   = stat_q.overflow;
   assign buffer_epoch_stat_o.wait_clean = stat_q.wait_clean;
 

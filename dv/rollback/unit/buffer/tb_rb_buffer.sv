@@ -139,6 +139,7 @@ module tb_rb_buffer #(
   bit            s1_taken_last;
   bit            s1_last_last;
   bit            s2_done_last;
+  bit            s2_wrote_last;
   bit            s2_write;
   rb_line_addr_t s2_line;
   axi_data_t     s2_data;
@@ -187,6 +188,7 @@ module tb_rb_buffer #(
       lookup_last = 1'b0;
       s1_taken_last = 1'b0;
       s2_done_last = 1'b0;
+      s2_wrote_last = 1'b0;
       s2_write = 1'b0;
       expect_overflow = 1'b0;
       expect_wait = 1'b0;
@@ -242,7 +244,7 @@ module tb_rb_buffer #(
       // Registered state of the last cycle's S1
       check(stat.overflow == expect_overflow, "overflow state");
       check(stat.wait_clean == expect_wait, "wait-clean state");
-      check(stat.dirty == (dirty_last || s1_taken_last || s2_done_last), "dirty state");
+      check(stat.dirty == (dirty_last || s2_write || s2_wrote_last), "dirty state");
       expect_overflow = store.valid && !discard && store.strb != '0 && !model.exists(store.line)
           && !(s2_write && s2_line == store.line) && dirty_ways == WAYS;
       expect_wait = store.valid && !discard && !fits && !expect_overflow;
@@ -314,6 +316,7 @@ module tb_rb_buffer #(
       if (store_taken) stores_taken++;
 
       s2_done_last = s1_taken_last;
+      s2_wrote_last = s2_write;
       s2_write = store_taken && !discard && store.strb != '0;
       s2_line = store.line;
       s2_data = store.data;
