@@ -1648,7 +1648,9 @@ integrity pair is a pair of flops loaded from the phase bit of each copy and fro
 ERR_STATUS. The pin registers take no reset and sample during reset as well, so the first
 cycle after release decodes the pins of the last reset cycle (see `Reset`_). The phase
 pair is checked for alternation from the third cycle after release, because the frame's
-phase pair is 01 in reset and in the first cycle after it.
+phase pair is 01 in reset and in the first cycle after it. The check compares both rails
+with the pair of the cycle before, so the healthy value after a 00 or 11 is no second
+phase error.
 
 The confirmation count restarts at 0 in a cycle with a write handshake or a decoded event.
 For a write handshake in cycle h it reaches CONFIRM_CYCLES at the end of h+5 (the decode of

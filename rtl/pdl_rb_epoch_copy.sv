@@ -89,7 +89,8 @@ module pdl_rb_epoch_copy
 
   // Pin decode
   // The frame's phase pair is 01 in reset and in the first cycle after it, so alternation
-  // is checked from the third cycle after release.
+  // is checked from the third cycle after release. The whole pair is compared with the last
+  // one, so the healthy value after a 00 or 11 is not taken for a second error.
   logic phase_complementary;
   logic phase_alternates;
   logic phase_ok;
@@ -99,7 +100,7 @@ module pdl_rb_epoch_copy
   logic event_now;
 
   assign phase_complementary = pins.phase[1] != pins.phase[0];
-  assign phase_alternates = state.since_reset != CHECKS_ON || pins.phase[1] != state.phase_last;
+  assign phase_alternates = state.since_reset != CHECKS_ON || pins.phase != state.phase_last;
   assign phase_ok = phase_complementary && phase_alternates;
   assign lock_bad = pins.lock[1] == pins.lock[0];
   assign event_bad = pins.event_code[1] == pins.event_code[0];
@@ -367,7 +368,7 @@ module pdl_rb_epoch_copy
 
     // Pins
     state_d.since_reset = (state.since_reset == CHECKS_ON) ? CHECKS_ON : state.since_reset + 2'd1;
-    state_d.phase_last = pins.phase[1];
+    state_d.phase_last = pins.phase;
     state_d.locked = locked_now;
 
     // Epoch

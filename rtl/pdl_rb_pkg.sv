@@ -294,7 +294,7 @@ package pdl_rb_pkg;
   // and the pins are flops of this record.
   typedef struct packed {
     logic [1:0] since_reset;
-    logic phase_last;
+    logic [1:0] phase_last;
     logic locked;
     rb_epoch_ctrl_t ctrl;
     rb_drain_cmd_t drain;
