@@ -1381,8 +1381,8 @@ front reads the state only through them.
        W beats queued for the buffer are dropped and the pending answers are settled as
        `Discard`_ gives.
    * - ``sink``
-     - New requests are sorted as sunk. Set in DISCARD, and in UNLOCK from an error event
-       until FREE.
+     - New requests are sorted as sunk, and a read in the read slot that was not presented
+       is answered SLVERR. Set in DISCARD, and in UNLOCK from an error event until FREE.
    * - ``commit_answer``, ``commit_error``
      - One-cycle pulse that answers the pending COMMIT write, with SLVERR when
        ``commit_error`` is set. Exactly one follows each ``commit``, unless a discard came

@@ -154,9 +154,10 @@ module pdl_rb_front_read
       control_d.valid = 1'b0;
     end
 
-    // A discard answers a read that never reached the port with SLVERR, and so a waiting
-    // STATUS read, which would otherwise wait through the discard
-    if (discard_i && control_q.valid && !control_q.launched &&
+    // A discard, and the sink of an unlock after an error event, answer a read that never
+    // reached the port with SLVERR, and so a waiting STATUS read, which would otherwise wait
+    // through the discard
+    if (sinking && control_q.valid && !control_q.launched &&
         !control_q.accepted && !control_q.presented) begin
       control_d.kind   = RB_SORT_LOCAL;
       control_d.status = 1'b0;
