@@ -1324,6 +1324,11 @@ Locked path, per channel:
        register is full at t+1 and its ready is already low. Either way no request of
        the kind is taken in the cycle after the handshake, as `Order of answers`_
        requires.
+
+       ARREADY is also low while the read tracker has no room for the read and for a
+       read held in the AR input register, from the tracker's registered full and
+       almost-full flags. A passed read taken in t therefore finds an entry in t+1 and is
+       presented then, unless an older read still waits at the manager port.
    * - t+1
      - Sort from the registered decode, with a discard's sink applied. A passed read is
        presented at the manager port from this register and sent to the merge tracker at
@@ -1345,7 +1350,9 @@ counter that saturates at CONFIRM_CYCLES + 1. The age starts at 2 when the acces
 sorted, which is at least one cycle after its handshake, so the count never runs ahead of
 the confirmation. The head leaves when its age is reached, the epoch controller has
 released the kind, and for W when its AW has been presented. An error event before that
-turns the access into a local SLVERR answer. The B queue holds one entry
+turns the access into a local SLVERR answer. The irrevocable read leaves its slot when its
+last R beat is handed over to the group. The merge unit marks that beat, because it is the
+last beat of the one tracked read that takes no merge. The B queue holds one entry
 per taken AW in order, with its ID, its kind and its response once known. The R output to
 the group is the merge unit's output or a local read answer, the latter only when no read is
 outstanding.
@@ -1530,8 +1537,9 @@ Merge (``pdl_rb_merge``)
 ------------------------
 
 The tracker holds ``RB_TRACK_DEPTH`` (16) reads, each with its ID, next beat address,
-length, size, burst, generation and a no-merge flag for irrevocable reads. When it is full
-the front takes no further AR. An age matrix gives the oldest entry per ID, so each R beat
+length, size, burst, generation and a no-merge flag for irrevocable reads. The front takes
+an AR only while the tracker has room for it and for a read held in the front's AR input
+register. An age matrix gives the oldest entry per ID, so each R beat
 is matched to the oldest read of its ID, which keeps AXI's per-ID order. An entry retires
 with the beat that carries RLAST. A beat whose ID matches no tracked read leaves unmerged,
 and RREADY toward the interconnect is low while no read is tracked.

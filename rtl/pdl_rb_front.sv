@@ -173,6 +173,7 @@ module pdl_rb_front
   logic aw_ready;
   logic w_ready;
   logic ar_ready;
+  logic ar_input_valid;
   logic aw_take;
   logic w_take;
   logic ar_take;
@@ -185,7 +186,10 @@ module pdl_rb_front
   assign w_ready = w_input_ready && !drain_pass &&
       (!epoch_front_ctrl_i.hold_write || write_beats_owed) &&
       (control_q.beats_owed != '0 || (frame_front_req_i.aw_valid && aw_ready));
-  assign ar_ready = ar_input_ready && !hold && !merge_front_stat_i.full && !read_head_holds;
+  // A read held in the AR input register takes a tracker entry before the one taken now, so
+  // a read is taken only while it will find room when it is presented
+  assign ar_ready = ar_input_ready && !hold && !read_head_holds &&
+      !(ar_input_valid ? merge_front_stat_i.almost_full : merge_front_stat_i.full);
 
   assign aw_take = locked && frame_front_req_i.aw_valid && aw_ready;
   assign w_take = locked && frame_front_req_i.w_valid && w_ready;
@@ -286,7 +290,6 @@ module pdl_rb_front
   logic w_input_valid;
   w_entry_t w_input;
   logic w_pop;
-  logic ar_input_valid;
   ar_entry_t ar_input;
   logic ar_pop;
   logic write_block;
@@ -423,6 +426,10 @@ module pdl_rb_front
   logic read_passed;
   logic read_presented;
   logic read_error;
+  logic read_answer_done;
+
+  assign read_answer_done = merge_front_r_i.valid && merge_front_r_i.irrevocable_last &&
+      front_merge_r_ready_o;
 
   pdl_rb_front_read #(
       .CONFIRM_CYCLES(CONFIRM_CYCLES)
@@ -446,6 +453,7 @@ module pdl_rb_front
       .issue_o        (front_merge_issue_o),
       .tracker_full_i (merge_front_stat_i.full),
       .outstanding_i  (merge_front_stat_i.outstanding),
+      .answer_done_i  (read_answer_done),
       .local_r_valid_o(local_r_valid),
       .local_r_o      (local_r),
       .local_r_ready_i(locked && frame_front_req_i.r_ready),

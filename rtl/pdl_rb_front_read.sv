@@ -32,6 +32,7 @@ module pdl_rb_front_read
     output rb_read_issue_t issue_o,
     input  logic           tracker_full_i,
     input  logic           outstanding_i,
+    input  logic           answer_done_i,
     // Local answer
     output logic           local_r_valid_o,
     output axi_r_t         local_r_o,
@@ -147,10 +148,10 @@ module pdl_rb_front_read
       control_d.age = AGE_START;
     end
 
-    // An irrevocable read completes when nothing is outstanding after its handshake
+    // An irrevocable read completes when its last beat is handed over to the group
     if (slot_show && port_ar_ready_i) control_d.accepted = 1'b1;
     if (control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE && control_q.accepted &&
-        !outstanding_i) begin
+        answer_done_i) begin
       control_d.valid = 1'b0;
     end
 

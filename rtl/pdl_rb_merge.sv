@@ -70,6 +70,9 @@ module pdl_rb_merge
     logic r1_valid;
     track_mask_t r1_select;
     logic r2_valid;
+    logic r2_irrevocable_last;
+    logic [QUEUE_DEPTH-1:0] queue_irrevocable_last;
+    logic almost_full;
     queue_index_t queue_head;
     queue_index_t queue_tail;
     logic [QUEUE_IDX_W:0] queue_count;
@@ -214,11 +217,19 @@ module pdl_rb_merge
       control_d.current = next_gen;
     end
 
-    // Pipeline
+    // At most one entry free after this cycle
+    control_d.almost_full = (~control_d.valid & (~control_d.valid - 1'b1)) == '0;
+
+    // Pipeline. The last beat of a read that takes no merge, the front's irrevocable read, is
+    // marked on its way to the front.
     control_d.r1_valid = r_take;
     if (r_take) control_d.r1_select = first;
     control_d.r2_valid = control_q.r1_valid;
-    if (control_q.r2_valid) control_d.queue_tail = control_q.queue_tail + 1'b1;
+    control_d.r2_irrevocable_last = control_q.r1_valid && retire_read && !entry.merge;
+    if (control_q.r2_valid) begin
+      control_d.queue_irrevocable_last[control_q.queue_tail] = control_q.r2_irrevocable_last;
+      control_d.queue_tail = control_q.queue_tail + 1'b1;
+    end
     if (queue_pop) control_d.queue_head = control_q.queue_head + 1'b1;
     control_d.queue_count = control_q.queue_count + (QUEUE_IDX_W + 1)'(control_q.r2_valid) -
         (QUEUE_IDX_W + 1)'(queue_pop);
@@ -288,10 +299,16 @@ module pdl_rb_merge
 
   assign head = queue_q[control_q.queue_head];
 
-  assign merge_front_r_o = '{valid: control_q.queue_count != '0, r: head.r, parity: head.parity};
+  assign merge_front_r_o = '{
+          valid: control_q.queue_count != '0,
+          r: head.r,
+          parity: head.parity,
+          irrevocable_last: control_q.queue_irrevocable_last[control_q.queue_head]
+      };
 
   assign merge_front_stat_o = '{
           full: control_q.valid == '1,
+          almost_full: control_q.almost_full,
           outstanding:
           control_q.valid
           != '0 ||

@@ -228,18 +228,21 @@ package pdl_rb_pkg;
     axi_ax_t ar;
   } rb_read_issue_t;
 
-  // Tracker state, merge to front
+  // Tracker state, merge to front. Almost full is registered: at most one entry free.
   typedef struct packed {
     logic full;
+    logic almost_full;
     logic outstanding;
     logic r_ready;
   } rb_merge_stat_t;
 
-  // Merged R beat, merge to front
+  // Merged R beat, merge to front. Irrevocable last marks the last beat of the read issued
+  // from the front's read slot.
   typedef struct packed {
     logic valid;
     axi_r_t r;
     rb_byte_par_t parity;
+    logic irrevocable_last;
   } rb_r_beat_t;
 
   // Front state for the epoch controller
