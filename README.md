@@ -272,21 +272,18 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ### Checkpoint-and-rollback unit
 
-- Four tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
-  a bad phase code followed by the next alternating value counts twice, so the discard lasts
-  one cycle longer (`unit_rb_phase_code`); at a discard every beat of an irrevocable burst not
-  yet presented leaves empty, also beats confirmed before the event
-  (`unit_rb_irrevocable_late_event`); the unit deadlocks when a buffered beat taken ahead of
-  an irrevocable write whose AW is already at the manager port overflows its set and more
-  beats than the W input register holds lie between them, a case the specification leaves
-  open (`unit_rb_irrevocable_overflow`); and W beats without strobes count as on their way
-  into the buffer, so the empty pair shows not empty and an irrevocable read forces a drain
-  (`unit_rb_irrevocable_empty_beats`). A fifth, `unit_rb_unlock_trickle`, fails because the
-  empty pair shows not empty for one cycle when a beat is taken in the cycle after a lock drop
-  and an event of the same cycle, where the reference model expects empty; by the
-  specification's definition of empty, the model is the likelier fault. A fix for the deadlock that holds the irrevocable write
-  until older writes have sent their beats was tried and not merged, because the reference
-  model did not yet follow it.
+- Two tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
+  at a discard every beat of an irrevocable burst not yet presented leaves empty, also beats
+  confirmed before the event (`unit_rb_irrevocable_late_event`); and the unit deadlocks when a
+  buffered beat taken ahead of an irrevocable write whose AW is already at the manager port
+  overflows its set and more beats than the W input register holds lie between them, a case
+  the specification leaves open (`unit_rb_irrevocable_overflow`). A third,
+  `unit_rb_unlock_trickle`, fails because the empty pair shows not empty for one cycle when a
+  beat is taken in the cycle after a lock drop and an event of the same cycle, where the
+  reference model expects empty; by the specification's definition of empty, the model is the
+  likelier fault. A fix for the deadlock that holds the irrevocable write until older writes
+  have sent their beats was tried and not merged, because the reference model did not yet
+  follow it.
 - Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
   80 and 117 (the cases above), and seeds 130, 158 and 184 fail and are not triaged; 158
   meets an overflow in UNLOCK, for which the specification's event table gives no action.
@@ -294,9 +291,7 @@ Each line is a test, target or feature that is not met or not built, with its re
   within three, estimates when clean copies retire, and infers when the forced and unlock
   drains start, so a timing fault smaller than that slack is not seen.
 - After an uncorrectable byte has stopped a forced drain, a waiting irrevocable access is
-  never released in UNLOCK, so the port does not return to free until reset. A STATUS read
-  waiting at an error event in UNLOCK gets its normal answer, where the UNLOCK row gives
-  SLVERR.
+  never released in UNLOCK, so the port does not return to free until reset.
 - The control copies of the front, merge and drain share their next-state logic, so a design
   error common to both copies is not caught by the compare. The drain checks the ID only of
   B responses it takes.
