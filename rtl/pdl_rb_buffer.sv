@@ -216,8 +216,8 @@ module pdl_rb_buffer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_ctrl_q <= '0;
-      s2_done_q <= 1'b0;
+      s2_ctrl_q  <= '0;
+      s2_done_q  <= 1'b0;
       s2_wrote_q <= 1'b0;
     end else begin
       if (store_accept || s2_ctrl_q.valid) begin
@@ -226,7 +226,7 @@ module pdl_rb_buffer
         s2_ctrl_q.alloc <= store_accept && !discard && store_alloc;
         s2_ctrl_q.last  <= store_accept && store.last;
       end
-      s2_done_q <= s2_ctrl_q.valid;
+      s2_done_q  <= s2_ctrl_q.valid;
       s2_wrote_q <= s2_ctrl_q.write;
     end
   end
