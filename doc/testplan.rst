@@ -496,6 +496,10 @@ The directed tests follow the specification's table of epoch events and its revi
        every channel.
    * - unit_rb_free_window
      - The window is not decoded on a free port.
+   * - unit_rb_free_count_hold
+     - A free port with 262 writes and then 270 reads outstanding behind a slow
+       interconnect: each count holds its channel at 255, and the lock selects the locked
+       path only once every B and R beat has passed.
    * - unit_rb_reset_first_cycle, unit_rb_reset_traffic
      - An access presented in the first cycle after reset, and a reset in the middle of
        locked traffic, after which memory still equals the checkpoint.
