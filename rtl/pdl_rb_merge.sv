@@ -72,6 +72,7 @@ module pdl_rb_merge
     logic r2_valid;
     logic r2_irrevocable_last;
     logic [QUEUE_DEPTH-1:0] queue_irrevocable_last;
+    logic full;
     logic almost_full;
     queue_index_t queue_head;
     queue_index_t queue_tail;
@@ -217,7 +218,8 @@ module pdl_rb_merge
       control_d.current = next_gen;
     end
 
-    // At most one entry free after this cycle
+    // No entry, or at most one, free after this cycle
+    control_d.full = control_d.valid == '1;
     control_d.almost_full = (~control_d.valid & (~control_d.valid - 1'b1)) == '0;
 
     // Pipeline. The last beat of a read that takes no merge, the front's irrevocable read, is
@@ -307,7 +309,7 @@ module pdl_rb_merge
       };
 
   assign merge_front_stat_o = '{
-          full: control_q.valid == '1,
+          full: control_q.full,
           almost_full: control_q.almost_full,
           outstanding:
           control_q.valid

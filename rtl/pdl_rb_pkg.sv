@@ -228,7 +228,8 @@ package pdl_rb_pkg;
     axi_ax_t ar;
   } rb_read_issue_t;
 
-  // Tracker state, merge to front. Almost full is registered: at most one entry free.
+  // Tracker state, merge to front. Full and almost full (at most one entry free) are
+  // registered.
   typedef struct packed {
     logic full;
     logic almost_full;
