@@ -272,18 +272,19 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ### Checkpoint-and-rollback unit
 
-- Two tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
+- Six tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
   at a discard every beat of an irrevocable burst not yet presented leaves empty, also beats
-  confirmed before the event (`unit_rb_irrevocable_late_event`); and the unit deadlocks when a
-  buffered beat taken ahead of an irrevocable write whose AW is already at the manager port
-  overflows its set and more beats than the W input register holds lie between them, a case
-  the specification leaves open (`unit_rb_irrevocable_overflow`). A third,
-  `unit_rb_unlock_trickle`, fails because the empty pair shows not empty for one cycle when a
-  beat is taken in the cycle after a lock drop and an event of the same cycle, where the
-  reference model expects empty; by the specification's definition of empty, the model is the
-  likelier fault. A fix for the deadlock that holds the irrevocable write until older writes
-  have sent their beats was tried and not merged, because the reference model did not yet
-  follow it.
+  confirmed before the event (`unit_rb_irrevocable_late_event`,
+  `unit_rb_irrevocable_confirmed_beat`, the latter also with CONFIRM_CYCLES 15); the unit
+  deadlocks when a buffered beat taken ahead of an irrevocable write whose AW is already at
+  the manager port overflows its set and more beats than the W input register holds lie
+  between them (`unit_rb_irrevocable_overflow`, `unit_rb_overflow_release`); and a device or
+  exclusive write is released while the last beat of an older buffered burst of its ID is not
+  yet taken, so a COMMIT drains that beat over the later write's bytes
+  (`unit_rb_same_id_order`). A seventh, `unit_rb_unlock_trickle`, fails because the empty
+  pair shows not empty for one cycle when a beat is taken in the cycle after a lock drop and
+  an event of the same cycle, where the reference model expects empty; by the
+  specification's definition of empty, the model is the likelier fault.
 - Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
   80 and 117 (the cases above), and seeds 130, 158 and 184 fail and are not triaged; 158
   meets an overflow in UNLOCK, for which the specification's event table gives no action.
