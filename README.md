@@ -128,7 +128,7 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | buffered write's B after its last W beat | within 4 cycles | 4 | `make test` |
 | throughput on a locked port | one beat per cycle on W and R | no W stall and no R gap in a burst | `make test` |
 | COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L) | at most 12 + L | `make test` |
-| tests of the unit alone, directed and random | all pass | 61 runs pass, among them `unit_rb_random` on ten seeds with backpressure on every channel; 8 runs of 7 tests are listed as known to fail (see known issues) | `make test` |
+| tests of the unit alone, directed and random | all pass | 56 runs pass, among them `unit_rb_random` on seven of its ten seeds with backpressure on every channel; 13 runs of 9 tests are listed as known to fail (see known issues) | `make test` |
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
 | planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
@@ -272,16 +272,16 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ### Checkpoint-and-rollback unit
 
-- Six tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
+- Eight tests of the unit fail on design cases, and are listed in `dv/rollback/known_issues.txt`:
   at a discard every beat of an irrevocable burst not yet presented leaves empty, also beats
   confirmed before the event (`unit_rb_irrevocable_late_event`,
   `unit_rb_irrevocable_confirmed_beat`, the latter also with CONFIRM_CYCLES 15); the unit
   deadlocks when a buffered beat taken ahead of an irrevocable write whose AW is already at
   the manager port overflows its set and more beats than the W input register holds lie
   between them (`unit_rb_irrevocable_overflow`, `unit_rb_overflow_release`); and a device or
-  exclusive write is released while the last beat of an older buffered burst of its ID is not
-  yet taken, so a COMMIT drains that beat over the later write's bytes
-  (`unit_rb_same_id_order`). A seventh, `unit_rb_unlock_trickle`, fails because the empty
+  exclusive write is released while an older buffered write still owes beats, so a COMMIT
+  may drain such a beat over the later write's bytes (`unit_rb_same_id_order`,
+  `unit_rb_single_id`, and `unit_rb_random` with seeds 5, 6 and 9). A ninth, `unit_rb_unlock_trickle`, fails because the empty
   pair shows not empty for one cycle when a beat is taken in the cycle after a lock drop and
   an event of the same cycle, where the reference model expects empty; by the
   specification's definition of empty, the model is the likelier fault.
