@@ -1361,6 +1361,11 @@ Locked path, per channel:
        register is full at t+1 and its ready is already low. Either way no request of
        the kind is taken in the cycle after the handshake, as `Order of answers`_
        requires.
+
+       ARREADY is also low while the read tracker has no room for the read and for a
+       read held in the AR input register, from the tracker's registered full and
+       almost-full flags. A passed read taken in t therefore finds an entry in t+1 and is
+       presented then, unless an older read still waits at the manager port.
    * - t+1
      - Sort from the registered decode, with a discard's sink applied. A passed read is
        presented at the manager port from this register and sent to the merge tracker at
@@ -1386,7 +1391,9 @@ the epoch controller has released the kind, and for W when its AW has been prese
 error event before that turns the AW or AR into a local SLVERR answer. The discard of an
 event sampled in e comes in e+2, so the W beats of an AW already presented that it empties
 are those whose age is below CONFIRM_CYCLES + 2 then. The older ones leave with their data
-after the discard as well. The B queue holds one entry
+after the discard as well. The irrevocable read leaves its slot when its last R beat is
+handed over to the group. The merge unit marks that beat, because it is the last beat of
+the one tracked read that takes no merge. The B queue holds one entry
 per taken AW in order, with its ID, its kind and its response once known. The R output to
 the group is the merge unit's output or a local read answer, the latter only when no read is
 outstanding.
@@ -1423,8 +1430,8 @@ front reads the state only through them.
        W beats queued for the buffer are dropped and the pending answers are settled as
        `Discard`_ gives.
    * - ``sink``
-     - New requests are sorted as sunk. Set in DISCARD, and in UNLOCK from an error event
-       until FREE.
+     - New requests are sorted as sunk, and a read in the read slot that was not presented
+       is answered SLVERR. Set in DISCARD, and in UNLOCK from an error event until FREE.
    * - ``commit_answer``, ``commit_error``
      - One-cycle pulse that answers the pending COMMIT write, with SLVERR when
        ``commit_error`` is set. Exactly one follows each ``commit``, unless a discard came
@@ -1563,9 +1570,9 @@ clears the clean states of its generation. It touches no dirty or invalid line, 
 cancels no store.
 
 The buffer tells the epoch controller three levels, each registered from the last cycle:
-``dirty`` (a dirty line, or a beat in S2 in this cycle or the last), ``overflow`` (the beat
-in S1 waits with every way of its set dirty and no line of its own) and ``wait_clean`` (the
-beat in S1 waits for a clean copy to retire). A beat raises ``overflow`` once, because no
+``dirty`` (a dirty line, or a beat with strobes in S2 in this cycle or the last),
+``overflow`` (the beat in S1 waits with every way of its set dirty and no line of its own)
+and ``wait_clean`` (the beat in S1 waits for a clean copy to retire). A beat raises ``overflow`` once, because no
 other beat enters its set while it waits, and the controller counts the rising edges. The
 own-error outputs are registered as well. Tags and masks are checked for valid lines only,
 because those of an invalid line are never written. Every line state is checked in every
@@ -1575,8 +1582,9 @@ Merge (``pdl_rb_merge``)
 ------------------------
 
 The tracker holds ``RB_TRACK_DEPTH`` (16) reads, each with its ID, next beat address,
-length, size, burst, generation and a no-merge flag for irrevocable reads. When it is full
-the front takes no further AR. An age matrix gives the oldest entry per ID, so each R beat
+length, size, burst, generation and a no-merge flag for irrevocable reads. The front takes
+an AR only while the tracker has room for it and for a read held in the front's AR input
+register. An age matrix gives the oldest entry per ID, so each R beat
 is matched to the oldest read of its ID, which keeps AXI's per-ID order. An entry retires
 with the beat that carries RLAST. A beat whose ID matches no tracked read leaves unmerged,
 and RREADY toward the interconnect is low while no read is tracked.
@@ -1693,7 +1701,9 @@ integrity pair is a pair of flops loaded from the phase bit of each copy and fro
 ERR_STATUS. The pin registers take no reset and sample during reset as well, so the first
 cycle after release decodes the pins of the last reset cycle (see `Reset`_). The phase
 pair is checked for alternation from the third cycle after release, because the frame's
-phase pair is 01 in reset and in the first cycle after it.
+phase pair is 01 in reset and in the first cycle after it. The check compares both rails
+with the pair of the cycle before, so the healthy value after a 00 or 11 is no second
+phase error.
 
 The confirmation count restarts at 0 in a cycle with a write handshake or a decoded event.
 For a write handshake in cycle h it reaches CONFIRM_CYCLES at the end of h+5 (the decode of

@@ -32,6 +32,7 @@ module pdl_rb_front_read
     output rb_read_issue_t issue_o,
     input  logic           tracker_full_i,
     input  logic           outstanding_i,
+    input  logic           answer_done_i,
     // Local answer
     output logic           local_r_valid_o,
     output axi_r_t         local_r_o,
@@ -147,16 +148,17 @@ module pdl_rb_front_read
       control_d.age = AGE_START;
     end
 
-    // An irrevocable read completes when nothing is outstanding after its handshake
+    // An irrevocable read completes when its last beat is handed over to the group
     if (slot_show && port_ar_ready_i) control_d.accepted = 1'b1;
     if (control_q.valid && control_q.kind == RB_SORT_IRREVOCABLE && control_q.accepted &&
-        !outstanding_i) begin
+        answer_done_i) begin
       control_d.valid = 1'b0;
     end
 
-    // A discard answers a read that never reached the port with SLVERR, and so a waiting
-    // STATUS read, which would otherwise wait through the discard
-    if (discard_i && control_q.valid && !control_q.launched &&
+    // A discard, and the sink of an unlock after an error event, answer a read that never
+    // reached the port with SLVERR, and so a waiting STATUS read, which would otherwise wait
+    // through the discard
+    if (sinking && control_q.valid && !control_q.launched &&
         !control_q.accepted && !control_q.presented) begin
       control_d.kind   = RB_SORT_LOCAL;
       control_d.status = 1'b0;

@@ -228,18 +228,22 @@ package pdl_rb_pkg;
     axi_ax_t ar;
   } rb_read_issue_t;
 
-  // Tracker state, merge to front
+  // Tracker state, merge to front. Full and almost full (at most one entry free) are
+  // registered.
   typedef struct packed {
     logic full;
+    logic almost_full;
     logic outstanding;
     logic r_ready;
   } rb_merge_stat_t;
 
-  // Merged R beat, merge to front
+  // Merged R beat, merge to front. Irrevocable last marks the last beat of the read issued
+  // from the front's read slot.
   typedef struct packed {
     logic valid;
     axi_r_t r;
     rb_byte_par_t parity;
+    logic irrevocable_last;
   } rb_r_beat_t;
 
   // Front state for the epoch controller
@@ -295,7 +299,7 @@ package pdl_rb_pkg;
   // and the pins are flops of this record.
   typedef struct packed {
     logic [1:0] since_reset;
-    logic phase_last;
+    logic [1:0] phase_last;
     logic locked;
     rb_epoch_ctrl_t ctrl;
     rb_drain_cmd_t drain;
