@@ -272,14 +272,11 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ### Checkpoint-and-rollback unit
 
-- Tests of the unit that fail on design cases are listed in `dv/rollback/known_issues.txt`.
-  Among them, a bad phase code followed by the next alternating value counts twice, so the
-  discard lasts one cycle longer (`unit_rb_phase_code`), and W beats without strobes count as
-  on their way into the buffer, so the empty pair shows not empty and an irrevocable read
-  forces a drain (`unit_rb_irrevocable_empty_beats`). `unit_rb_unlock_trickle` fails because
-  the empty pair shows not empty for one cycle when a beat is taken in the cycle after a lock
-  drop and an event of the same cycle, where the reference model expects empty; by the
-  specification's definition of empty, the model is the likelier fault.
+- One test of the unit fails and is listed in `dv/rollback/known_issues.txt`.
+  `unit_rb_unlock_trickle` fails because the empty pair shows not empty for one cycle when a
+  beat is taken in the cycle after a lock drop and an event of the same cycle, where the
+  reference model expects empty; by the specification's definition of empty, the model is
+  the likelier fault.
 - Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
   80 and 117 (the cases above), and seeds 130 and 184 fail and are not triaged. Seed 158,
   which met an overflow in UNLOCK that the reference model reported as an error, passes now
@@ -288,9 +285,7 @@ Each line is a test, target or feature that is not met or not built, with its re
   within three, estimates when clean copies retire, and infers when the forced and unlock
   drains start, so a timing fault smaller than that slack is not seen.
 - After an uncorrectable byte has stopped a forced drain, a waiting irrevocable access is
-  never released in UNLOCK, so the port does not return to free until reset. A STATUS read
-  waiting at an error event in UNLOCK gets its normal answer, where the UNLOCK row gives
-  SLVERR.
+  never released in UNLOCK, so the port does not return to free until reset.
 - The control copies of the front, merge and drain share their next-state logic, so a design
   error common to both copies is not caught by the compare. The drain checks the ID only of
   B responses it takes.
