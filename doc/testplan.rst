@@ -582,7 +582,7 @@ The directed tests follow the specification's table of epoch events and its revi
        of the unlock's own pass with reads of the drained lines outstanding.
    * - unit_rb_unlock_trickle
      - A buffered burst whose W beats trickle in as the lock drops, with an event in the
-       unlock. Listed as a known issue.
+       unlock.
    * - unit_rb_overflow_release
      - A full set, a buffered burst whose first beat overflows it, and a device write, all
        before any W beat, with 0 to 3 buffered beats between the overflowing beat and the

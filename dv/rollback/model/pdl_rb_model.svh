@@ -87,6 +87,8 @@ class rb_request;
   // Beats with a strobe set, taken and stored: a beat without strobes never reaches the buffer
   int unsigned strobed_taken;
   int unsigned strobed_stored;
+  // Cycle in which a discard or an unlock's event turned the buffered write to sunk
+  longint unsigned sunk_cycle = NEVER;
 
   function bit all_beats();
     return beats_taken == int'(ax.len) + 1;

@@ -644,6 +644,15 @@ class rb_scoreboard;
         return 1;
     foreach (aw_unsorted[i])
       if (aw_unsorted[i].strobed_taken != 0 && !aw_unsorted[i].holds_kind) return 1;
+    // The front sees the sink in the cycle after the model applies it, so a beat taken in that
+    // cycle waits in the W input register as buffered and is dropped at its sort
+    foreach (open_requests[i]) begin
+      rb_request request;
+      request = open_requests[i];
+      if (request.write && request.fate == FATE_SINK && request.sunk_cycle == cycle &&
+          request.beats_taken != 0 && request.beat_cycles[$] == cycle && request.beats[$].strb != '0)
+        return 1;
+    end
     return 0;
   endfunction
 
@@ -1613,7 +1622,10 @@ class rb_scoreboard;
         request.local_allowed = 1;
         request.pass_allowed = 0;
       end
-      if (request.fate == FATE_BUFFER) request.fate = FATE_SINK;
+      if (request.fate == FATE_BUFFER) begin
+        request.fate = FATE_SINK;
+        request.sunk_cycle = cycle;
+      end
       if (request.fate == FATE_PASS && request.port == null) request.local_allowed = 1;
       // A waiting STATUS read gets SLVERR, whenever its answer leaves
       if (request.fate == FATE_WINDOW && !request.write) request.sink_allowed = 1;
@@ -1662,7 +1674,10 @@ class rb_scoreboard;
         // Reads not yet presented may be answered SLVERR, as in a discard
         foreach (open_requests[i]) begin
           if (!open_requests[i].write) open_requests[i].check_data = 0;
-          if (open_requests[i].fate == FATE_BUFFER) open_requests[i].fate = FATE_SINK;
+          if (open_requests[i].fate == FATE_BUFFER) begin
+            open_requests[i].fate = FATE_SINK;
+            open_requests[i].sunk_cycle = cycle;
+          end
           if (open_requests[i].fate inside {FATE_PASS, FATE_IRREVOCABLE} && open_requests[i].port == null)
             open_requests[i].local_allowed = 1;
           // An irrevocable access not yet presented is answered SLVERR

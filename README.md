@@ -128,7 +128,7 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | buffered write's B after its last W beat | within 4 cycles | 4 | `make test` |
 | throughput on a locked port | one beat per cycle on W and R | no W stall and no R gap in a burst | `make test` |
 | COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L) | at most 12 + L | `make test` |
-| tests of the unit alone, directed and random | all pass | 53 runs pass, among them `unit_rb_random` on ten seeds with backpressure on every channel; 7 runs of 6 tests are listed as known to fail (see known issues) | `make test` |
+| tests of the unit alone, directed and random | all pass | 74 runs pass, among them `unit_rb_random` on ten seeds with backpressure on every channel; none is listed as known to fail | `make test` |
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
 | planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
@@ -272,15 +272,8 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ### Checkpoint-and-rollback unit
 
-- One test of the unit fails and is listed in `dv/rollback/known_issues.txt`.
-  `unit_rb_unlock_trickle` fails because the empty pair shows not empty for one cycle when a
-  beat is taken in the cycle after a lock drop and an event of the same cycle, where the
-  reference model expects empty; by the specification's definition of empty, the model is
-  the likelier fault.
-- Random seeds beyond the listed ten were run once by hand: seeds 11 to 120 pass but for 14,
-  80 and 117 (the cases above), and seeds 130 and 184 fail and are not triaged. Seed 158,
-  which met an overflow in UNLOCK that the reference model reported as an error, passes now
-  that the model follows the UNLOCK overflow row.
+- Random seeds beyond the listed ten were run once by hand on this commit's RTL: seeds 11 to
+  200 pass but for 23, 86, 128 and 169, which fail and are not triaged.
 - The reference model checks STATUS fields within four cycles and the arm and empty pairs
   within three, estimates when clean copies retire, and infers when the forced and unlock
   drains start, so a timing fault smaller than that slack is not seen.
