@@ -607,11 +607,24 @@ class rb_scoreboard;
     return 0;
   endfunction
 
-  // A beat of a buffered write older than a held irrevocable write, taken in FORCE before the
-  // drain presents a line: the write must be stored before the release
-  function bit owed_before_release(rb_request request);
+  // An irrevocable write waits from its sort, and the model sorts after the cycle's W
+  // handshake, so an irrevocable AW due for its sort in this cycle waits as well
+  function rb_request waiting_irrevocable_write();
     rb_request held;
     held = held_irrevocable_write();
+    if (held != null) return held;
+    if (aw_unsorted.size() != 0 && aw_unsorted[0].taken < cycle && !aw_unsorted[0].taken_sunk &&
+        !unlock_sink && !model.window_hit(aw_unsorted[0].ax.addr, aw_unsorted[0].taken) &&
+        (!aw_unsorted[0].ax.cache[1] || aw_unsorted[0].ax.lock))
+      return aw_unsorted[0];
+    return null;
+  endfunction
+
+  // A beat of a buffered write older than a waiting irrevocable write, taken in FORCE before
+  // the drain presents a line: the write must be stored before the release
+  function bit owed_before_release(rb_request request);
+    rb_request held;
+    held = waiting_irrevocable_write();
     return model.state == RB_EPOCH_FORCE && held != null && request.serial < held.serial &&
         model.pass_first_beat == NEVER;
   endfunction
