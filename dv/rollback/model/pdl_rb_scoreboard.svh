@@ -835,8 +835,11 @@ class rb_scoreboard;
     if (request.fate == FATE_BUFFER && (model.state == RB_EPOCH_DISCARD || unlock_sink))
       request.fate = FATE_SINK;
     // Beats after one that waits in the store path wait behind it, whatever their kind, except
-    // a COMMIT beat that reaches the controller ahead of the overflow
-    if ((model.overflow_waiting && request != overflow_commit) || deferred.size() != 0) begin
+    // a COMMIT beat that reaches the controller ahead of the overflow. Only the buffer's own
+    // beats wait for a clean copy, so a COMMIT beat passes a beat that waits for one.
+    if ((model.overflow_waiting && request != overflow_commit) ||
+        (deferred.size() != 0 && !(request.fate == FATE_WINDOW && request.op == RB_WIN_COMMIT &&
+                                   !model.overflow_waiting))) begin
       defer_beat(request, beat, addr);
       if (deferred.size() > INPUT_DEPTH + 1)
         tb_error($sformatf("W beat of %s taken with %0d beats waiting behind a stalled store",
