@@ -606,8 +606,9 @@ requires. A forced drain that ends while beats of older writes that an overflow 
 are still to be stored leaves the state in FORCE, and a further forced drain starts once
 they are stored. An irrevocable access sorted in FIXED with no dirty line, no W beat of the
 buffer on its way, no beat waiting for a clean copy and, for a write, no older write owing
-W beats only waits for its confirmation. A W beat without
-strobes is never on its way to the buffer.
+W beats only waits for its confirmation. Such a read may be presented while a forced drain
+that a later access started runs. A W beat without strobes is never on its way to the
+buffer.
 
 An irrevocable access taken in cycle t is sorted in t+1, and the state is FORCE from t+2,
 as COMMIT follows its handshake. The arm pair shows not armed from t+2, because the access

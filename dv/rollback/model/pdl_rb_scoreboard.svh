@@ -1057,7 +1057,10 @@ class rb_scoreboard;
     if (cycle < last_armed_pin + 1 + RB_ARM_SETTLE_CYCLES)
       tb_error($sformatf("irrevocable %s presented %0d cycles after the arm pair last showed armed",
                          what, cycle - last_armed_pin));
-    if (model.pass_active && model.pass_kind == RB_DRAIN_FORCE)
+    // A read sorted in FIXED that forced no drain waits only for its confirmation, so a
+    // forced drain that a later access started may run while it is presented
+    if (model.pass_active && model.pass_kind == RB_DRAIN_FORCE &&
+        !(!request.write && request.sorted_in == RB_EPOCH_FIXED && force_entered > request.sort_cycle))
       tb_error($sformatf("irrevocable %s presented before its forced drain ended", what));
     if (model.irrevocable_held != 0) model.irrevocable_held--;
   endfunction
