@@ -569,8 +569,8 @@ The directed tests follow the specification's table of epoch events and its revi
        and column bank 0, and the irrevocable flag of the epoch controller's complement
        copy forced to disagree, at the instance paths of the specification's design part.
    * - unit_rb_random
-     - Ten seeds of random traffic with backpressure, commits, error events at every phase,
-       bad pin codes, lock and unlock, overflows and drain bus errors.
+     - Fourteen seeds of random traffic with backpressure, commits, error events at every
+       phase, bad pin codes, lock and unlock, overflows and drain bus errors.
    * - unit_rb_store_at_event
      - Buffered stores still streaming when an error event comes, one event cycle per
        round, with full strobes and with a last beat that has none.

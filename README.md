@@ -128,7 +128,7 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | buffered write's B after its last W beat | within 4 cycles | 4 | `make test` |
 | throughput on a locked port | one beat per cycle on W and R | no W stall and no R gap in a burst | `make test` |
 | COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L) | at most 12 + L | `make test` |
-| tests of the unit alone, directed and random | all pass | 74 runs pass, among them `unit_rb_random` on ten seeds with backpressure on every channel; none is listed as known to fail | `make test` |
+| tests of the unit alone, directed and random | all pass | 78 runs pass, among them `unit_rb_random` on fourteen seeds with backpressure on every channel; none is listed as known to fail | `make test` |
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
 | planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
