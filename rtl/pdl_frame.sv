@@ -161,6 +161,8 @@ module pdl_frame
 
   axi_req_t vote_port_req;
   req_par_t vote_port_par;
+  logic vote_port_ar_win;
+  logic vote_port_aw_win;
   logic [2:0] vote_repl_ready;
   axi_rsp_t [MAX_SLOTS-1:0] vote_repl_view;
   logic vote_seq_busy;
@@ -238,6 +240,8 @@ module pdl_frame
         .port_core_rsp_o     (port_core_rsp[port]),
         .vote_port_req_i     (vote_port_req),
         .vote_port_par_i     (vote_port_par),
+        .vote_port_ar_win_i  (vote_port_ar_win),
+        .vote_port_aw_win_i  (vote_port_aw_win),
         .port_noc_req_o      (frame_port_req_o[port]),
         .noc_port_rsp_i      (port_frame_rsp_i[port]),
         .seq_port_ctrl_i     (seq_port_ctrl[port]),
@@ -339,8 +343,11 @@ module pdl_frame
       .voter_path_push_n_i  (voter_path_push_n),
       .voter_path_select_n_i(voter_path_select_n),
       .core_vote_req_i      (core_frame_req_i),
+      .regs_vote_win_base_i (regs_cfg.win_base),
       .vote_port_req_o      (vote_port_req),
       .vote_port_par_o      (vote_port_par),
+      .vote_port_ar_win_o   (vote_port_ar_win),
+      .vote_port_aw_win_o   (vote_port_aw_win),
       .port_vote_rsp_i      (port_core_rsp[1:0]),
       .port_vote_stat_i     (port_ctrl_stat[1:0]),
       .vote_repl_ready_o    (vote_repl_ready),

@@ -18,6 +18,8 @@ module pdl_port
     output axi_rsp_t          port_core_rsp_o,
     input  axi_req_t          vote_port_req_i,
     input  req_par_t          vote_port_par_i,
+    input  logic              vote_port_ar_win_i,
+    input  logic              vote_port_aw_win_i,
     output axi_req_t          port_noc_req_o,
     input  axi_rsp_t          noc_port_rsp_i,
     input  port_ctrl_t        seq_port_ctrl_i,
@@ -126,19 +128,15 @@ module pdl_port
   logic ar_window;
   logic aw_window;
 
-  // Each source is decoded on its own and the mode picks the result, so the decode does not
-  // wait behind the buffer tree of the wide source select
+  // The core is decoded here with the base of its handover. A voted request comes decoded by
+  // the voted path with the base of member 0's handover, which may be cycles older.
   logic core_ar_window;
   logic core_aw_window;
-  logic vote_ar_window;
-  logic vote_aw_window;
 
   assign core_ar_window = window_hit(core_port_req_i.ar.addr, regs_port_win_base_i);
   assign core_aw_window = window_hit(core_port_req_i.aw.addr, regs_port_win_base_i);
-  assign vote_ar_window = window_hit(vote_port_req_i.ar.addr, regs_port_win_base_i);
-  assign vote_aw_window = window_hit(vote_port_req_i.aw.addr, regs_port_win_base_i);
-  assign ar_window = voted ? vote_ar_window : core_ar_window;
-  assign aw_window = voted ? vote_aw_window : core_aw_window;
+  assign ar_window = voted ? vote_port_ar_win_i : core_ar_window;
+  assign aw_window = voted ? vote_port_aw_win_i : core_aw_window;
 
   // AR channel
   logic ar_open;

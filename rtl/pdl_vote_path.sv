@@ -15,8 +15,11 @@ module pdl_vote_path
     input  logic                       voter_path_push_n_i,
     input  slot_t                      voter_path_select_n_i,
     input  axi_req_t   [NUM_CORES-1:0] core_vote_req_i,
+    input  granule_t                   regs_vote_win_base_i,
     output axi_req_t                   vote_port_req_o,
     output req_par_t                   vote_port_par_o,
+    output logic                       vote_port_ar_win_o,
+    output logic                       vote_port_aw_win_o,
     input  axi_rsp_t   [          1:0] port_vote_rsp_i,
     input  port_stat_t [          1:0] port_vote_stat_i,
     output logic       [          2:0] vote_repl_ready_o,
@@ -45,6 +48,11 @@ module pdl_vote_path
   } vote_payload_t;
 
   typedef logic [NUM_CHANNELS-1:0] channel_mask_t;
+
+  typedef struct packed {
+    logic aw;
+    logic ar;
+  } window_t;
 
   function automatic logic two_or_more(logic [MAX_SLOTS-1:0] value);
     return (value[0] & value[1]) | (value[0] & value[2]) | (value[1] & value[2]);
@@ -75,8 +83,10 @@ module pdl_vote_path
   channel_mask_t [MAX_SLOTS-1:0] slot_valid_s3_q;
   vote_payload_t [MAX_SLOTS-1:0] slot_payload_s4_q;
   channel_mask_t [MAX_SLOTS-1:0] slot_valid_s4_q;
+  window_t [MAX_SLOTS-1:0] slot_window_s4_q;
   vote_payload_t selected_payload;
   channel_mask_t selected_valid;
+  window_t selected_window;
 
   channel_mask_t hold;
   channel_mask_t credit_ready;
@@ -169,20 +179,46 @@ module pdl_vote_path
     end
   end
 
+  // Window decode with the base of member 0's handover cycle, which a WIN_BASE write after
+  // the handover must not change
+  localparam int unsigned BASE_DELAY = 3;
+
+  granule_t [BASE_DELAY:1] win_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_base_q <= '{default: WIN_BASE_RESET};
+    end else begin
+      win_base_q <= {win_base_q[BASE_DELAY-1:1], regs_vote_win_base_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_path) begin
+      for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
+        slot_window_s4_q[k].ar <= window_hit(slot_payload_s3_q[k].ar.addr, win_base_q[BASE_DELAY]);
+        slot_window_s4_q[k].aw <= window_hit(slot_payload_s3_q[k].aw.addr, win_base_q[BASE_DELAY]);
+      end
+    end
+  end
+
   // Selected member at t+4
   always_comb begin
     case (voter_path_select_i)
       2'd0: begin
         selected_payload = slot_payload_s4_q[0];
         selected_valid   = slot_valid_s4_q[0];
+        selected_window  = slot_window_s4_q[0];
       end
       2'd1: begin
         selected_payload = slot_payload_s4_q[1];
         selected_valid   = slot_valid_s4_q[1];
+        selected_window  = slot_window_s4_q[1];
       end
       default: begin
         selected_payload = slot_payload_s4_q[2];
         selected_valid   = slot_valid_s4_q[2];
+        selected_window  = slot_window_s4_q[2];
       end
     endcase
   end
@@ -229,10 +265,15 @@ module pdl_vote_path
       (voter_path_select_i != ~voter_path_select_n_i);
   assign push = (voter_push && open_path) ? (selected_valid & push_ready) : '0;
 
-  // Request buffers
+  // Request buffers. The address buffers carry the window decode beside the payload.
+  // verilator lint_off UNUSEDSIGNAL
+  // A W beat has no window decode
+  logic w_head_window;
+  // verilator lint_on UNUSEDSIGNAL
   pdl_vote_request_buffer #(
       .PAYLOAD_W(AX_BITS),
-      .PARITY_W (AX_PAR_W)
+      .PARITY_W (AX_PAR_W),
+      .WINDOW_EN(1'b1)
   ) u_aw_buffer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -240,10 +281,12 @@ module pdl_vote_path
       .push_i        (push[CHANNEL_AW]),
       .push_payload_i(selected_payload.aw),
       .push_parity_i (selected_payload.aw_par),
+      .push_window_i (selected_window.aw),
       .port_ready_i  (pop_ready[CHANNEL_AW]),
       .head_valid_o  (head_valid[CHANNEL_AW]),
       .head_payload_o(vote_port_req_o.aw),
       .head_parity_o (vote_port_par_o.aw),
+      .head_window_o (vote_port_aw_win_o),
       .occupancy_o   (request_occupancy[CHANNEL_AW]),
       .parity_error_o(request_parity_error[CHANNEL_AW]),
       .index_error_o (request_index_error[CHANNEL_AW]),
@@ -260,10 +303,12 @@ module pdl_vote_path
       .push_i        (push[CHANNEL_W]),
       .push_payload_i(selected_payload.w),
       .push_parity_i (selected_payload.w_par),
+      .push_window_i (1'b0),
       .port_ready_i  (pop_ready[CHANNEL_W]),
       .head_valid_o  (head_valid[CHANNEL_W]),
       .head_payload_o(vote_port_req_o.w),
       .head_parity_o (vote_port_par_o.w),
+      .head_window_o (w_head_window),
       .occupancy_o   (request_occupancy[CHANNEL_W]),
       .parity_error_o(request_parity_error[CHANNEL_W]),
       .index_error_o (request_index_error[CHANNEL_W]),
@@ -272,7 +317,8 @@ module pdl_vote_path
 
   pdl_vote_request_buffer #(
       .PAYLOAD_W(AX_BITS),
-      .PARITY_W (AX_PAR_W)
+      .PARITY_W (AX_PAR_W),
+      .WINDOW_EN(1'b1)
   ) u_ar_buffer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -280,10 +326,12 @@ module pdl_vote_path
       .push_i        (push[CHANNEL_AR]),
       .push_payload_i(selected_payload.ar),
       .push_parity_i (selected_payload.ar_par),
+      .push_window_i (selected_window.ar),
       .port_ready_i  (pop_ready[CHANNEL_AR]),
       .head_valid_o  (head_valid[CHANNEL_AR]),
       .head_payload_o(vote_port_req_o.ar),
       .head_parity_o (vote_port_par_o.ar),
+      .head_window_o (vote_port_ar_win_o),
       .occupancy_o   (request_occupancy[CHANNEL_AR]),
       .parity_error_o(request_parity_error[CHANNEL_AR]),
       .index_error_o (request_index_error[CHANNEL_AR]),

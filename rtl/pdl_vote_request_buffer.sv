@@ -3,7 +3,8 @@ module pdl_vote_request_buffer
   import pdl_pkg::*;
 #(
     parameter int unsigned PAYLOAD_W = AX_BITS,
-    parameter int unsigned PARITY_W  = AX_PAR_W
+    parameter int unsigned PARITY_W  = AX_PAR_W,
+    parameter bit          WINDOW_EN = 1'b0
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -11,15 +12,25 @@ module pdl_vote_request_buffer
     input  logic                 push_i,
     input  logic [PAYLOAD_W-1:0] push_payload_i,
     input  logic [ PARITY_W-1:0] push_parity_i,
+    input  logic                 push_window_i,
     input  logic                 port_ready_i,
     output logic                 head_valid_o,
     output logic [PAYLOAD_W-1:0] head_payload_o,
     output logic [ PARITY_W-1:0] head_parity_o,
+    output logic                 head_window_o,
     output logic [ VOTE_PTR_W:0] occupancy_o,
     output logic                 parity_error_o,
     output logic                 index_error_o,
     output logic                 copy_error_o
 );
+
+  // The window bit of an address channel joins the parity of the payload's top byte, which
+  // must therefore be a partial byte
+  localparam int unsigned WINDOW_BYTE = PAYLOAD_W / 8;
+
+  if (WINDOW_EN && WINDOW_BYTE >= PARITY_W) begin : gen_bad_window
+    $error("pdl_vote_request_buffer: the window bit needs a partial top byte");
+  end
 
   // Pointers carry a lap bit above the address, so a stale entry shows a wrong index.
   typedef logic [VOTE_PTR_W:0] pointer_t;
@@ -27,9 +38,14 @@ module pdl_vote_request_buffer
 
   typedef struct packed {
     logic [PAYLOAD_W-1:0] payload;
+    logic                 window;
     logic [PARITY_W-1:0]  parity;
     pointer_t             index;
   } entry_t;
+
+  function automatic logic [PARITY_W-1:0] window_parity(logic window);
+    return WINDOW_EN ? PARITY_W'(window) << WINDOW_BYTE : '0;
+  endfunction
 
   function automatic logic [PARITY_W-1:0] byte_parity(logic [PAYLOAD_W-1:0] value);
     logic [PARITY_W*8-1:0] padded;
@@ -60,7 +76,12 @@ module pdl_vote_request_buffer
   assign write = push_i && !clear_i;
   assign pop = head_valid_q && port_ready_i;
 
-  assign push_entry = '{payload: push_payload_i, parity: push_parity_i, index: write_q};
+  assign push_entry = '{
+          payload: push_payload_i,
+          window: WINDOW_EN && push_window_i,
+          parity: push_parity_i ^ window_parity(push_window_i),
+          index: write_q
+      };
 
   // The entry behind the head is read ahead, so the pop only steers the last mux.
   assign next_address = read_q[VOTE_PTR_W-1:0] + 1'b1;
@@ -145,12 +166,17 @@ module pdl_vote_request_buffer
   );
 
   // Checks where the head is read
-  assign parity_error_o = head_valid_q && (byte_parity(head_q.payload) != head_q.parity);
-  assign index_error_o  = head_valid_q && (head_q.index != read_q);
+  assign parity_error_o = head_valid_q && ((byte_parity(
+      head_q.payload
+  ) ^ window_parity(
+      head_q.window
+  )) != head_q.parity);
+  assign index_error_o = head_valid_q && (head_q.index != read_q);
 
-  assign head_valid_o   = head_valid_q;
+  assign head_valid_o = head_valid_q;
   assign head_payload_o = head_q.payload;
-  assign head_parity_o  = head_q.parity;
-  assign occupancy_o    = occupancy_q;
+  assign head_parity_o = head_q.parity ^ window_parity(head_q.window);
+  assign head_window_o = head_q.window;
+  assign occupancy_o = occupancy_q;
 
 endmodule

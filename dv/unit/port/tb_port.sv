@@ -60,6 +60,8 @@ module tb;
       .port_core_rsp_o     (core_rsp),
       .vote_port_req_i     (vote_req),
       .vote_port_par_i     (vote_par),
+      .vote_port_ar_win_i  (window_hit(vote_req.ar.addr, win_base)),
+      .vote_port_aw_win_i  (window_hit(vote_req.aw.addr, win_base)),
       .port_noc_req_o      (noc_req),
       .noc_port_rsp_i      (noc_rsp),
       .seq_port_ctrl_i     (ctrl ^ ctrl_flip),

@@ -123,6 +123,8 @@ module tb;
   logic rail_fault_planted = 1'b0;
   axi_req_t port_req;
   req_par_t port_par;
+  logic port_ar_win;
+  logic port_aw_win;
   logic [2:0] repl_ready;
   axi_rsp_t [MAX_SLOTS-1:0] view;
   logic busy;
@@ -310,8 +312,11 @@ module tb;
       .voter_path_push_n_i  (voter_push_n ^ push_n_flip),
       .voter_path_select_n_i(voter_select_n ^ select_n_flip),
       .core_vote_req_i      (core_req),
+      .regs_vote_win_base_i (WIN_BASE_RESET),
       .vote_port_req_o      (port_req),
       .vote_port_par_o      (port_par),
+      .vote_port_ar_win_o   (port_ar_win),
+      .vote_port_aw_win_o   (port_aw_win),
       .port_vote_rsp_i      (port_rsp),
       .port_vote_stat_i     (port_stat),
       .vote_repl_ready_o    (repl_ready),
@@ -877,6 +882,16 @@ module tb;
       @(negedge clk);
     end
   endtask
+
+  // Window decode at the port, under the fixed reset base
+  always @(negedge clk) begin
+    if (rst_n && port_req.ar_valid) begin
+      `CHECK(port_ar_win == window_hit(port_req.ar.addr, WIN_BASE_RESET), "AR window decode");
+    end
+    if (rst_n && port_req.aw_valid) begin
+      `CHECK(port_aw_win == window_hit(port_req.aw.addr, WIN_BASE_RESET), "AW window decode");
+    end
+  end
 
   // Safe state: members held in reset while the path is flushed, then the group is closed
   task automatic flush_group();
