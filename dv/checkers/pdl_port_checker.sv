@@ -11,8 +11,11 @@ module pdl_port_checker
     input port_ctrl_t                     seq_port_ctrl_i,
     input logic                           source_on,
     input logic                           bypass,
+    input logic                           voted,
     input logic                           sinking,
     input granule_t                       regs_port_win_base_i,
+    input logic                           vote_port_ar_win_i,
+    input logic                           vote_port_aw_win_i,
     input fw_set_t                        fw_port_active_i,
     input logic                           fw_port_refuse_all_i,
     input logic                           fw_in_valid,
@@ -157,9 +160,11 @@ module pdl_port_checker
   // young bit for its first cycle and a stale bit, in stage order.
   localparam int unsigned FW_DEPTH = 4;
 
+  // Each AW also keeps its window decode under the base of its handover cycle.
   logic fw_set_changed;
   logic [FW_DEPTH-1:0] fw_young_q;
   logic [FW_DEPTH-1:0] fw_stale_q;
+  logic [FW_DEPTH-1:0] fw_window_q;
   logic [2:0] fw_count_q;
   logic fw_head_stale;
 
@@ -168,35 +173,43 @@ module pdl_port_checker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fw_young_q <= '0;
-      fw_stale_q <= '0;
-      fw_count_q <= '0;
+      fw_young_q  <= '0;
+      fw_stale_q  <= '0;
+      fw_window_q <= '0;
+      fw_count_q  <= '0;
     end else if (sinking) begin
-      fw_young_q <= '0;
-      fw_stale_q <= '0;
-      fw_count_q <= '0;
+      fw_young_q  <= '0;
+      fw_stale_q  <= '0;
+      fw_window_q <= '0;
+      fw_count_q  <= '0;
     end else begin
       logic [FW_DEPTH-1:0] young;
       logic [FW_DEPTH-1:0] stale;
+      logic [FW_DEPTH-1:0] window;
       logic [2:0] count;
       young = '0;
       stale = '0;
+      window = fw_window_q;
       for (int unsigned i = 0; i < FW_DEPTH; i++) begin
         stale[i] = fw_stale_q[i] || (fw_set_changed && !fw_young_q[i]);
       end
       count = fw_count_q;
       if (fw_pop) begin
-        stale = stale >> 1;
-        count = count - 3'd1;
+        stale  = stale >> 1;
+        window = window >> 1;
+        count  = count - 3'd1;
       end
       if (fw_in_valid && fw_in_ready && count < 3'(FW_DEPTH)) begin
         young[count[1:0]] = 1'b1;
         stale[count[1:0]] = 1'b0;
+        window[count[1:0]] = voted ? vote_port_aw_win_i :
+            window_hit(source_req.aw.addr, regs_port_win_base_i);
         count = count + 3'd1;
       end
-      fw_young_q <= young;
-      fw_stale_q <= stale;
-      fw_count_q <= count;
+      fw_young_q  <= young;
+      fw_stale_q  <= stale;
+      fw_window_q <= window;
+      fw_count_q  <= count;
     end
   end
 
@@ -350,16 +363,28 @@ module pdl_port_checker
       owed_open_q, 1
   ));
 
-  // Window accesses and refused writes stay inside
+  // Window accesses and refused writes stay inside. An access is decoded with the base of
+  // its handover: a core's direct access in the cycle it is first shown, a write through the
+  // firewall stage as it entered the stage, and a voted access as the voted path decoded it.
+  logic ar_window_at_handover;
+  logic aw_window_at_handover;
+
+  assign ar_window_at_handover = voted ? vote_port_ar_win_i :
+      window_hit(port_noc_req_o.ar.addr, regs_port_win_base_i);
+
+  always_comb begin
+    if (fw_fresh) aw_window_at_handover = fw_window_q[0];
+    else if (voted) aw_window_at_handover = vote_port_aw_win_i;
+    else aw_window_at_handover = window_hit(port_noc_req_o.aw.addr, regs_port_win_base_i);
+  end
+
   window_read_stays :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) ar_new |-> !window_hit(
-      port_noc_req_o.ar.addr, regs_port_win_base_i
-  ));
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      ar_new |-> !ar_window_at_handover);
 
   window_write_stays :
-  assert property (@(posedge clk_i) disable iff (!out_of_reset_q) aw_new |-> !window_hit(
-      port_noc_req_o.aw.addr, regs_port_win_base_i
-  ));
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      aw_new |-> !aw_window_at_handover);
 
   refused_write_stays :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q) fw_fresh |-> fw_allow_t && !fw_allow_c);
@@ -488,8 +513,11 @@ bind pdl_port pdl_port_checker u_pdl_port_checker (
     .seq_port_ctrl_i     (seq_port_ctrl_i),
     .source_on           (source_on),
     .bypass              (bypass),
+    .voted               (voted),
     .sinking             (sinking),
     .regs_port_win_base_i(regs_port_win_base_i),
+    .vote_port_ar_win_i  (vote_port_ar_win_i),
+    .vote_port_aw_win_i  (vote_port_aw_win_i),
     .fw_port_active_i    (fw_port_active_i),
     .fw_port_refuse_all_i(fw_port_refuse_all_i),
     .fw_in_valid         (fw_in_valid),

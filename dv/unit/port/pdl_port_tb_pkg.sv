@@ -25,6 +25,7 @@ package pdl_port_tb_pkg;
     bit bad_w_parity;
     bit handed;
     longint unsigned handed_cycle;
+    granule_t handed_base;
     longint unsigned shown_cycle;
     bit shown;
     longint unsigned decided_cycle;

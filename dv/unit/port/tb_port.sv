@@ -571,7 +571,9 @@ module tb;
       end
       if (noc_aw_new) begin
         txn = expect_noc_aw.size() != 0 ? expect_noc_aw[0] : source_aw;
-        if (in_window(noc_req.aw.addr, win_base)) fail("window write reached the interconnect");
+        // A write is decoded with the window base of its handover
+        if (in_window(noc_req.aw.addr, (txn != null && txn.handed) ? txn.handed_base : win_base))
+          fail("window write reached the interconnect");
         if (flush_epoch) fail("new AW after a flush");
         if (txn == null) begin
           fail("AW on the interconnect that the source never sent");
@@ -614,6 +616,7 @@ module tb;
         source_aw = null;
         txn.handed = 1'b1;
         txn.handed_cycle = cycle;
+        txn.handed_base = win_base;
         source_aw_count++;
         if (expect_b.size() >= MAX_OUTSTANDING)
           fail($sformatf("AW taken with %0d writes outstanding", expect_b.size()));

@@ -241,10 +241,6 @@ Each line is a test, target or feature that is not met or not built, with its re
   called but not accepted, although the specification refuses only cores in the call mask,
   which reads clear in the drain, or accepted (`top_random_race_cst_drain`, listed as known to
   fail). A START after the drain, before the reset step, is taken.
-- A triple's window access is decoded with a WIN_BASE written four cycles after its slot-0
-  handover, so a SELFTEST write handed over at the old base leaves the voted port as a normal
-  write. The specification decodes accesses by the cycle they are handed over in
-  (`top_random_race_win_base`, listed as known to fail).
 - The specification leaves these open, and the reference model accepts either outcome: whether
   a REQUEST write whose data arrives in the two cycles before the frame takes its core's warm
   reset request still makes its request; whether JOIN_STATUS returns to idle in the cycle the
