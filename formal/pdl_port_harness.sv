@@ -124,6 +124,27 @@ module pdl_port_harness
     end
   end
 
+  // The join's reset step clears a held port after its drain
+  always_comb begin
+    if (formal_started_q && ctrl_i.clear) assume (ctrl_i.flush || (ctrl_i.hold && !stat_o.busy));
+  end
+
+  // A voted request keeps its window decode while it waits
+  logic vote_ar_win_q;
+  logic vote_aw_win_q;
+
+  always_ff @(posedge clk_i) begin
+    vote_ar_win_q <= vote_ar_win_i;
+    vote_aw_win_q <= vote_aw_win_i;
+  end
+
+  always_comb begin
+    if (formal_started_q && source == SOURCE_VOTE && source_q == SOURCE_VOTE && !ctrl_i.flush) begin
+      if (ar_wait_q) assume (vote_ar_win_i == vote_ar_win_q);
+      if (aw_wait_q) assume (vote_aw_win_i == vote_aw_win_q);
+    end
+  end
+
   // Bursts are well formed: WLAST comes with beat AxLEN+1 of the burst the port routes it to
   always_comb begin
     if (u_port.w_consume && !u_port.sinking) assume (source_req.w.last == u_port.route_last);

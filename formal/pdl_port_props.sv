@@ -73,11 +73,13 @@ module pdl_port_props
   assign source_b = source_rsp_i.b_valid && source_req_i.b_ready;
 
   // Ledgers: transactions open at the interconnect, and open toward the source since its
-  // last flush. A local read dropped by a clear is never answered, so it leaves the
-  // source's ledger there.
+  // last flush. A local answer dropped by a clear is never given, so it leaves the source's
+  // ledger there.
   logic read_dropped;
+  logic write_dropped;
 
-  assign read_dropped = clear_i && local_read_i && !(source_r_last && local_read_select_i);
+  assign read_dropped  = clear_i && local_read_i && !(source_r_last && local_read_select_i);
+  assign write_dropped = clear_i && local_write_i && !(source_b && local_write_select_i);
 
   ledger_t noc_reads_q;
   ledger_t noc_writes_q;
@@ -99,7 +101,8 @@ module pdl_port_props
       end else begin
         source_reads_q  <= source_reads_q + ledger_t'(source_ar) - ledger_t'(source_r_last) -
             ledger_t'(read_dropped);
-        source_writes_q <= source_writes_q + ledger_t'(source_aw) - ledger_t'(source_b);
+        source_writes_q <= source_writes_q + ledger_t'(source_aw) - ledger_t'(source_b) -
+            ledger_t'(write_dropped);
       end
     end
   end

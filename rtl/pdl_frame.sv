@@ -284,6 +284,7 @@ module pdl_frame
       .vote_repl_ready_i  (vote_repl_ready),
       .vote_repl_view_i   (vote_repl_view),
       .seq_repl_ctrl_i    (seq_core_ctrl),
+      .seq_repl_reset_i   (frame_core_reset_o),
       .plat_repl_vector_i (plat_frame_reset_vector_i),
       .regs_repl_restore_i(regs_cfg.restore_vector),
       .plat_repl_hart_id_i(plat_frame_hart_id_i),

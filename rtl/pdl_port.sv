@@ -157,6 +157,11 @@ module pdl_port
   // The AR ready of a window read, without the address decode, for the exit arrivals
   assign port_win_ready_o = !ar_copy_valid_q && ar_open && read_room_q;
 
+  // No write is taken while the local write is busy or cleared, it would be dropped with it
+  logic local_write_free;
+
+  assign local_write_free = !local_write_busy && !seq_port_ctrl_i.clear;
+
   // AW channel, direct when locked. It waits for an empty firewall stage, so the two paths
   // never push in the same cycle even if the mode changes under traffic.
   logic aw_copy_source;
@@ -166,7 +171,7 @@ module pdl_port
   logic aw_direct_fresh;
   logic aw_direct_local;
 
-  assign aw_direct = bypass && accept && !aw_copy_valid_q && !local_write_busy && !fw_busy &&
+  assign aw_direct = bypass && accept && !aw_copy_valid_q && local_write_free && !fw_busy &&
       source_req.aw_valid;
   assign aw_direct_fresh = aw_direct && !aw_window && write_room_q;
   assign aw_direct_local = aw_direct && aw_window && write_room_q;
@@ -187,12 +192,12 @@ module pdl_port
   logic fw_err_copy;
 
   // An AW counts as outstanding from the moment the stage takes it, so its exit needs no room
-  assign fw_in_valid = !bypass && accept && !aw_copy_source && !local_write_busy &&
+  assign fw_in_valid = !bypass && accept && !aw_copy_source && local_write_free &&
       write_room_q && source_req.aw_valid;
 
   // Forward only when both rails allow, the window is answered here whatever the rails say
   assign fw_to_noc = fw_allow_t && !fw_allow_c && !fw_out_window;
-  assign fw_out_ready = live_q && !sinking && !local_write_busy && (!fw_to_noc || !aw_copy_valid_q);
+  assign fw_out_ready = live_q && !sinking && local_write_free && (!fw_to_noc || !aw_copy_valid_q);
   assign fw_pop = fw_out_valid && fw_out_ready;
   assign fw_fresh = fw_pop && fw_to_noc;
   assign fw_local_take = fw_pop && !fw_to_noc;
@@ -262,16 +267,17 @@ module pdl_port
 
   always_comb begin
     if (aw_copy_source) aw_ready = noc_port_rsp_i.aw_ready && !sinking;
-    else if (!bypass) aw_ready = accept && !local_write_busy && write_room_q && fw_in_ready;
+    else if (!bypass) aw_ready = accept && local_write_free && write_room_q && fw_in_ready;
     else if (aw_copy_valid_q) aw_ready = 1'b0;
     else
-      aw_ready = accept && !local_write_busy && !fw_busy && write_room_q &&
+      aw_ready = accept && local_write_free && !fw_busy && write_room_q &&
           (aw_window || noc_port_rsp_i.aw_ready);
   end
 
   // W routing record, one entry per AW in the order their destinations were fixed
   logic record_push;
   logic record_pop;
+  logic record_drop;
   logic record_empty;
   // verilator lint_off UNUSEDSIGNAL
   // Only the bound checker reads it, the depth covers every AW that can be open
@@ -336,13 +342,19 @@ module pdl_port
     else w_ready = w_open && route_valid && (!route_to_noc || noc_port_rsp_i.w_ready);
   end
 
-  assign record_in   = route_push_entry;
+  // The clear drops the local write and its record entry with it. It follows the join's
+  // drain, so that entry is the only one left.
+  assign record_drop = seq_port_ctrl_i.clear && !sinking && !record_empty &&
+      record_head.dest != W_TO_NOC;
+
+  assign record_in = route_push_entry;
   assign record_push = route_push && !(record_empty && w_consume && route_last);
-  assign record_pop  = !record_empty && w_consume && route_last;
+  assign record_pop = (!record_empty && w_consume && route_last) || record_drop;
 
   always_comb begin
     record_beat_d = record_beat_q;
     if (w_consume) record_beat_d = route_last ? 8'd0 : record_beat_q + 8'd1;
+    if (record_drop) record_beat_d = 8'd0;
   end
 
   pdl_fifo #(
@@ -502,7 +514,8 @@ module pdl_port
   logic read_noc_done;
   logic read_local_done;
   logic write_taken;
-  logic write_done;
+  logic write_noc_done;
+  logic write_local_done;
   logic owed_new_q;
   logic [7:0] owed_len_q;
   logic owed_sub_q;
@@ -516,7 +529,8 @@ module pdl_port
   assign read_local_done = local_read_busy &&
       (seq_port_ctrl_i.clear || (local_read_beat && local_r.last));
   assign write_taken = aw_direct_fresh || aw_direct_local || (fw_in_valid && fw_in_ready);
-  assign write_done = (b_fire && !sinking && write_count_q != '0) || local_write_beat;
+  assign write_noc_done = b_fire && !sinking && write_count_q != '0;
+  assign write_local_done = local_write_busy && (seq_port_ctrl_i.clear || local_write_beat);
 
   always_comb begin
     read_count_d = read_count_q;
@@ -534,7 +548,8 @@ module pdl_port
     end else begin
       reads_open_d = reads_open_q + OUTSTANDING_W'(read_taken) - OUTSTANDING_W'(read_noc_done) -
           OUTSTANDING_W'(read_local_done);
-      writes_open_d = writes_open_q + OUTSTANDING_W'(write_taken) - OUTSTANDING_W'(write_done);
+      writes_open_d = writes_open_q + OUTSTANDING_W'(write_taken) -
+          OUTSTANDING_W'(write_noc_done) - OUTSTANDING_W'(write_local_done);
     end
 
     owed_d = owed_q + OWED_W'(owed_len_q) + OWED_W'(owed_new_q) - OWED_W'(owed_sub_q);

@@ -192,7 +192,7 @@ module pdl_port_local
 
       if (write_q.select && write_beat_i) write_n[taken].valid = 1'b0;
 
-      if (flush_i) write_n[taken].valid = 1'b0;
+      if (flush_i || clear_i) write_n[taken].valid = 1'b0;
       write_n[taken].select = write_n[taken].valid && write_n[taken].answered && writes_idle_i;
     end
 

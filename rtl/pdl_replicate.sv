@@ -15,6 +15,7 @@ module pdl_replicate
     input  core_mask_t                       port_win_ready_i,
     input  axi_rsp_t   [MAX_SLOTS-1:0]       vote_repl_view_i,
     input  core_ctrl_t [NUM_CORES-1:0]       seq_repl_ctrl_i,
+    input  core_mask_t                       seq_repl_reset_i,
     input  axi_addr_t  [NUM_CORES-1:0]       plat_repl_vector_i,
     input  axi_addr_t                        regs_repl_restore_i,
     input  logic       [NUM_CORES-1:0][63:0] plat_repl_hart_id_i,
@@ -143,26 +144,42 @@ module pdl_replicate
     // A member released from a triple runs on its own port while the rest of the group still
     // takes credit readys through that port's taps, so a core that is not voted reads the
     // readys of the port itself when it sits in slot 0.
+    axi_rsp_t bundle;
+
     always_comb begin
-      repl_core_rsp_o[c].aw_ready = delivered.aw_ready;
-      repl_core_rsp_o[c].w_ready  = delivered.w_ready;
-      repl_core_rsp_o[c].ar_ready = delivered.ar_ready;
+      bundle.aw_ready = delivered.aw_ready;
+      bundle.w_ready  = delivered.w_ready;
+      bundle.ar_ready = delivered.ar_ready;
       if (!voted && slot == 2'd0) begin
-        repl_core_rsp_o[c].aw_ready = port_repl_rsp_i[source].aw_ready;
-        repl_core_rsp_o[c].w_ready  = port_repl_rsp_i[source].w_ready;
-        repl_core_rsp_o[c].ar_ready = port_repl_rsp_i[source].ar_ready;
+        bundle.aw_ready = port_repl_rsp_i[source].aw_ready;
+        bundle.w_ready  = port_repl_rsp_i[source].w_ready;
+        bundle.ar_ready = port_repl_rsp_i[source].ar_ready;
       end
       if (voted) begin
-        repl_core_rsp_o[c].r_valid = view.r_valid;
-        repl_core_rsp_o[c].r = view.r;
-        repl_core_rsp_o[c].b_valid = view.b_valid;
-        repl_core_rsp_o[c].b = view.b;
+        bundle.r_valid = view.r_valid;
+        bundle.r = view.r;
+        bundle.b_valid = view.b_valid;
+        bundle.b = view.b;
       end else begin
-        repl_core_rsp_o[c].r_valid = delivered.r_valid;
-        repl_core_rsp_o[c].r = selected.payload.r;
-        repl_core_rsp_o[c].b_valid = delivered.b_valid;
-        repl_core_rsp_o[c].b = selected.payload.b;
+        bundle.r_valid = delivered.r_valid;
+        bundle.r = selected.payload.r;
+        bundle.b_valid = delivered.b_valid;
+        bundle.b = selected.payload.b;
       end
+    end
+
+    // No valid and no ready toward a core held in warm reset
+    logic open_core;
+
+    assign open_core = !seq_repl_reset_i[c];
+
+    always_comb begin
+      repl_core_rsp_o[c] = bundle;
+      repl_core_rsp_o[c].aw_ready = bundle.aw_ready && open_core;
+      repl_core_rsp_o[c].w_ready = bundle.w_ready && open_core;
+      repl_core_rsp_o[c].ar_ready = bundle.ar_ready && open_core;
+      repl_core_rsp_o[c].r_valid = bundle.r_valid && open_core;
+      repl_core_rsp_o[c].b_valid = bundle.b_valid && open_core;
     end
 
     assign repl_core_sig_o[c] = delivered.sig;

@@ -133,7 +133,7 @@ module pdl_port_checker
       noc_writes_q <= noc_writes_q + 8'(aw_new) - 8'(noc_port_rsp_i.b_valid &&
           port_noc_req_o.b_ready && noc_writes_q != 0);
 
-      // A flushed source is owed nothing, and a cleared local read is dropped
+      // A flushed source is owed nothing, and cleared local answers are dropped
       if (sinking) begin
         source_reads_q  <= '0;
         source_writes_q <= '0;
@@ -142,7 +142,8 @@ module pdl_port_checker
             source_reads_q != 0) - 8'(seq_port_ctrl_i.clear && local_read_busy &&
             !(source_r_last_fire && local_read_select) && source_reads_q != 0);
         source_writes_q <= source_writes_q + 8'(source_aw_fire) - 8'(source_b_fire &&
-            source_writes_q != 0);
+            source_writes_q != 0) - 8'(seq_port_ctrl_i.clear && local_write_busy &&
+            !(source_b_fire && local_write_select) && source_writes_q != 0);
       end
 
       mode_q <= seq_port_ctrl_i.mode;
@@ -454,6 +455,10 @@ module pdl_port_checker
   flush_drops_local_answers :
   assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
       seq_port_ctrl_i.flush |=> !local_read_busy && !local_write_busy);
+
+  clear_drops_local_answers :
+  assert property (@(posedge clk_i) disable iff (!out_of_reset_q)
+      seq_port_ctrl_i.clear |=> !local_read_busy && !local_write_busy);
 
   // Copies appear only behind a beat the interconnect did not take
   ar_copy_after_stall :

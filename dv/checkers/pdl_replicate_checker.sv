@@ -9,6 +9,7 @@ module pdl_replicate_checker
     input logic       [          2:0]       vote_repl_ready_i,
     input axi_rsp_t   [MAX_SLOTS-1:0]       vote_repl_view_i,
     input core_ctrl_t [NUM_CORES-1:0]       seq_repl_ctrl_i,
+    input core_mask_t                       seq_repl_reset_i,
     input axi_addr_t  [NUM_CORES-1:0]       plat_repl_vector_i,
     input axi_addr_t                        regs_repl_restore_i,
     input logic       [NUM_CORES-1:0][63:0] plat_repl_hart_id_i,
@@ -81,7 +82,20 @@ module pdl_replicate_checker
         expected.rsp.ar_ready = port_repl_rsp_i[ctrl.source].ar_ready;
       end
       view = (ctrl.slot == 2'd3) ? '0 : vote_repl_view_i[ctrl.slot];
+
+      // Held in warm reset
+      if (seq_repl_reset_i[c]) begin
+        {expected.rsp.aw_ready, expected.rsp.w_ready, expected.rsp.ar_ready} = '0;
+        {expected.rsp.r_valid, expected.rsp.b_valid} = '0;
+        {view.r_valid, view.b_valid} = '0;
+      end
     end
+
+    quiet_in_warm_reset :
+    assert property (@(posedge clk_i)
+        armed_q && seq_repl_reset_i[c] |-> !repl_core_rsp_o[c].aw_ready &&
+        !repl_core_rsp_o[c].w_ready && !repl_core_rsp_o[c].ar_ready &&
+        !repl_core_rsp_o[c].r_valid && !repl_core_rsp_o[c].b_valid);
 
     legal_slot :
     assert property (@(posedge clk_i) armed_q |-> ctrl.slot != 2'd3);
@@ -139,6 +153,7 @@ bind pdl_replicate pdl_replicate_checker u_replicate_checker (
     .vote_repl_ready_i  (vote_repl_ready_i),
     .vote_repl_view_i   (vote_repl_view_i),
     .seq_repl_ctrl_i    (seq_repl_ctrl_i),
+    .seq_repl_reset_i   (seq_repl_reset_i),
     .plat_repl_vector_i (plat_repl_vector_i),
     .regs_repl_restore_i(regs_repl_restore_i),
     .plat_repl_hart_id_i(plat_repl_hart_id_i),
