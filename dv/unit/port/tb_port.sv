@@ -1710,6 +1710,104 @@ module tb;
     ctrl_copy_planted = 1'b0;
   endtask
 
+  // WIN_BASE moves in the cycles after a free write's handover, while the write waits in the
+  // firewall stage. The write keeps the decode of its handover, whether the move takes its
+  // address into the window or out of it.
+  task automatic test_win_base_move();
+    port_txn txn;
+    axi_ax_t ax;
+    granule_t old_base;
+    granule_t new_base;
+    int unsigned waited;
+    set_mode(PORT_FREE, 2'b01);
+    fw_set = '0;
+    p_source_valid = 100;
+    p_noc_ready = 100;
+    for (int i = 0; i < 12; i++) begin
+      old_base = win_base;
+      new_base = old_base ^ granule_t'(1 + rng.below(255));
+      ax = make_ax(2, 1'b1);
+      ax.addr[39:12] = (i % 2 == 0) ? new_base : old_base;
+      ax.addr[11:0] = WIN_OFS_REQUEST;
+      txn = add_write(ax, 2);
+      waited = 0;
+      while (!txn.handed && waited < 100) begin
+        step();
+        waited++;
+      end
+      if (!txn.handed) fail("write not taken");
+      step(i % 3);
+      win_base = new_base;
+      drain();
+      if (txn.dest != ((i % 2 == 0) ? DEST_NOC : DEST_WINDOW)) fail("write predicted wrongly");
+    end
+    random_regions();
+  endtask
+
+  // The join's reset step clears the port, held and drained, while its source is in warm
+  // reset. A local write answer not yet taken is dropped, and so is a local write still
+  // waiting for its data, together with its W routing entry.
+  task automatic test_clear_drops_writes();
+    port_txn txn;
+    int unsigned waited;
+    set_mode(PORT_FREE, 2'b01);
+    p_source_valid = 100;
+
+    // Answered, B not taken
+    for (int i = 0; i < 4; i++) begin
+      axi_ax_t ax;
+      p_source_ready = 0;
+      ax = make_ax(2, 1'b1);
+      ax.addr[11:0] = (i % 2 == 0) ? WIN_OFS_REQUEST : WIN_OFS_STATUS;
+      txn = add_write(ax, 2);
+      waited = 0;
+      while (!u_dut.local_write_select && waited < 100) begin
+        step();
+        waited++;
+      end
+      if (!u_dut.local_write_select) fail("local write answer not presented");
+      clear_port(3);
+      expect_b.delete();
+      local_writes.delete();
+      p_source_ready = 100;
+      step(20);
+      if (stat.write_hold) fail("write hold after the clear");
+      drain();
+    end
+
+    // Waiting for its data, then a write to the interconnect whose W must not be swallowed
+    w_first = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      axi_ax_t ax;
+      w_dropped = 1'b1;
+      ax = make_ax(2, 1'b1);
+      ax.addr[11:0] = WIN_OFS_REQUEST;
+      txn = add_write(ax, 2);
+      waited = 0;
+      while (!u_dut.local_write_busy && waited < 100) begin
+        step();
+        waited++;
+      end
+      if (!u_dut.local_write_busy) fail("local write not taken");
+      clear_port(3);
+      expect_b.delete();
+      local_writes.delete();
+      source_w_queue.delete();
+      source_w  = null;
+      w_dropped = 1'b0;
+      void'(add_write(make_ax(0, 1'b0), 0));
+      drain();
+    end
+  endtask
+
+  task automatic clear_port(int unsigned cycles);
+    ctrl.hold  = 1'b1;
+    ctrl.clear = 1'b1;
+    step(cycles);
+    ctrl.clear = 1'b0;
+    ctrl.hold  = 1'b0;
+  endtask
+
   task automatic test_refuse_all();
     set_mode(PORT_FREE, 2'b01);
     refuse_all = 1'b1;
@@ -1943,6 +2041,14 @@ module tb;
 
     begin_test("refuse all");
     test_refuse_all();
+    end_test();
+
+    begin_test("window base move behind a free write");
+    test_win_base_move();
+    end_test();
+
+    begin_test("clear drops local write answers");
+    test_clear_drops_writes();
     end_test();
 
     begin_test("soak");
