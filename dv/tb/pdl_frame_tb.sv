@@ -610,6 +610,7 @@ module pdl_frame_tb;
   `include "top_cmp_idle.svh"
   `include "top_seq_outputs.svh"
 `endif
+  `include "top_repairs.svh"
 
   // Each group of tests runs from its own process, which keeps the simulator's generated code
   // for one process small
@@ -647,6 +648,7 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(cmp_idle_tests)
   `PDL_TEST_GROUP(seq_output_tests)
 `endif
+  `PDL_TEST_GROUP(repair_tests)
 
   task automatic run_test(string name);
     test_go = 1;
