@@ -2460,7 +2460,7 @@ class pdl_ref_model;
     if (join_state == JOIN_DRAIN) begin
       bit idle;
       idle = 1;
-      for (int c = 0; c < NUM_CORES; c++) if (join_accepted[c] && !sb.port_idle(c)) idle = 0;
+      for (int c = 0; c < NUM_CORES; c++) if (join_accepted[c] && !sb.port_idle(c, 1)) idle = 0;
       if (idle) begin
         longint unsigned done;
         done = join_last_arrival + 1;

@@ -365,12 +365,17 @@ class pdl_scoreboard;
     port_loose[p] = 1;
   endfunction
 
-  function bit port_idle(int p);
+  // In a join's drain a local write answer still owed to its core, with every W beat taken,
+  // waits for nothing at the interconnect, and the reset step drops it
+  function bit port_idle(int p, bit drain = 0);
     int g;
     if (core_reads[p].size() != 0 || core_writes[p].size() != 0) begin
       // a held JOIN read does not keep the port busy
       foreach (core_reads[p][i]) if (core_reads[p][i].tag != TAG_JOIN) return 0;
-      foreach (core_writes[p][i]) return 0;
+      foreach (core_writes[p][i])
+        if (!drain || core_writes[p][i].kind != KIND_LOCAL || core_writes[p][i].aw_pending ||
+            core_writes[p][i].beats <= int'(core_writes[p][i].aw.len))
+          return 0;
     end
     if (port_reads[p].size() != 0 || port_writes[p].size() != 0) return 0;
     if (expect_aw[p].size() != 0 || expect_w[p].size() != 0 || expect_ar[p].size() != 0) return 0;

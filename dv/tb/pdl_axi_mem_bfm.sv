@@ -101,13 +101,14 @@ module pdl_axi_mem_bfm
   // A free port's write is decided by the set in force when its core handed it over, and it
   // can wait in the firewall stage behind a local answer for long after that. Within 1000
   // cycles of a copy, or of one the model has announced for the next cycle, either set may
-  // have decided, so only a write both sets refuse is flagged here. The scoreboard checks
-  // each decision against its handover cycle.
+  // have decided, so only a write both sets refuse is flagged here. The window decode is tied
+  // to the handover in the same way, so within 1000 cycles of a WIN_BASE write only an access
+  // in both windows is flagged. The scoreboard checks each decision against its handover cycle.
   function automatic void check_request(axi_ax_t ax, bit write, longint unsigned shown);
     bit window;
     bit region;
     window = ax.addr[AXI_ADDR_W-1:12] == win_base_view;
-    if (cycle < win_changed + 4) window &= ax.addr[AXI_ADDR_W-1:12] == win_base_previous;
+    if (cycle < win_changed + 1000) window &= ax.addr[AXI_ADDR_W-1:12] == win_base_previous;
     if (window)
       tb_error($sformatf("port %0d: reserved-window %s reached the interconnect (addr %h)", PORT,
                          write ? "write" : "read", ax.addr));

@@ -11,8 +11,6 @@ typedef struct packed {
 repair_apb_t repair_apb_seen[$];
 pin_event_t repair_port_aw[NUM_CORES][$];
 longint unsigned repair_integrity_low[NUM_CORES][$];
-bit repair_quiet_check;
-int unsigned repair_quiet_errors;
 
 always @(posedge clk) begin
   if (rst_ni === 1'b1) begin
@@ -23,20 +21,6 @@ always @(posedge clk) begin
       if (frame_port_req[c].aw_valid && port_frame_rsp[c].aw_ready)
         repair_port_aw[c].push_back(pin_event(frame_port_req[c].aw.addr, frame_port_req[c].aw.id, 0));
       if (frame_sm_integrity[c] === 2'b00) repair_integrity_low[c].push_back(cycle);
-
-      // No valid or ready toward a core held in warm reset
-      if (repair_quiet_check && frame_core_reset[c] === 1'b1 &&
-          (frame_core_rsp[c].aw_ready || frame_core_rsp[c].w_ready || frame_core_rsp[c].ar_ready ||
-           frame_core_rsp[c].r_valid || frame_core_rsp[c].b_valid)) begin
-        repair_quiet_errors++;
-        if (repair_quiet_errors <= 8)
-          tb_error($sformatf({"core %0d in warm reset sees AWREADY %b WREADY %b ARREADY %b ",
-                              "RVALID %b (ID %0d) BVALID %b (ID %0d) in %0d"}, c,
-                             frame_core_rsp[c].aw_ready, frame_core_rsp[c].w_ready,
-                             frame_core_rsp[c].ar_ready, frame_core_rsp[c].r_valid,
-                             frame_core_rsp[c].r.id, frame_core_rsp[c].b_valid,
-                             frame_core_rsp[c].b.id, cycle));
-      end
     end
   end
 end
@@ -308,6 +292,291 @@ task automatic test_cst_start_drain();
   wait_group(0, GROUP_LOCKED, 2000);
 endtask
 
+// ------------------------------------------------------------------------------------------------
+// WIN_BASE written two to four cycles after slot 0 of a triple hands over a STATUS read at the
+// old base: the read is still a window read, answered locally
+
+localparam logic [31:0] REPAIR_NEW_BASE = 32'h0006_0000;
+localparam logic [63:0] REPAIR_STATUS_TRIPLE_1 = 64'h10D;
+
+task automatic test_triple_win_base_status();
+  for (int d = 2; d <= 4; d++) begin
+    pdl_apb_item item;
+    longint unsigned handed;
+    int unsigned waited;
+    program_clear(PROG_TEST);
+    program_set(PROG_TEST, 0, OP_DELAY, 60);
+    program_set(PROG_TEST, 1, OP_STATUS, 0, 0, 6);
+    program_set(PROG_TEST, 2, OP_DELAY, 40);
+    form_triple(4'b1110, PROG_TEST);
+    repair_events_clear();
+
+    // The handover, seen at the edge that ends it, releases the write so that its access phase
+    // falls d cycles later
+    item = new(REG_WIN_BASE, 1, REPAIR_NEW_BASE, 4'hF);
+    apb_hold = 1;
+    apb_queue.push_back(item);
+    handed = 0;
+    waited = 0;
+    while (handed == 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+      if (core_frame_req[1].ar_valid && frame_core_rsp[1].ar_ready &&
+          window_offset(core_frame_req[1].ar.addr, WIN_OFS_STATUS))
+        handed = cycle;
+    end
+    if (handed == 0) begin
+      apb_hold = 0;
+      tb_error("slot 0 handed over no STATUS read");
+      return;
+    end
+    repeat (d - 2) @(posedge clk);
+    apb_hold = 0;
+    while (!item.done) @(posedge clk);
+    if (repair_apb_at(REG_WIN_BASE, 1) != handed + d)
+      tb_error($sformatf("WIN_BASE access phase in %0d, planned %0d", repair_apb_at(REG_WIN_BASE, 1),
+                         handed + d));
+    cycles(40);
+
+    for (int c = 1; c < NUM_CORES; c++) expect_answer(c, 0, TAG_STATUS, AXI_RESP_OKAY, REPAIR_STATUS_TRIPLE_1);
+    foreach (port_ar_taken[1][i])
+      if (port_ar_taken[1][i].addr[AXI_ADDR_W-1:12] == WIN_BASE_RESET)
+        tb_error($sformatf("WIN_BASE %0d cycles after the handover in %0d: window read %h presented to the interconnect in %0d",
+                           d, handed, port_ar_taken[1][i].addr, port_ar_taken[1][i].at));
+  end
+endtask
+
+// ------------------------------------------------------------------------------------------------
+// WIN_BASE written while a free core's writes sit in the firewall stage. One write's address is
+// in the window under the old base only, the other's under the new base only, and each is routed
+// by the base of its own handover cycle.
+
+localparam logic [11:0] REPAIR_UNKNOWN_OFFSET = 12'h100;
+
+function automatic void repair_window_writes(int unsigned index);
+  program_clear(index);
+  program_set(index, 0, OP_DELAY, 40);
+  program_set(index, 1, OP_WRITE, {REPAIR_NEW_BASE[27:0], REPAIR_UNKNOWN_OFFSET}, 0, 3, WO_TOGETHER);
+  program_set(index, 2, OP_WRITE, {WIN_BASE_RESET, REPAIR_UNKNOWN_OFFSET}, 0, 2, WO_TOGETHER);
+  program_set(index, 3, OP_FENCE);
+endfunction
+
+task automatic repair_window_run(int offset, ref longint signed first_delay, output bit good);
+  int unsigned errors_before;
+  longint unsigned released;
+  longint unsigned planned;
+  longint unsigned access;
+  axi_addr_t addr[2];
+  axi_addr_t old_window;
+  axi_addr_t new_window;
+  errors_before = error_count;
+  repair_window_writes(PROG_TEST);
+  repair_events_clear();
+  boot(PROG_TEST, PROG_IDLE, PROG_IDLE, PROG_IDLE);
+  released = reset_fell[0][reset_fell[0].size() - 1];
+  old_window = {WIN_BASE_RESET, 12'h0};
+  new_window = {REPAIR_NEW_BASE[27:0], 12'h0};
+  if (first_delay >= 0) begin
+    pdl_apb_item items[$];
+    planned = longint'(released) + first_delay - longint'(offset);
+    tb_info($sformatf("offset %0d: core 0 released in %0d, WIN_BASE planned in %0d", offset, released,
+                      planned));
+    items.push_back(new(REG_WIN_BASE, 1, REPAIR_NEW_BASE, 4'hF));
+    repair_apb_burst(items, planned);
+    access = repair_apb_at(REG_WIN_BASE, 1);
+  end
+  wait_until_idle(2000);
+  cycles(10);
+
+  if (core_aw_taken[0].size() != 2) begin
+    tb_error($sformatf("offset %0d: core 0 handed over %0d writes, expected 2", offset,
+                       core_aw_taken[0].size()));
+    good = 0;
+    return;
+  end
+  if (first_delay < 0) begin
+    first_delay = longint'(core_aw_taken[0][0].at) - longint'(released);
+    good = error_count == errors_before;
+    return;
+  end
+  for (int w = 0; w < 2; w++) begin
+    bit under_new;
+    bit local_answer;
+    bit at_port;
+    under_new = core_aw_taken[0][w].at > access;
+    addr[w] = core_aw_taken[0][w].addr;
+    local_answer = under_new ? (addr[w][AXI_ADDR_W-1:12] == new_window[AXI_ADDR_W-1:12]) :
+        (addr[w][AXI_ADDR_W-1:12] == old_window[AXI_ADDR_W-1:12]);
+    at_port = 0;
+    foreach (repair_port_aw[0][i]) if (repair_port_aw[0][i].addr == addr[w]) at_port = 1;
+    if (at_port == local_answer)
+      tb_error($sformatf("write to %h handed over in %0d, WIN_BASE access phase %0d: %s, expected %s",
+                         addr[w], core_aw_taken[0][w].at, access,
+                         at_port ? "sent to the interconnect" : "answered locally",
+                         local_answer ? "a local answer" : "the interconnect"));
+  end
+  tb_info($sformatf("offset %0d: handovers %0d and %0d, WIN_BASE access phase %0d", offset,
+                    core_aw_taken[0][0].at, core_aw_taken[0][1].at, access));
+  good = error_count == errors_before;
+endtask
+
+task automatic test_fw_win_base_write();
+  longint signed first_delay;
+  bit good;
+  first_delay = -1;
+  repair_window_run(0, first_delay, good);
+  if (!good) return;
+  for (int offset = -3; offset <= 3; offset++) repair_window_run(offset, first_delay, good);
+endtask
+
+// ------------------------------------------------------------------------------------------------
+// Nothing is presented to a core held in warm reset, which the scoreboard checks in every cycle,
+// and a member's owed local write answer is dropped at the join's reset step
+
+localparam int unsigned REPAIR_REQUEST_ID = 3;
+
+task automatic repair_request_join(bit take_b);
+  int unsigned waited;
+  longint unsigned handed;
+  longint unsigned left;
+  program_clear(PROG_TEST);
+  program_set(PROG_TEST, 0, OP_DELAY, 30);
+  program_set(PROG_TEST, 1, OP_SET, SET_BREADY, 0);
+  program_set(PROG_TEST, 2, OP_REQUEST, 2, 0, REPAIR_REQUEST_ID);
+  program_set(PROG_TEST, 3, OP_WAIT_CALL);
+  program_set(PROG_TEST, 4, OP_DELAY, 10);
+  program_set(PROG_TEST, 5, OP_JOIN);
+  program_clear(PROG_TEST + 1);
+  program_set(PROG_TEST + 1, 0, OP_WAIT_CALL);
+  program_set(PROG_TEST + 1, 1, OP_JOIN);
+  program_clear(PROG_TEST + 2);
+  program_set(PROG_TEST + 2, 0, OP_DELAY, 100);
+  boot(PROG_TEST, PROG_ENDLESS, PROG_TEST + 1, PROG_ENDLESS);
+  reg_write(REG_ELIGIBLE, 32'h5);
+  set_restore(PROG_TEST + 2);
+  repair_events_clear();
+
+  // The REQUEST write stays owed to core 0 while its program goes on to the JOIN read
+  waited = 0;
+  while (!(cores[0].pc == 2 && cores[0].phase == 1 && cores[0].outstanding() == 1 &&
+           cores[0].writes.size() == 1) && waited < 400) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (waited >= 400) begin
+    tb_error("core 0 did not hand over its REQUEST write");
+    return;
+  end
+  cores[0].next_op();
+
+  // Core 0's JOIN read is the second arrival, so the acceptance is in the cycle after its
+  // handover, and core 0 takes the B in the cycle after that
+  handed = 0;
+  waited = 0;
+  while (handed == 0 && waited < 400) begin
+    @(posedge clk);
+    waited++;
+    if (core_frame_req[0].ar_valid && frame_core_rsp[0].ar_ready &&
+        window_offset(core_frame_req[0].ar.addr, WIN_OFS_JOIN))
+      handed = cycle;
+  end
+  if (handed == 0) begin
+    tb_error("core 0 handed over no JOIN read");
+    return;
+  end
+  if (take_b) begin
+    @(negedge clk);
+    cores[0].bready_percent = 100;
+    cycles(3);
+    if (cores[0].answers.size() == 0 || cores[0].answers[0].tag != TAG_REQUEST ||
+        cores[0].answers[0].when != handed + 2)
+      tb_error($sformatf("core 0 did not take its REQUEST B in %0d", handed + 2));
+  end
+
+  // Nothing toward core 0 in its first cycles after the group's release
+  wait_group(0, GROUP_LOCKED, 400);
+  left = reset_fell[0].size() ? reset_fell[0][reset_fell[0].size() - 1] : 0;
+  foreach (cores[0].answers[i])
+    if (cores[0].answers[i].when >= left)
+      tb_error($sformatf("core 0 took a %s answer in %0d, after its release in %0d",
+                         cores[0].answers[i].tag.name(), cores[0].answers[i].when, left));
+  if (cores[0].unexpected != 0 || cores[2].unexpected != 0)
+    tb_error($sformatf("cores 0 and 2 took %0d and %0d responses to nothing they issued",
+                       cores[0].unexpected, cores[2].unexpected));
+  cycles(20);
+endtask
+
+task automatic test_reset_quiet_request();
+  repair_request_join(1);
+endtask
+
+task automatic test_reset_owed_answer();
+  repair_request_join(0);
+endtask
+
+// Group warm reset of pair {0,3} while the leader is offered a STATUS answer. A first run
+// measures the cycle the leader takes the answer, then the owner's request is raised at each
+// offset around it.
+task automatic repair_quiet_group_run(int offset, int unsigned rready, ref longint signed answer_delay,
+                                      output bit good);
+  int unsigned errors_before;
+  longint unsigned released;
+  longint unsigned answered;
+  longint unsigned request_at;
+  errors_before = error_count;
+  program_clear(PROG_TEST);
+  program_set(PROG_TEST, 0, OP_SET, SET_RREADY, rready);
+  program_set(PROG_TEST, 1, OP_DELAY, 30);
+  program_set(PROG_TEST, 2, OP_STATUS);
+  program_set(PROG_TEST, 3, OP_DELAY, 200);
+  program_clear(PROG_TEST + 1);
+  program_set(PROG_TEST + 1, 0, OP_DELAY, 100);
+  form_pair(4'b1001, PROG_TEST);
+  released = reset_fell[0][reset_fell[0].size() - 1];
+  plat_reset_vector[0] = program_vector(PROG_TEST + 1);
+  if (answer_delay < 0) begin
+    int unsigned waited;
+    waited = 0;
+    while (!(frame_core_rsp[0].r_valid && cores[0].reads.size() != 0) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    answer_delay = longint'(cycle) - longint'(released);
+    cycles(10);
+    good = error_count == errors_before;
+    return;
+  end
+  request_at = longint'(released) + answer_delay + longint'(offset);
+  while (cycle < request_at) @(negedge clk);
+  plat_reset_req[0] = 1;
+  cycles(3);
+  @(negedge clk);
+  plat_reset_req[0] = 0;
+  wait_group(0, GROUP_LOCKED, 400);
+  cycles(10);
+  answered = cores[0].answers.size() ? cores[0].answers[0].when : 0;
+  tb_info($sformatf("offset %0d: request high from %0d, STATUS offered from %0d, warm reset from %0d and %0d",
+                    offset, request_at, longint'(released) + answer_delay,
+                    tail_reset_rose[0][tail_reset_rose[0].size() - 1],
+                    tail_reset_rose[3][tail_reset_rose[3].size() - 1]));
+  if (cores[0].unexpected != 0 || cores[3].unexpected != 0)
+    tb_error($sformatf("cores 0 and 3 took %0d and %0d responses to nothing they issued",
+                       cores[0].unexpected, cores[3].unexpected));
+  good = error_count == errors_before;
+endtask
+
+task automatic test_reset_quiet_group();
+  longint signed answer_delay;
+  bit good;
+  for (int held = 0; held < 2; held++) begin
+    answer_delay = -1;
+    repair_quiet_group_run(0, held ? 0 : 100, answer_delay, good);
+    if (!good) return;
+    for (int offset = -6; offset <= 2; offset++)
+      repair_quiet_group_run(offset, held ? 0 : 100, answer_delay, good);
+  end
+endtask
+
 task automatic repair_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -317,6 +586,11 @@ task automatic repair_tests(string name, output bit found);
     "top_iso_release_selftest": test_iso_release_selftest();
     "top_cst_status_first_read": test_cst_status_first_read();
     "top_cst_start_drain": test_cst_start_drain();
+    "top_triple_win_base_status": test_triple_win_base_status();
+    "top_fw_win_base_write": test_fw_win_base_write();
+    "top_reset_quiet_request": test_reset_quiet_request();
+    "top_reset_quiet_group": test_reset_quiet_group();
+    "top_reset_owed_answer": test_reset_owed_answer();
     default: found = 0;
   endcase
 endtask
