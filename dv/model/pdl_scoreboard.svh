@@ -1287,7 +1287,16 @@ class pdl_scoreboard;
         if (primary && model.isolated[c] && item.tag == TAG_EXIT) begin
           tb_info($sformatf("core %0d took its EXIT answer after it was left out of the exit", c));
         end else if (primary) deliver_read(c, p, item, rsp.r, k, now);
-        else if (item.tag == TAG_EXIT && rsp.r.data[63:0] == WIN_CODE_SUCCESS) model.exit_consumed(c, now);
+        else if (item.tag == TAG_EXIT && rsp.r.data[63:0] == WIN_CODE_SUCCESS) begin
+          int g;
+
+          // A later member may take the answer before member 0 does, when member 0 holds
+          // RREADY low, and is released all the same
+          g = model.core_group[c];
+          if (g >= 0 && !model.exit_success[g] && model.exit_deciding[g])
+            void'(model.exit_answer_ok(g, rsp.r.data[63:0], now));
+          model.exit_consumed(c, now);
+        end
       end
     end
 
@@ -1374,8 +1383,10 @@ class pdl_scoreboard;
         tb_error($sformatf("core %0d: EXIT answer decided in %0d, after the group error judged in %0d",
                            c, exit_shown[c] - model.core_slot[c],
                            model.safe_judged_at[local_r[p][0].group]));
-      if (model.exit_answer_ok(local_r[p][0].group, r.data[63:0], now) &&
-          r.data[63:0] == WIN_CODE_SUCCESS)
+      if (r.data[63:0] == WIN_CODE_SUCCESS && model.exit_success[local_r[p][0].group])
+        model.exit_consumed(c, now);
+      else if (model.exit_answer_ok(local_r[p][0].group, r.data[63:0], now) &&
+               r.data[63:0] == WIN_CODE_SUCCESS)
         model.exit_consumed(c, now);
     end else if ((r.data ^ local_r[p][0].data) & ~(local_r[p][0].either ? STATUS_CALL : 128'h0)) begin
       tb_error($sformatf("core %0d: window answer data %h, expected %h", c, r.data,

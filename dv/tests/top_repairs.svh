@@ -577,6 +577,258 @@ task automatic test_reset_quiet_group();
   end
 endtask
 
+// ------------------------------------------------------------------------------------------------
+// Each member is released in the cycle after its own handshake of the EXIT answer. The port
+// owner holds RREADY low for the answer's first two cycles, the other members do the same in
+// their own time, and one member's RREADY flips for one cycle.
+
+// RREADY of a core low from cycle from for count cycles, set at the falling edges before
+typedef enum int {
+  REPAIR_TAKE_EARLY,
+  REPAIR_MISS_DUE
+} repair_rready_e;
+
+task automatic repair_rready_low(int unsigned core, longint unsigned from, int unsigned count);
+  fork
+    begin
+      while (cycle + 1 < from) @(negedge clk);
+      cores[core].rready_percent = 0;
+      while (cycle + 1 < from + count) @(negedge clk);
+      cores[core].rready_percent = 100;
+    end
+  join_none
+endtask
+
+// Cycles in which a core was shown the EXIT answer's beat
+longint unsigned repair_exit_shown[NUM_CORES][$];
+
+always @(posedge clk)
+  for (int c = 0; c < NUM_CORES; c++)
+    if (frame_core_rsp[c].r_valid && frame_core_rsp[c].r.id == TAIL_EXIT_ID && frame_core_reset[c] !== 1'b1)
+      repair_exit_shown[c].push_back(cycle);
+
+// The tail program with a read of ID 1 presented in the cycle each member is released
+function automatic void repair_release_program(int unsigned index);
+  tail_program(index);
+  program_set(index, 5, OP_EXIT, 0, 32'h4, TAIL_EXIT_ID);
+  program_set(index, 6, OP_READ, DATA_BASE + 40'h200, 0, 1);
+  program_set(index, 7, OP_DELAY, 10);
+  program_set(index, 8, OP_FENCE);
+endfunction
+
+// Group idle in WFI, woken by an interrupt at the port owner, as the exit answer cases do
+task automatic repair_wake(core_mask_t members, output longint unsigned wake);
+  int port;
+  int unsigned waited;
+  port = -1;
+  for (int c = NUM_CORES - 1; c >= 0; c--) if (members[c]) port = c;
+  repair_release_program(PROG_TEST);
+  u_irq.quiet_all();
+  if ($countones(members) == 2) form_pair(members, PROG_TEST);
+  else form_triple(members, PROG_TEST);
+  waited = 0;
+  while (waited < 4000) begin
+    bit ready;
+    ready = 1;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (members[c] && (cores[c].pc != TAIL_WFI_STEP || cores[c].outstanding() != 0)) ready = 0;
+    if (ready) break;
+    @(negedge clk);
+    waited++;
+  end
+  if (waited >= 4000) tb_error("members did not reach their WFI step");
+  cycles(8);
+  events_clear();
+  for (int c = 0; c < NUM_CORES; c++) tail_reset_rose[c].delete();
+  u_irq.drive(0, port, 1, 0.2ns);
+  waited = 0;
+  while (meip_rose[port].size() == 0 && waited < 20) begin
+    @(negedge clk);
+    waited++;
+  end
+  wake = (meip_rose[port].size() != 0) ? meip_rose[port][0] : cycle;
+  if (meip_rose[port].size() == 0) tb_error($sformatf("interrupt did not reach core %0d", port));
+endtask
+
+task automatic repair_measure(core_mask_t members, output longint signed answer_at);
+  longint unsigned wake;
+  int port;
+  port = -1;
+  for (int c = NUM_CORES - 1; c >= 0; c--) if (members[c]) port = c;
+  repair_wake(members, wake);
+  wait_group(0, GROUP_NONE, 600);
+  cycles(10);
+  answer_at = longint'(tail_handshake(port)) - longint'(wake);
+  if (tail_handshake(port) == 0) tb_error("measure: the port owner took no SUCCESS answer");
+endtask
+
+task automatic test_exit_release_handshake(core_mask_t members, int unsigned flipped, repair_rready_e mode);
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned a;
+  longint unsigned flip_at;
+  longint unsigned due;
+  int slot_of[NUM_CORES];
+  int size;
+  int n;
+  size = $countones(members);
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    slot_of[c] = -1;
+    if (!members[c]) continue;
+    slot_of[c] = (size == 2) ? 2 * n : n;
+    n++;
+  end
+  // The interconnect answers the owner's read of its release cycle at once
+  for (int c = 0; c < NUM_CORES; c++) begin
+    port_config[c].set_all(READY_ALWAYS);
+    port_config[c].min_latency = 1;
+    port_config[c].max_latency = 1;
+  end
+  repair_measure(members, answer_at);
+  repair_wake(members, wake);
+  for (int c = 0; c < NUM_CORES; c++) repair_exit_shown[c].delete();
+  a = longint'(wake) + answer_at;
+  if (a < cycle + 4) tb_error($sformatf("answer in %0d too close to the wake-up", a));
+
+  // Every member holds RREADY low for the answer's first two cycles in its own time
+  for (int c = 0; c < NUM_CORES; c++) if (members[c]) repair_rready_low(c, a + slot_of[c], 2);
+  due = a + slot_of[flipped] + 2;
+  flip_at = (mode == REPAIR_TAKE_EARLY) ? a + slot_of[flipped] : due;
+  inject(flipped, INJECT_RREADY, flip_at);
+
+  for (int i = 0; i < 600 && !(model.group_state[0] inside {GROUP_NONE, GROUP_SAFE}); i++)
+    @(negedge clk);
+  cycles(40);
+
+  for (int c = 0; c < NUM_CORES; c++) begin
+    longint unsigned took;
+    longint unsigned rose;
+    logic [63:0] code;
+    int count;
+    bit held;
+    if (!members[c]) continue;
+    count = race_exit_answers(c, took, code);
+    held = race_reset_rose(c, a, rose);
+    tb_info($sformatf("core %0d: %0d EXIT answers, first %0d in %0d, held %b in %0d, answer due in %0d",
+                      c, count, code, took, held, rose, a + slot_of[c] + 2));
+    if (cores[c].unexpected != 0)
+      tb_error($sformatf("core %0d took %0d R or B beats of no request of its own", c, cores[c].unexpected));
+    if (count > 1) tb_error($sformatf("core %0d took %0d EXIT answers", c, count));
+    if (count == 1) begin
+      foreach (repair_exit_shown[c][i])
+        if (repair_exit_shown[c][i] > took && repair_exit_shown[c][i] <= took + 8)
+          tb_error($sformatf("core %0d took the EXIT answer in %0d and was shown it again in %0d",
+                             c, took, repair_exit_shown[c][i]));
+    end
+    foreach (core_r_taken[c][i])
+      if (core_r_taken[c][i].at > a && core_r_taken[c][i].id != TAIL_EXIT_ID &&
+          (count == 0 || core_r_taken[c][i].at <= took))
+        tb_error($sformatf("core %0d took an R beat with ID %0d in %0d before its EXIT answer",
+                           c, core_r_taken[c][i].id, core_r_taken[c][i].at));
+    if (c == flipped && mode == REPAIR_TAKE_EARLY) begin
+      if (count != 1 || code != WIN_CODE_SUCCESS || took != flip_at)
+        tb_error($sformatf("core %0d with RREADY high in %0d took %0d answers, first %0d in %0d",
+                           c, flip_at, count, code, took));
+      if (held) tb_error($sformatf("core %0d took the answer in %0d and was held in %0d", c, took, rose));
+    end else if (c == flipped) begin
+      // Taken in the judgment cycle and released, or held
+      if (count == 1 && (code != WIN_CODE_SUCCESS || took != due + 1))
+        tb_error($sformatf("core %0d with RREADY low in %0d took answer %0d in %0d", c, due, code,
+                           took));
+      if (count == 0 && !held)
+        tb_error($sformatf("core %0d took no EXIT answer and was not held", c));
+      if (count == 1 && held)
+        tb_error($sformatf("core %0d took the answer in %0d and was held in %0d", c, took, rose));
+    end else begin
+      if (count != 1 || code != WIN_CODE_SUCCESS || took != a + slot_of[c] + 2)
+        tb_error($sformatf("core %0d took %0d answers, first %0d in %0d, due SUCCESS in %0d", c,
+                           count, code, took, a + slot_of[c] + 2));
+      if (held) tb_error($sformatf("core %0d released in %0d was held in %0d", c, took + 1, rose));
+    end
+  end
+  if (size == 3 && mode == REPAIR_TAKE_EARLY) begin
+    reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+    reg_expect(REG_ISOLATED, 32'h0, 32'hF);
+  end else if (size == 2) reg_expect(REG_ERR_STATUS, 32'(1 << ERR_MISMATCH));
+endtask
+
+// ------------------------------------------------------------------------------------------------
+// Exit-tail outvote of a member that took the answer and was released: the pins light on the
+// ports of the cores the group had in the cycle before the judgment
+
+task automatic test_tail_outvote_released();
+  core_mask_t members;
+  longint signed answer_at;
+  longint unsigned wake;
+  longint unsigned a;
+  longint unsigned pins_at;
+  longint unsigned took;
+  longint unsigned rose;
+  logic [63:0] code;
+  members = 4'b0111;
+  case_measure(members, answer_at);
+  case_wake(members, wake);
+  a = longint'(wake) + answer_at;
+  repair_events_clear();
+
+  // Member 1 takes the answer in a+1 and flips its halt output in its own cycle a-1, so it is
+  // judged in a+2 and the pins show it in a+3
+  inject(1, INJECT_HALTED, a - 1);
+  pins_at = a + 3;
+  wait_group(0, GROUP_NONE, 600);
+  cycles(30);
+
+  if (race_exit_answers(1, took, code) != 1 || code != WIN_CODE_SUCCESS || took != a + 1)
+    tb_error($sformatf("core 1 took its answer in %0d, due in %0d", took, a + 1));
+  if (race_reset_rose(1, a, rose)) tb_error($sformatf("released core 1 was held in %0d", rose));
+  for (int p = 0; p < 3; p++) begin
+    longint unsigned lit;
+    lit = repair_integrity_from(p, a);
+    if (p == 0 && lit != 0)
+      tb_error($sformatf("integrity pins of port 0 show an error in %0d, its core was released in %0d",
+                         lit, a + 1));
+    if (p != 0 && lit != pins_at)
+      tb_error($sformatf("integrity pins of port %0d show an error in %0d, expected %0d", p, lit,
+                         pins_at));
+  end
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+  reg_expect(REG_ERR_PORT, 32'h0000_0006);
+  reg_expect(REG_ISOLATED, 32'h0, 32'hF);
+endtask
+
+// ------------------------------------------------------------------------------------------------
+// A triple divergence driven just before the owner's warm reset request is judged and named
+
+task automatic test_triple_outvote_warm_reset();
+  longint unsigned u;
+  longint unsigned lit;
+  form_triple(4'b1110, PROG_LOCKED_ENDLESS);
+  cycles(100);
+  repair_events_clear();
+
+  // Slot 1 flips its halt output in its cycle u, slot-0 cycle t = u-1, and the owner's request
+  // is sampled in u+1
+  u = cycle + 10;
+  inject(2, INJECT_HALTED, u);
+  while (cycle < u + 1) @(negedge clk);
+  plat_reset_req[1] = 1;
+  cycles(4);
+  @(negedge clk);
+  plat_reset_req[1] = 0;
+  cycles(60);
+
+  wait_group(0, GROUP_LOCKED, 400);
+  lit = repair_integrity_from(2, u);
+  if (lit != u + 4)
+    tb_error($sformatf("integrity pins of port 2 show an error in %0d, expected ERR_OUTVOTE in %0d",
+                       lit, u + 4));
+  reg_expect(REG_ERR_STATUS, 32'(1 << ERR_OUTVOTE));
+  reg_expect(REG_ERR_FIRST, 32'h8000_0200 | 32'(ERR_OUTVOTE));
+  reg_expect(REG_ISOLATED, 32'h4, 32'hF);
+  reg_expect(REG_GROUP0, 32'h0000_13A1, 32'h0000_33F7);
+endtask
+
 task automatic repair_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -591,6 +843,11 @@ task automatic repair_tests(string name, output bit found);
     "top_reset_quiet_request": test_reset_quiet_request();
     "top_reset_quiet_group": test_reset_quiet_group();
     "top_reset_owed_answer": test_reset_owed_answer();
+    "top_exit_release_checker_early": test_exit_release_handshake(4'b0011, 1, REPAIR_TAKE_EARLY);
+    "top_exit_release_checker_late": test_exit_release_handshake(4'b0011, 1, REPAIR_MISS_DUE);
+    "top_exit_release_triple_early": test_exit_release_handshake(4'b0111, 1, REPAIR_TAKE_EARLY);
+    "top_tail_outvote_released": test_tail_outvote_released();
+    "top_triple_outvote_warm_reset": test_triple_outvote_warm_reset();
     default: found = 0;
   endcase
 endtask
