@@ -38,6 +38,8 @@ module tb;
       .core_par_i     (core_par),
       .vote_req_i     (vote_req),
       .vote_par_i     (vote_par),
+      .vote_ar_win_i  (window_hit(vote_req.ar.addr, WINDOW)),
+      .vote_aw_win_i  (window_hit(vote_req.aw.addr, WINDOW)),
       .noc_rsp_i      (noc_rsp),
       .ctrl_i         (ctrl),
       .lock_i         (lock),
@@ -227,8 +229,11 @@ module tb;
 
     idle = !stat.busy && !stat.read_hold && !stat.write_hold;
 
+    // A clear comes as in the join's reset step, with the hold and after the drain. Our
+    // sources keep their W beats through it, so no port is cleared with a local write open.
     ctrl.hold = $urandom_range(0, 9) == 0;
-    ctrl.clear = $urandom_range(0, 99) == 0;
+    ctrl.clear = $urandom_range(0, 99) == 0 && !stat.busy && !stat.write_hold;
+    if (ctrl.clear) ctrl.hold = 1'b1;
     ctrl.flush = flush_left != 0;
     if (flush_left != 0) flush_left--;
 

@@ -16,6 +16,8 @@ module pdl_port_sva
     input logic                           aw_copy_i,
     input logic                           local_read_i,
     input logic                           local_read_select_i,
+    input logic                           local_write_i,
+    input logic                           local_write_select_i,
     input logic                           w_consume_i,
     input logic                           sinking_i,
     input logic                           route_last_i,
@@ -60,10 +62,12 @@ module pdl_port_sva
   int   source_writes;
   int   bursts;
   logic read_dropped;
+  logic write_dropped;
   logic aw_new;
   logic w_new;
 
-  assign read_dropped = ctrl_i.clear && local_read_i && !(source_r_last && local_read_select_i);
+  assign read_dropped  = ctrl_i.clear && local_read_i && !(source_r_last && local_read_select_i);
+  assign write_dropped = ctrl_i.clear && local_write_i && !(source_b && local_write_select_i);
   logic aw_wait_q;
   logic w_wait_q;
 
@@ -98,7 +102,7 @@ module pdl_port_sva
         source_writes <= 0;
       end else begin
         source_reads  <= source_reads + int'(source_ar) - int'(source_r_last) - int'(read_dropped);
-        source_writes <= source_writes + int'(source_aw) - int'(source_b);
+        source_writes <= source_writes + int'(source_aw) - int'(source_b) - int'(write_dropped);
       end
     end
   end
@@ -318,6 +322,14 @@ module pdl_port_sva
     $error("source replaced while the port had work open");
   end
 
+  clear_after_drain :
+  assume property (disable iff (!rst_ni)
+      ctrl_i.clear |-> ctrl_i.flush || (ctrl_i.hold && !stat_i.busy))
+  else begin
+    assumption_failures++;
+    $error("port cleared while it had work open");
+  end
+
   bursts_well_formed :
   assume property (disable iff (!rst_ni)
       w_consume_i && !sinking_i |-> source_req_i.w.last == route_last_i)
@@ -329,22 +341,24 @@ module pdl_port_sva
 endmodule
 
 bind pdl_port_harness pdl_port_sva u_port_sva (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .source_req_i       (source_req),
-    .source_rsp_i       (source_rsp_o),
-    .noc_req_i          (noc_req_o),
-    .noc_rsp_i          (noc_rsp_i),
-    .ctrl_i             (ctrl_i),
-    .stat_i             (stat_o),
-    .read_count_i       (u_port.read_count_q),
-    .write_count_i      (u_port.write_count_q),
-    .ar_copy_i          (u_port.ar_copy_valid_q),
-    .aw_copy_i          (u_port.aw_copy_valid_q),
-    .local_read_i       (u_port.local_read_busy),
-    .local_read_select_i(u_port.local_read_select),
-    .w_consume_i        (u_port.w_consume),
-    .sinking_i          (u_port.sinking),
-    .route_last_i       (u_port.route_last),
-    .voted_en_i         (VOTED_EN)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .source_req_i        (source_req),
+    .source_rsp_i        (source_rsp_o),
+    .noc_req_i           (noc_req_o),
+    .noc_rsp_i           (noc_rsp_i),
+    .ctrl_i              (ctrl_i),
+    .stat_i              (stat_o),
+    .read_count_i        (u_port.read_count_q),
+    .write_count_i       (u_port.write_count_q),
+    .ar_copy_i           (u_port.ar_copy_valid_q),
+    .aw_copy_i           (u_port.aw_copy_valid_q),
+    .local_read_i        (u_port.local_read_busy),
+    .local_read_select_i (u_port.local_read_select),
+    .local_write_i       (u_port.local_write_busy),
+    .local_write_select_i(u_port.local_write_select),
+    .w_consume_i         (u_port.w_consume),
+    .sinking_i           (u_port.sinking),
+    .route_last_i        (u_port.route_last),
+    .voted_en_i          (VOTED_EN)
 );
