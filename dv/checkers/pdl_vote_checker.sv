@@ -12,6 +12,11 @@ module pdl_vote_checker
     input vote_ctrl_t ctrl_i,
     input logic open_i,
     input logic [2:0] push_i,
+    input granule_t win_base_i,
+    input axi_ax_t ar_push_i,
+    input axi_ax_t aw_push_i,
+    input logic ar_push_window_i,
+    input logic aw_push_window_i,
     input slot_t select_i,
     input logic [MAX_SLOTS-1:0][2:0] held_valid_i,
     input logic [MAX_SLOTS-1:0][HELD_W-1:0] held_payload_i,
@@ -239,6 +244,32 @@ module pdl_vote_checker
     $error("push while the path is closed");
   end
 
+  // Window decode with the base of member 0's handover, four cycles before the push
+  localparam int unsigned PUSH_DELAY = 4;
+
+  granule_t [PUSH_DELAY:1] base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) base_q <= '{default: WIN_BASE_RESET};
+    else base_q <= {base_q[PUSH_DELAY-1:1], win_base_i};
+  end
+
+  a_ar_window_at_handover :
+  assert property (push_i[CHANNEL_AR] |->
+      ar_push_window_i == window_hit(ar_push_i.addr, base_q[PUSH_DELAY]))
+  else begin
+    failures++;
+    $error("voted AR decoded with the wrong window base");
+  end
+
+  a_aw_window_at_handover :
+  assert property (push_i[CHANNEL_AW] |->
+      aw_push_window_i == window_hit(aw_push_i.addr, base_q[PUSH_DELAY]))
+  else begin
+    failures++;
+    $error("voted AW decoded with the wrong window base");
+  end
+
   c_full_credit :
   cover property (request_occupancy_i[CHANNEL_AR] == (VOTE_PTR_W + 1)'(VOTE_DEPTH));
   c_aw_stall :
@@ -254,6 +285,11 @@ bind pdl_vote_path pdl_vote_checker u_vote_checker (
     .ctrl_i(seq_vote_ctrl_i),
     .open_i(open_path),
     .push_i(push),
+    .win_base_i(regs_vote_win_base_i),
+    .ar_push_i(selected_payload.ar),
+    .aw_push_i(selected_payload.aw),
+    .ar_push_window_i(selected_window.ar),
+    .aw_push_window_i(selected_window.aw),
     .select_i(voter_path_select_i),
     .held_valid_i(slot_valid_s4_q),
     .held_payload_i(slot_payload_s4_q),
