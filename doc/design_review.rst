@@ -138,7 +138,8 @@ specification, row X-7 on the version that settles them.
      - Accepted JOIN reads are never answered, while the port holds further reads until
        a local answer is handed over, so the new group's first fetch waits forever.
      - minor
-     - The join's reset step clears each member port's pending JOIN read and its hold.
+     - The join's reset step clears each member port's pending local answers, the JOIN read
+       among them, and its hold.
      - top_pair_first_fetch
    * - DR-14
      - Software stores its context and then reads JOIN. The read overtakes the store
