@@ -65,8 +65,11 @@ endtask
 task automatic repair_write_read(logic [11:0] waddr, logic [31:0] wdata, logic [11:0] raddr,
                                  longint unsigned at, output logic [31:0] rdata);
   pdl_apb_item items[$];
-  items.push_back(new(waddr, 1, wdata, 4'hF));
-  items.push_back(new(raddr, 0, 0, 0));
+  pdl_apb_item item;
+  item = new(waddr, 1, wdata, 4'hF);
+  items.push_back(item);
+  item = new(raddr, 0, 0, 0);
+  items.push_back(item);
   repair_apb_burst(items, at);
   rdata = items[1].rdata;
   if (repair_apb_at(waddr, 1) != at || repair_apb_at(raddr, 0) != at + 2)
@@ -378,10 +381,12 @@ task automatic repair_window_run(int offset, ref longint signed first_delay, out
   new_window = {REPAIR_NEW_BASE[27:0], 12'h0};
   if (first_delay >= 0) begin
     pdl_apb_item items[$];
+    pdl_apb_item item;
     planned = longint'(released) + first_delay - longint'(offset);
     tb_info($sformatf("offset %0d: core 0 released in %0d, WIN_BASE planned in %0d", offset, released,
                       planned));
-    items.push_back(new(REG_WIN_BASE, 1, REPAIR_NEW_BASE, 4'hF));
+    item = new(REG_WIN_BASE, 1, REPAIR_NEW_BASE, 4'hF);
+    items.push_back(item);
     repair_apb_burst(items, planned);
     access = repair_apb_at(REG_WIN_BASE, 1);
   end
@@ -495,7 +500,7 @@ task automatic repair_request_join(bit take_b);
 
   // Nothing toward core 0 in its first cycles after the group's release
   wait_group(0, GROUP_LOCKED, 400);
-  left = reset_fell[0].size() ? reset_fell[0][reset_fell[0].size() - 1] : 0;
+  left = (reset_fell[0].size() != 0) ? reset_fell[0][reset_fell[0].size() - 1] : 0;
   foreach (cores[0].answers[i])
     if (cores[0].answers[i].when >= left)
       tb_error($sformatf("core 0 took a %s answer in %0d, after its release in %0d",
@@ -521,7 +526,6 @@ task automatic repair_quiet_group_run(int offset, int unsigned rready, ref longi
                                       output bit good);
   int unsigned errors_before;
   longint unsigned released;
-  longint unsigned answered;
   longint unsigned request_at;
   errors_before = error_count;
   program_clear(PROG_TEST);
@@ -554,7 +558,6 @@ task automatic repair_quiet_group_run(int offset, int unsigned rready, ref longi
   plat_reset_req[0] = 0;
   wait_group(0, GROUP_LOCKED, 400);
   cycles(10);
-  answered = cores[0].answers.size() ? cores[0].answers[0].when : 0;
   tb_info($sformatf("offset %0d: request high from %0d, STATUS offered from %0d, warm reset from %0d and %0d",
                     offset, request_at, longint'(released) + answer_delay,
                     tail_reset_rose[0][tail_reset_rose[0].size() - 1],
@@ -569,11 +572,13 @@ task automatic test_reset_quiet_group();
   longint signed answer_delay;
   bit good;
   for (int held = 0; held < 2; held++) begin
+    int unsigned rready;
+    rready = (held != 0) ? 0 : 100;
     answer_delay = -1;
-    repair_quiet_group_run(0, held ? 0 : 100, answer_delay, good);
+    repair_quiet_group_run(0, rready, answer_delay, good);
     if (!good) return;
     for (int offset = -6; offset <= 2; offset++)
-      repair_quiet_group_run(offset, held ? 0 : 100, answer_delay, good);
+      repair_quiet_group_run(offset, rready, answer_delay, good);
   end
 endtask
 
