@@ -4,7 +4,8 @@ module pdl_vote_buffer_props
 #(
     parameter int unsigned PAYLOAD_W = AX_BITS,
     parameter int unsigned PARITY_W  = AX_PAR_W,
-    parameter int unsigned ENTRY_W   = PAYLOAD_W + PARITY_W + VOTE_PTR_W + 1
+    parameter bit          WINDOW_EN = 1'b0,
+    parameter int unsigned ENTRY_W   = PAYLOAD_W + 1 + PARITY_W + VOTE_PTR_W + 1
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -12,9 +13,11 @@ module pdl_vote_buffer_props
     input logic                          push_i,
     input logic [         PAYLOAD_W-1:0] push_payload_i,
     input logic [          PARITY_W-1:0] push_parity_i,
+    input logic                          push_window_i,
     input logic                          head_valid_i,
     input logic [         PAYLOAD_W-1:0] head_payload_i,
     input logic [          PARITY_W-1:0] head_parity_i,
+    input logic                          head_window_i,
     input logic                          port_ready_i,
     // Buffer state, for the inductive step only
     input logic [          VOTE_PTR_W:0] write_i,
@@ -28,9 +31,15 @@ module pdl_vote_buffer_props
 
   typedef logic [VOTE_PTR_W:0] pointer_t;
 
+  // An entry stores the window bit folded into the parity of the payload's top byte
+  function automatic logic [PARITY_W-1:0] window_parity(logic window);
+    return WINDOW_EN ? PARITY_W'(window) << (PAYLOAD_W / 8) : '0;
+  endfunction
+
   // Reference queue
   logic [VOTE_DEPTH-1:0][PAYLOAD_W-1:0] payload_q;
   logic [VOTE_DEPTH-1:0][PARITY_W-1:0] parity_q;
+  logic [VOTE_DEPTH-1:0] window_q;
   pointer_t write_q;
   pointer_t read_q;
   pointer_t count;
@@ -58,6 +67,7 @@ module pdl_vote_buffer_props
     if (write) begin
       payload_q[write_q[VOTE_PTR_W-1:0]] <= push_payload_i;
       parity_q[write_q[VOTE_PTR_W-1:0]]  <= push_parity_i;
+      window_q[write_q[VOTE_PTR_W-1:0]]  <= WINDOW_EN && push_window_i;
     end
   end
 
@@ -65,7 +75,8 @@ module pdl_vote_buffer_props
   head_is_oldest_push :
   assert property (@(posedge clk_i) !rst_ni || !head_valid_i || (count != '0 &&
       head_payload_i == payload_q[read_q[VOTE_PTR_W-1:0]] &&
-      head_parity_i == parity_q[read_q[VOTE_PTR_W-1:0]]));
+      head_parity_i == parity_q[read_q[VOTE_PTR_W-1:0]] &&
+      head_window_i == window_q[read_q[VOTE_PTR_W-1:0]]));
 
   push_never_overflows :
   assert property (@(posedge clk_i) !rst_ni || !write || count < pointer_t'(VOTE_DEPTH));
@@ -76,11 +87,13 @@ module pdl_vote_buffer_props
   for (genvar i = 0; i < VOTE_DEPTH; i++) begin : g_entry
     pointer_t offset;
     logic [ENTRY_W-1:0] entry;
+    logic [PARITY_W-1:0] stored_parity;
 
     assign offset = pointer_t'(i) - pointer_t'(read_q[VOTE_PTR_W-1:0]);
     assign entry = entries_i[i*ENTRY_W+:ENTRY_W];
+    assign stored_parity = parity_q[i] ^ window_parity(window_q[i]);
     assign entries_match[i] = (offset & pointer_t'(VOTE_DEPTH - 1)) >= count ||
-        entry[ENTRY_W-1-:PAYLOAD_W+PARITY_W] == {payload_q[i], parity_q[i]};
+        entry[ENTRY_W-1-:PAYLOAD_W+1+PARITY_W] == {payload_q[i], window_q[i], stored_parity};
   end
 
   pointers_match :

@@ -138,7 +138,8 @@ module pdl_vote_harness
 
   pdl_vote_buffer_props #(
       .PAYLOAD_W(AX_BITS),
-      .PARITY_W (AX_PAR_W)
+      .PARITY_W (AX_PAR_W),
+      .WINDOW_EN(1'b1)
   ) u_aw_props (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -146,9 +147,11 @@ module pdl_vote_harness
       .push_i           (u_vote_path.u_aw_buffer.push_i),
       .push_payload_i   (u_vote_path.u_aw_buffer.push_payload_i),
       .push_parity_i    (u_vote_path.u_aw_buffer.push_parity_i),
+      .push_window_i    (u_vote_path.u_aw_buffer.push_window_i),
       .head_valid_i     (vote_req_o.aw_valid),
       .head_payload_i   (vote_req_o.aw),
       .head_parity_i    (vote_par_o.aw),
+      .head_window_i    (u_vote_path.u_aw_buffer.head_window_o),
       .port_ready_i     (port_ready[2]),
       .write_i          (u_vote_path.u_aw_buffer.write_q),
       .read_i           (u_vote_path.u_aw_buffer.read_q),
@@ -169,9 +172,11 @@ module pdl_vote_harness
       .push_i           (u_vote_path.u_w_buffer.push_i),
       .push_payload_i   (u_vote_path.u_w_buffer.push_payload_i),
       .push_parity_i    (u_vote_path.u_w_buffer.push_parity_i),
+      .push_window_i    (u_vote_path.u_w_buffer.push_window_i),
       .head_valid_i     (vote_req_o.w_valid),
       .head_payload_i   (vote_req_o.w),
       .head_parity_i    (vote_par_o.w),
+      .head_window_i    (u_vote_path.u_w_buffer.head_window_o),
       .port_ready_i     (port_ready[1]),
       .write_i          (u_vote_path.u_w_buffer.write_q),
       .read_i           (u_vote_path.u_w_buffer.read_q),
@@ -184,7 +189,8 @@ module pdl_vote_harness
 
   pdl_vote_buffer_props #(
       .PAYLOAD_W(AX_BITS),
-      .PARITY_W (AX_PAR_W)
+      .PARITY_W (AX_PAR_W),
+      .WINDOW_EN(1'b1)
   ) u_ar_props (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -192,9 +198,11 @@ module pdl_vote_harness
       .push_i           (u_vote_path.u_ar_buffer.push_i),
       .push_payload_i   (u_vote_path.u_ar_buffer.push_payload_i),
       .push_parity_i    (u_vote_path.u_ar_buffer.push_parity_i),
+      .push_window_i    (u_vote_path.u_ar_buffer.push_window_i),
       .head_valid_i     (vote_req_o.ar_valid),
       .head_payload_i   (vote_req_o.ar),
       .head_parity_i    (vote_par_o.ar),
+      .head_window_i    (u_vote_path.u_ar_buffer.head_window_o),
       .port_ready_i     (port_ready[0]),
       .write_i          (u_vote_path.u_ar_buffer.write_q),
       .read_i           (u_vote_path.u_ar_buffer.read_q),
