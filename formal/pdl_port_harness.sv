@@ -11,6 +11,8 @@ module pdl_port_harness
     input  req_par_t          core_par_i,
     input  axi_req_t          vote_req_i,
     input  req_par_t          vote_par_i,
+    input  logic              vote_ar_win_i,
+    input  logic              vote_aw_win_i,
     input  axi_rsp_t          noc_rsp_i,
     input  port_ctrl_t        ctrl_i,
     input  logic        [1:0] lock_i,
@@ -38,6 +40,8 @@ module pdl_port_harness
       .port_core_rsp_o     (source_rsp_o),
       .vote_port_req_i     (vote_req_i),
       .vote_port_par_i     (vote_par_i),
+      .vote_port_ar_win_i  (vote_ar_win_i),
+      .vote_port_aw_win_i  (vote_aw_win_i),
       .port_noc_req_o      (noc_req_o),
       .noc_port_rsp_i      (noc_rsp_i),
       .seq_port_ctrl_i     (ctrl_i),
@@ -117,6 +121,27 @@ module pdl_port_harness
   always_comb begin
     if (formal_started_q && source != source_q) begin
       assume (ctrl_i.flush || (!stat_o.busy && !stat_o.read_hold && !stat_o.write_hold));
+    end
+  end
+
+  // The join's reset step clears a held port after its drain
+  always_comb begin
+    if (formal_started_q && ctrl_i.clear) assume (ctrl_i.flush || (ctrl_i.hold && !stat_o.busy));
+  end
+
+  // A voted request keeps its window decode while it waits
+  logic vote_ar_win_q;
+  logic vote_aw_win_q;
+
+  always_ff @(posedge clk_i) begin
+    vote_ar_win_q <= vote_ar_win_i;
+    vote_aw_win_q <= vote_aw_win_i;
+  end
+
+  always_comb begin
+    if (formal_started_q && source == SOURCE_VOTE && source_q == SOURCE_VOTE && !ctrl_i.flush) begin
+      if (ar_wait_q) assume (vote_ar_win_i == vote_ar_win_q);
+      if (aw_wait_q) assume (vote_aw_win_i == vote_aw_win_q);
     end
   end
 
