@@ -522,8 +522,8 @@ endtask
 // Group warm reset of pair {0,3} while the leader is offered a STATUS answer. A first run
 // measures the cycle the leader takes the answer, then the owner's request is raised at each
 // offset around it.
-task automatic repair_quiet_group_run(int offset, int unsigned rready, ref longint signed answer_delay,
-                                      output bit good);
+task automatic repair_quiet_group_run(int offset, int unsigned rready, bit behind_slow,
+                                      ref longint signed answer_delay, output bit good);
   int unsigned errors_before;
   longint unsigned released;
   longint unsigned request_at;
@@ -531,10 +531,13 @@ task automatic repair_quiet_group_run(int offset, int unsigned rready, ref longi
   program_clear(PROG_TEST);
   program_set(PROG_TEST, 0, OP_SET, SET_RREADY, rready);
   program_set(PROG_TEST, 1, OP_DELAY, 30);
-  program_set(PROG_TEST, 2, OP_STATUS);
-  program_set(PROG_TEST, 3, OP_DELAY, 200);
+  if (behind_slow) program_set(PROG_TEST, 2, OP_READ, SLOW_BASE, 0, 2);
+  else program_set(PROG_TEST, 2, OP_DELAY, 1);
+  program_set(PROG_TEST, 3, OP_STATUS);
+  program_set(PROG_TEST, 4, OP_DELAY, 200);
   program_clear(PROG_TEST + 1);
   program_set(PROG_TEST + 1, 0, OP_DELAY, 100);
+  port_config[0].slow_latency = 40;
   form_pair(4'b1001, PROG_TEST);
   released = reset_fell[0][reset_fell[0].size() - 1];
   plat_reset_vector[0] = program_vector(PROG_TEST + 1);
@@ -568,17 +571,21 @@ task automatic repair_quiet_group_run(int offset, int unsigned rready, ref longi
   good = error_count == errors_before;
 endtask
 
+// The answer offered with RREADY high, held by RREADY low, and held behind a slow read, which
+// keeps the group in its quiesce step
 task automatic test_reset_quiet_group();
+  int offsets[$] = '{-30, -20, -10, -6, -5, -4, -3, -2, -1, 0, 1, 2};
   longint signed answer_delay;
   bit good;
-  for (int held = 0; held < 2; held++) begin
+  for (int variant = 0; variant < 3; variant++) begin
     int unsigned rready;
-    rready = (held != 0) ? 0 : 100;
+    rready = (variant == 1) ? 0 : 100;
     answer_delay = -1;
-    repair_quiet_group_run(0, rready, answer_delay, good);
+    repair_quiet_group_run(0, rready, variant == 2, answer_delay, good);
     if (!good) return;
-    for (int offset = -6; offset <= 2; offset++)
-      repair_quiet_group_run(offset, rready, answer_delay, good);
+    foreach (offsets[i])
+      if (variant == 2 || offsets[i] > -10)
+        repair_quiet_group_run(offsets[i], rready, variant == 2, answer_delay, good);
   end
 endtask
 
