@@ -611,8 +611,9 @@ module pdl_frame_tb;
   `include "top_seq_outputs.svh"
 `endif
 
-  // Each group of tests runs from its own process, which keeps the simulator's generated code
-  // for one process small
+  // Each group of tests runs from its own process, which keeps Verilator's generated code for
+  // one process small. Verilator also copies a task's body into every call, so a group whose
+  // tests share one task picks the arguments in its case and calls the task once after it.
   bit test_go;
   int unsigned groups_total;
   int unsigned groups_done;

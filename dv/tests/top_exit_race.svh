@@ -931,71 +931,113 @@ endtask
 
 `include "top_exit_cases.svh"
 
+// Arguments of the race and dissolve tests
+typedef struct packed {
+  bit picked;
+  core_mask_t members;
+  race_mode_e mode;
+  int slot;
+  int second;
+  int outvoted_slot;
+  race_ready_e ready;
+} race_case_t;
+
+function automatic race_case_t race_case(core_mask_t members, race_mode_e mode, int slot,
+                                         int second, int outvoted_slot = -1,
+                                         race_ready_e ready = RACE_READY_HIGH);
+  return '{1'b1, members, mode, slot, second, outvoted_slot, ready};
+endfunction
+
+typedef struct packed {
+  bit picked;
+  dissolve_route_e route;
+  int unsigned isolated_core;
+  rejoin_e rejoin;
+} dissolve_case_t;
+
+function automatic dissolve_case_t dissolve_case(dissolve_route_e route,
+                                                 int unsigned isolated_core = 2,
+                                                 rejoin_e rejoin = REJOIN_PAIR);
+  return '{1'b1, route, isolated_core, rejoin};
+endfunction
+
 task automatic exit_race_tests(string name, output bit found);
+  race_case_t race;
+  dissolve_case_t dissolve;
+  race = '0;
+  dissolve = '0;
   found = 1;
   case (name)
-    "top_race_pair_leader": test_exit_race(4'b0101, RACE_ONE, 0, 0);
-    "top_race_pair_checker": test_exit_race(4'b0101, RACE_ONE, 2, 0);
-    "top_race_outvote_slot0": test_exit_race(4'b0111, RACE_ONE, 0, 0);
-    "top_race_outvote_slot1": test_exit_race(4'b0111, RACE_ONE, 1, 0);
-    "top_race_outvote_slot2": test_exit_race(4'b0111, RACE_ONE, 2, 0);
-    "top_race_no_majority_slots01": test_exit_race(4'b0111, RACE_TWO, 0, 1);
-    "top_race_no_majority_slots12": test_exit_race(4'b1110, RACE_TWO, 1, 2);
-    "top_race_degraded01_slot0": test_exit_race(4'b0111, RACE_ONE, 0, 0, 2);
-    "top_race_degraded01_slot1": test_exit_race(4'b0111, RACE_ONE, 1, 0, 2);
-    "top_race_degraded12_slot1": test_exit_race(4'b0111, RACE_ONE, 1, 0, 0);
-    "top_race_degraded12_slot2": test_exit_race(4'b0111, RACE_ONE, 2, 0, 0);
+    "top_race_pair_leader": race = race_case(4'b0101, RACE_ONE, 0, 0);
+    "top_race_pair_checker": race = race_case(4'b0101, RACE_ONE, 2, 0);
+    "top_race_outvote_slot0": race = race_case(4'b0111, RACE_ONE, 0, 0);
+    "top_race_outvote_slot1": race = race_case(4'b0111, RACE_ONE, 1, 0);
+    "top_race_outvote_slot2": race = race_case(4'b0111, RACE_ONE, 2, 0);
+    "top_race_no_majority_slots01": race = race_case(4'b0111, RACE_TWO, 0, 1);
+    "top_race_no_majority_slots12": race = race_case(4'b1110, RACE_TWO, 1, 2);
+    "top_race_degraded01_slot0": race = race_case(4'b0111, RACE_ONE, 0, 0, 2);
+    "top_race_degraded01_slot1": race = race_case(4'b0111, RACE_ONE, 1, 0, 2);
+    "top_race_degraded12_slot1": race = race_case(4'b0111, RACE_ONE, 1, 0, 0);
+    "top_race_degraded12_slot2": race = race_case(4'b0111, RACE_ONE, 2, 0, 0);
     "top_race_rready_pair_leader":
-    test_exit_race(4'b0101, RACE_ONE, 0, 0, -1, RACE_READY_RANDOM);
+    race = race_case(4'b0101, RACE_ONE, 0, 0, -1, RACE_READY_RANDOM);
     "top_race_rready_pair_checker":
-    test_exit_race(4'b0101, RACE_ONE, 2, 0, -1, RACE_READY_RANDOM);
+    race = race_case(4'b0101, RACE_ONE, 2, 0, -1, RACE_READY_RANDOM);
     "top_race_rready_outvote_slot0":
-    test_exit_race(4'b0111, RACE_ONE, 0, 0, -1, RACE_READY_RANDOM);
+    race = race_case(4'b0111, RACE_ONE, 0, 0, -1, RACE_READY_RANDOM);
     "top_race_rready_outvote_slot1":
-    test_exit_race(4'b0111, RACE_ONE, 1, 0, -1, RACE_READY_RANDOM);
+    race = race_case(4'b0111, RACE_ONE, 1, 0, -1, RACE_READY_RANDOM);
     "top_race_rready_outvote_slot2":
-    test_exit_race(4'b0111, RACE_ONE, 2, 0, -1, RACE_READY_RANDOM);
+    race = race_case(4'b0111, RACE_ONE, 2, 0, -1, RACE_READY_RANDOM);
     "top_race_rready_no_majority_slots01":
-    test_exit_race(4'b0111, RACE_TWO, 0, 1, -1, RACE_READY_RANDOM);
+    race = race_case(4'b0111, RACE_TWO, 0, 1, -1, RACE_READY_RANDOM);
     "top_race_rready_no_majority_slots12":
-    test_exit_race(4'b1110, RACE_TWO, 1, 2, -1, RACE_READY_RANDOM);
+    race = race_case(4'b1110, RACE_TWO, 1, 2, -1, RACE_READY_RANDOM);
     "top_race_rready_degraded01_slot0":
-    test_exit_race(4'b0111, RACE_ONE, 0, 0, 2, RACE_READY_RANDOM);
+    race = race_case(4'b0111, RACE_ONE, 0, 0, 2, RACE_READY_RANDOM);
     "top_race_rready_degraded01_slot1":
-    test_exit_race(4'b0111, RACE_ONE, 1, 0, 2, RACE_READY_RANDOM);
+    race = race_case(4'b0111, RACE_ONE, 1, 0, 2, RACE_READY_RANDOM);
     "top_race_rready_degraded12_slot1":
-    test_exit_race(4'b0111, RACE_ONE, 1, 0, 0, RACE_READY_RANDOM);
+    race = race_case(4'b0111, RACE_ONE, 1, 0, 0, RACE_READY_RANDOM);
     "top_race_rready_degraded12_slot2":
-    test_exit_race(4'b0111, RACE_ONE, 2, 0, 0, RACE_READY_RANDOM);
+    race = race_case(4'b0111, RACE_ONE, 2, 0, 0, RACE_READY_RANDOM);
     "top_race_held_pair_leader":
-    test_exit_race(4'b0101, RACE_ONE, 0, 0, -1, RACE_READY_HELD);
+    race = race_case(4'b0101, RACE_ONE, 0, 0, -1, RACE_READY_HELD);
     "top_race_held_pair_checker":
-    test_exit_race(4'b0101, RACE_ONE, 2, 0, -1, RACE_READY_HELD);
+    race = race_case(4'b0101, RACE_ONE, 2, 0, -1, RACE_READY_HELD);
     "top_race_held_outvote_slot0":
-    test_exit_race(4'b0111, RACE_ONE, 0, 0, -1, RACE_READY_HELD);
+    race = race_case(4'b0111, RACE_ONE, 0, 0, -1, RACE_READY_HELD);
     "top_race_held_outvote_slot1":
-    test_exit_race(4'b0111, RACE_ONE, 1, 0, -1, RACE_READY_HELD);
+    race = race_case(4'b0111, RACE_ONE, 1, 0, -1, RACE_READY_HELD);
     "top_race_held_outvote_slot2":
-    test_exit_race(4'b0111, RACE_ONE, 2, 0, -1, RACE_READY_HELD);
+    race = race_case(4'b0111, RACE_ONE, 2, 0, -1, RACE_READY_HELD);
     "top_race_held_no_majority_slots01":
-    test_exit_race(4'b0111, RACE_TWO, 0, 1, -1, RACE_READY_HELD);
+    race = race_case(4'b0111, RACE_TWO, 0, 1, -1, RACE_READY_HELD);
     "top_race_held_no_majority_slots12":
-    test_exit_race(4'b1110, RACE_TWO, 1, 2, -1, RACE_READY_HELD);
+    race = race_case(4'b1110, RACE_TWO, 1, 2, -1, RACE_READY_HELD);
     "top_race_held_degraded01_slot0":
-    test_exit_race(4'b0111, RACE_ONE, 0, 0, 2, RACE_READY_HELD);
+    race = race_case(4'b0111, RACE_ONE, 0, 0, 2, RACE_READY_HELD);
     "top_race_held_degraded01_slot1":
-    test_exit_race(4'b0111, RACE_ONE, 1, 0, 2, RACE_READY_HELD);
+    race = race_case(4'b0111, RACE_ONE, 1, 0, 2, RACE_READY_HELD);
     "top_race_held_degraded12_slot1":
-    test_exit_race(4'b0111, RACE_ONE, 1, 0, 0, RACE_READY_HELD);
+    race = race_case(4'b0111, RACE_ONE, 1, 0, 0, RACE_READY_HELD);
     "top_race_held_degraded12_slot2":
-    test_exit_race(4'b0111, RACE_ONE, 2, 0, 0, RACE_READY_HELD);
-    "top_dissolve_safe_pending": test_dissolve_waiting(ROUTE_SAFE_PENDING);
-    "top_dissolve_safe_busy": test_dissolve_waiting(ROUTE_SAFE_BUSY);
-    "top_dissolve_timer": test_dissolve_waiting(ROUTE_TIMER);
-    "top_dissolve_isolate": test_dissolve_waiting(ROUTE_ISOLATE, 2);
-    "top_dissolve_isolate_owner": test_dissolve_waiting(ROUTE_ISOLATE, 0);
-    "top_dissolve_rejoin_group1": test_dissolve_waiting(ROUTE_SAFE_PENDING, 2, REJOIN_GROUP1);
-    "top_dissolve_rejoin_triple": test_dissolve_waiting(ROUTE_SAFE_PENDING, 2, REJOIN_TRIPLE);
+    race = race_case(4'b0111, RACE_ONE, 2, 0, 0, RACE_READY_HELD);
+    "top_dissolve_safe_pending": dissolve = dissolve_case(ROUTE_SAFE_PENDING);
+    "top_dissolve_safe_busy": dissolve = dissolve_case(ROUTE_SAFE_BUSY);
+    "top_dissolve_timer": dissolve = dissolve_case(ROUTE_TIMER);
+    "top_dissolve_isolate": dissolve = dissolve_case(ROUTE_ISOLATE, 2);
+    "top_dissolve_isolate_owner": dissolve = dissolve_case(ROUTE_ISOLATE, 0);
+    "top_dissolve_rejoin_group1":
+    dissolve = dissolve_case(ROUTE_SAFE_PENDING, 2, REJOIN_GROUP1);
+    "top_dissolve_rejoin_triple":
+    dissolve = dissolve_case(ROUTE_SAFE_PENDING, 2, REJOIN_TRIPLE);
     default: exit_case_tests(name, found);
   endcase
+
+  if (race.picked)
+    test_exit_race(race.members, race.mode, race.slot, race.second, race.outvoted_slot,
+                   race.ready);
+  if (dissolve.picked)
+    test_dissolve_waiting(dissolve.route, dissolve.isolated_core, dissolve.rejoin);
 endtask

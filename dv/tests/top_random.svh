@@ -1200,12 +1200,33 @@ localparam logic [NUM_RANDOM_EVENTS-1:0] EVENTS_WARM =
     (37'h1 << EV_RACE_WARM_REQUEST) | (37'h1 << EV_RACE_ISOLATED_OWNER) |
     (37'h1 << EV_WARM_OWNER);
 
+// Arguments of the random tests
+typedef struct packed {
+  bit picked;
+  bit heartbeat;
+  bit full;
+  bit [NUM_RANDOM_RACES-1:0] wanted;
+  logic [NUM_RANDOM_EVENTS-1:0] races;
+  int unsigned race_weight;
+  bit drain_start;
+} random_case_t;
+
+function automatic random_case_t random_case(bit heartbeat, bit full = 0,
+                                             bit [NUM_RANDOM_RACES-1:0] wanted = '0,
+                                             logic [NUM_RANDOM_EVENTS-1:0] races = '0,
+                                             int unsigned race_weight = 0,
+                                             bit drain_start = 0);
+  return '{1'b1, heartbeat, full, wanted, races, race_weight, drain_start};
+endfunction
+
 task automatic random_tests(string name, output bit found);
+  random_case_t regroup;
+  regroup = '0;
   found = 1;
   case (name)
-    "top_random_regroup": test_random_regroup(0);
-    "top_random_heartbeat": test_random_regroup(1);
-    "top_random_full": test_random_regroup(0, 1);
+    "top_random_regroup": regroup = random_case(0);
+    "top_random_heartbeat": regroup = random_case(1);
+    "top_random_full": regroup = random_case(0, 1);
 
 
 
@@ -1213,30 +1234,34 @@ task automatic random_tests(string name, output bit found);
     // test's own generator gives them new streams.
     "top_random_fw_copy", "top_random_fw_stage", "top_random_no_majority_core",
         "top_random_exit_error":
-    test_random_regroup(0);
+    regroup = random_case(0);
 
     // Races drawn together, each run with the weight of its own races raised
     "top_random_race_cst_start":
-    test_random_regroup(0, 0, 1 << RANDOM_RACE_CST_START, 37'h1 << EV_RACE_CST_JOIN, 16);
+    regroup = random_case(0, 0, 1 << RANDOM_RACE_CST_START, 37'h1 << EV_RACE_CST_JOIN, 16);
     "top_random_race_cst_end":
-    test_random_regroup(0, 0, 1 << RANDOM_RACE_CST_END, 37'h1 << EV_RACE_CST_END, 16);
+    regroup = random_case(0, 0, 1 << RANDOM_RACE_CST_END, 37'h1 << EV_RACE_CST_END, 16);
     "top_random_race_safe":
-    test_random_regroup(0, 0, 1 << RANDOM_RACE_SAFE_FORMING,
-                        (37'h1 << EV_RACE_SAFE_FORMING) | (37'h1 << EV_DIVERGE), 16);
-    "top_random_race_trigger": test_random_regroup(0, 0, RACES_TRIGGER, EVENTS_TRIGGER, 16);
-    "top_random_race_warm": test_random_regroup(0, 0, RACES_WARM, EVENTS_WARM, 16);
+    regroup = random_case(0, 0, 1 << RANDOM_RACE_SAFE_FORMING,
+                          (37'h1 << EV_RACE_SAFE_FORMING) | (37'h1 << EV_DIVERGE), 16);
+    "top_random_race_trigger": regroup = random_case(0, 0, RACES_TRIGGER, EVENTS_TRIGGER, 16);
+    "top_random_race_warm": regroup = random_case(0, 0, RACES_WARM, EVENTS_WARM, 16);
     "top_random_race_reset":
-    test_random_regroup(0, 1, 1 << RANDOM_RACE_SHORT_RESET, 37'h1 << EV_FRAME_RESET, 12);
-    "top_random_race_all": test_random_regroup(0, 0, '0, RANDOM_EVENTS_RACES, 8);
+    regroup = random_case(0, 1, 1 << RANDOM_RACE_SHORT_RESET, 37'h1 << EV_FRAME_RESET, 12);
+    "top_random_race_all": regroup = random_case(0, 0, '0, RANDOM_EVENTS_RACES, 8);
 
     // Runs that show the known issues: a START during a join's drain on a core that was called
     // but not accepted, and WIN_BASE moved while a triple's window access is voted
     "top_random_race_cst_drain":
-    test_random_regroup(0, 0, 1 << RANDOM_RACE_CST_START, 37'h1 << EV_RACE_CST_DRAIN, 16, 1);
+    regroup = random_case(0, 0, 1 << RANDOM_RACE_CST_START, 37'h1 << EV_RACE_CST_DRAIN, 16, 1);
     "top_random_race_win_base": begin
       win_base_voted = 1;
-      test_random_regroup(0, 0, '0, 37'h1 << EV_RACE_WIN_BASE, 16);
+      regroup = random_case(0, 0, '0, 37'h1 << EV_RACE_WIN_BASE, 16);
     end
     default: found = 0;
   endcase
+
+  if (regroup.picked)
+    test_random_regroup(regroup.heartbeat, regroup.full, regroup.wanted, regroup.races,
+                        regroup.race_weight, regroup.drain_start);
 endtask
