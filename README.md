@@ -264,9 +264,11 @@ Each line is a test, target or feature that is not met or not built, with its re
   have made still counts for the unlock rule, and EXIT reads count from the moment a port
   locks (`formal/README.rst`).
 - Mutant M10 is waived: it widens a select to a port that never leads a group.
-- The frame's coverage build under Verilator now compiles one translation unit of about
-  100 MB, the top-level testbench's test dispatch, which took over 25 minutes on its own in
-  the last `.ci/run`. The test dispatch should be split before more tests are added.
+- The frame's coverage build under Verilator (`make coverage`) took 4 minutes 35 seconds with
+  two compile jobs on a shared machine, and its largest generated file is about 7 MB.
+  Verilator copies a task's body into every call, so a test group whose tests share one task
+  picks the arguments in its case and calls the task once after it. New test groups should do
+  the same, or the build grows with every test that calls a large task.
 - The ECC-protected cluster cache, which the requirements name as the second companion
   block, is not started.
 
