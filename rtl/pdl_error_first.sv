@@ -1,6 +1,6 @@
 // First-error record: source, lowest named core and cycle stamp of the first error after
 // reset or re-arm. Errors of the same cycle go to the lowest source number, then the lowest
-// core. The record stays frozen until software re-arms it.
+// core. The record stays frozen until software re-arms it, and a re-arm clears valid only.
 module pdl_error_first
   import pdl_pkg::*;
 (
@@ -58,10 +58,7 @@ module pdl_error_first
       core_q   <= core;
       stamp_q  <= cycle_i;
     end else if (clear) begin
-      valid_q  <= 1'b0;
-      source_q <= ERR_NONE;
-      core_q   <= '0;
-      stamp_q  <= '0;
+      valid_q <= 1'b0;
     end
   end
 

@@ -1025,6 +1025,11 @@ module tb_pdl_error;
       model_first_valid = 0;
       repeat (2) @(negedge clk);
       check(!err_stat.first_valid, "re-arm did not clear the record");
+      check(err_stat.first_source == ERR_TIMER_EXIT && err_stat.first_core == 2'd2
+            && err_stat.first_stamp == model_first_stamp, $sformatf(
+            "re-arm changed the record to source %0d core %0d stamp %0d, expected %0d %0d %0d",
+            err_stat.first_source, err_stat.first_core, err_stat.first_stamp, ERR_TIMER_EXIT,
+            2'd2, model_first_stamp));
       check(err_stat.sticky[ERR_TIMER_EXIT] && err_stat.sticky[ERR_PAR_BUFFER],
             "re-arm touched the sticky status");
     end
