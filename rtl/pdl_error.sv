@@ -374,7 +374,7 @@ module pdl_error
   assign err_sm_phase_o = {phase, phase_n};
   assign err_phase_o = phase;
 
-  // SELFTEST window writes
+  // SELFTEST window writes, and their status cleared by ISO_RELEASE
   core_mask_t answer_q;
   core_mask_t tested_q;
   core_mask_t selftest_pass_q;
@@ -401,6 +401,10 @@ module pdl_error
         if (request && seq_err_stat_i.untested[port]) begin
           selftest_pass_q[port] <= match;
           selftest_mismatch_q[port] <= !match;
+        end else if (regs_err_cmd_i.iso_release[port]
+                     && seq_err_stat_i.table_q.core[port].isolated) begin
+          selftest_pass_q[port] <= 1'b0;
+          selftest_mismatch_q[port] <= 1'b0;
         end
       end
     end

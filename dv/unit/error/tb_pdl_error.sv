@@ -1310,6 +1310,40 @@ module tb_pdl_error;
     check(err_stat.sticky[ERR_SELFTEST], "ERR_SELFTEST not raised");
     model_sticky[ERR_SELFTEST] = 1'b1;
     clear_all();
+
+    // ISO_RELEASE clears the SELFTEST_STATUS bits of the cores it releases only
+    selftest_write(0, cfg.selftest_expect, 1);
+    selftest_write(1, cfg.selftest_expect, 1);
+    selftest_write(2, cfg.selftest_expect ^ 64'h10, 1);
+    selftest_write(3, cfg.selftest_expect, 1);
+    repeat (6) @(negedge clk);
+    model_sticky[ERR_SELFTEST] = 1'b1;
+    clear_all();
+    check(err_stat.selftest_pass == 4'b1011 && err_stat.selftest_fail == 4'b0100, $sformatf(
+          "SELFTEST_STATUS pass %b fail %b before the release", err_stat.selftest_pass,
+          err_stat.selftest_fail));
+    begin
+      cmd_t value;
+      value = '0;
+      value.iso_release = 4'b0101;
+      @(negedge clk);
+      stat.table_q.core[0].isolated = 1'b1;
+      stat.table_q.core[2].isolated = 1'b1;
+      pulse_cmd(value);
+      stat.table_q.core[0].isolated = 1'b0;
+      stat.table_q.core[2].isolated = 1'b0;
+      check(err_stat.selftest_pass == 4'b1010 && err_stat.selftest_fail == 4'b0000, $sformatf(
+            "ISO_RELEASE of cores 0 and 2 left pass %b fail %b, expected 1010 and 0000",
+            err_stat.selftest_pass, err_stat.selftest_fail));
+    end
+    selftest_write(2, cfg.selftest_expect ^ 64'h10, 1);
+    check(err_stat.selftest_pass == 4'b1010 && err_stat.selftest_fail == 4'b0100, $sformatf(
+          "wrong signature after ISO_RELEASE gave pass %b fail %b, expected 1010 and 0100",
+          err_stat.selftest_pass, err_stat.selftest_fail));
+    repeat (6) @(negedge clk);
+    model_sticky[ERR_SELFTEST] = 1'b1;
+    clear_all();
+    stat.untested = '0;
     begin
       int unsigned start;
       @(negedge clk);
