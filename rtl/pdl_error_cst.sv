@@ -82,7 +82,7 @@ module pdl_error_cst
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
       in_group[core] = stat_i.table_q.core[core].member;
     end
-    in_join  = (stat_i.join_state != JOIN_IDLE) ? (stat_i.snapshot | stat_i.accepted) : '0;
+    in_join  = (stat_i.join_state != JOIN_IDLE) ? (stat_i.call | stat_i.accepted) : '0;
     entry_in_use = 8'(cmp_enable_i) | 8'(cmp_enable_q_i) | 8'(enable_q2);
     conflict = |(entry_cores & (in_group | in_join)) || entry_in_use[entry_q];
   end
@@ -204,10 +204,22 @@ module pdl_error_cst
   assign test_active_o = state_q == CST_RUN;
   assign test_entry_o = entry_q;
   assign busy_cores_o = (state_q != CST_IDLE) ? entry_cores : '0;
-  assign busy_o = state_q != CST_IDLE;
-  assign pass_o = pass_q;
-  assign fail_o = fail_q;
-  assign refused_o = refused_q;
+
+  // Status seen by a read
+  // A read's access phase can fall in the claim cycle, two cycles after the START write, so
+  // the claim shows its outcome at once rather than from its registers a cycle later.
+  logic claim;
+  logic claim_accept;
+  logic claim_refuse;
+
+  assign claim = state_q == CST_CLAIM;
+  assign claim_accept = claim && !conflict;
+  assign claim_refuse = claim && conflict;
+
+  assign busy_o = state_q != CST_IDLE && !claim_refuse;
+  assign pass_o = pass_q && !claim_accept;
+  assign fail_o = fail_q && !claim_accept;
+  assign refused_o = claim ? conflict : refused_q;
   assign fail_cores_o = fail_cores_q;
 
 endmodule

@@ -822,6 +822,7 @@ module tb_pdl_error;
     cmd_t value;
     int unsigned started;
     core_mask_t entry_cores;
+    logic [3:0] first_read;
     entry_cores = '0;
     if (entry < NUM_ENTRIES) begin
       entry_cores[entry_first(entry)]  = 1'b1;
@@ -833,6 +834,11 @@ module tb_pdl_error;
     value.cst_start = 1'b1;
     pulse_cmd(value);
     started = cycle;
+
+    // The first cycle a read can see, two cycles after the START write, shows the outcome
+    first_read = {err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy};
+    check(first_read == 4'b0001 || (first_read[3] && !first_read[0]), $sformatf(
+          "CST_STATUS %b in the first read after START of entry %0d", first_read, entry));
     if (expect_fail) owe(0, entry_cores, CST_CYCLES + 8);
     repeat (3) @(negedge clk);
     if (err_stat.cst_busy) begin
@@ -849,6 +855,9 @@ module tb_pdl_error;
       check(cycle >= started + CST_CYCLES, "self-test ended early");
     end
     check(seq_req.cst_busy == '0, "cst_busy left set");
+    check(err_stat.cst_refused == first_read[3], $sformatf(
+          "CST_STATUS refused %0d at the end, %0d in the first read after START of entry %0d",
+          err_stat.cst_refused, first_read[3], entry));
     refused = err_stat.cst_refused;
     pass = err_stat.cst_pass;
     fail = err_stat.cst_fail;
@@ -864,6 +873,7 @@ module tb_pdl_error;
     bit refused;
     bit pass;
     bit fail;
+    static int pair_entries[3] = '{0, 1, 3};
 
 
     enable_comb = '0;
@@ -1397,20 +1407,58 @@ module tb_pdl_error;
       set_table(free_table());
       stat.join_state = JOIN_BARRIER;
       stat.snapshot   = 4'b0100;
+      stat.call       = 4'b0100;
       cst_run_index(2, 3, refused, pass, fail);
       check(refused, "self-test on a called core must be refused");
       stat.join_state = JOIN_DRAIN;
       stat.snapshot   = '0;
+      stat.call       = '0;
       stat.accepted   = 4'b0001;
       cst_run_index(0, 3, refused, pass, fail);
       check(refused, "self-test on an accepted core must be refused");
+
+      // The snapshot keeps the called cores through the drain, while the call has dropped
+      stat.snapshot = 4'b1111;
+      stat.accepted = 4'b1010;
+      cst_run_index(0, 2, refused, pass, fail);
+      check(!refused && pass, "self-test on cores called but not accepted, in the drain, should pass");
       stat.join_state = JOIN_IDLE;
       stat.snapshot   = 4'b1111;
+      stat.call       = 4'b1111;
       stat.accepted   = 4'b1111;
       cst_run_index(0, 3, refused, pass, fail);
       check(!refused && pass, "masks of an idle join must not refuse");
       stat.snapshot = '0;
+      stat.call = '0;
       stat.accepted = '0;
+
+      // CST_STATUS in the first read after START: a refused start after a pass, then an
+      // accepted start, then a start refused by the join's call
+      cst_run(7, 0, refused, pass, fail);
+      check(refused && pass, "entry 7 after a pass must be refused and keep the pass");
+      cfg.cst_entry = 3'd1;
+      pulse_cmd('{cst_start: 1'b1, default: '0});
+      check({err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy}
+            == 4'b0001, $sformatf("first read after an accepted START shows %b, expected 0001",
+            {err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy}));
+      while (err_stat.cst_busy) @(negedge clk);
+      check(err_stat.cst_pass, "self-test of entry 1 should pass");
+      stat.join_state = JOIN_BARRIER;
+      stat.snapshot = 4'b0011;
+      stat.call = 4'b0011;
+      foreach (pair_entries[index]) begin
+        cfg.cst_entry = 3'(pair_entries[index]);
+        pulse_cmd('{cst_start: 1'b1, default: '0});
+        check({err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy}
+              == 4'b1010, $sformatf(
+              "first read after START of entry %0d during a join shows %b, expected 1010",
+              pair_entries[index],
+              {err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy}));
+        repeat (2) @(negedge clk);
+      end
+      stat.join_state = JOIN_IDLE;
+      stat.snapshot = '0;
+      stat.call = '0;
       cst_run(6, 0, refused, pass, fail);
       check(refused, "entry 6 must be refused");
       cst_run(7, 0, refused, pass, fail);
