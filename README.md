@@ -232,15 +232,11 @@ Each line is a test, target or feature that is not met or not built, with its re
   read, so the races are drawn only while no platform MSIP line toggles on its own. Still kept
   apart: a join and a SELFTEST write in flight (the specification does not say in which cycle
   the write ends the untested state), ISO_RELEASE and SELFTEST writes and a join request, and,
-  outside the two runs that show them, a START during a join's drain and a WIN_BASE move while
-  a triple runs (the design faults below). The interconnect model is still reset with
+  outside the runs that show them, a START during a join's drain and a WIN_BASE move while
+  a triple runs (the design fault below). The interconnect model is still reset with
   `rst_ni`. The seeds of `top_random_fw_copy`, `_fw_stage`, `_no_majority_core` and
   `_exit_error` were chosen for an earlier random stream and are now plain extra seeds. The
   unit testbenches still draw with `$urandom` and run in the simulator only.
-- A comparator self-test START during a join's drain is refused when a core of its entry was
-  called but not accepted, although the specification refuses only cores in the call mask,
-  which reads clear in the drain, or accepted (`top_random_race_cst_drain`, listed as known to
-  fail). A START after the drain, before the reset step, is taken.
 - A triple's window access is decoded with a WIN_BASE written four cycles after its slot-0
   handover, so a SELFTEST write handed over at the old base leaves the voted port as a normal
   write. The specification decodes accesses by the cycle they are handed over in
