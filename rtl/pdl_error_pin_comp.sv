@@ -101,21 +101,48 @@ module pdl_error_pin_comp
   // Ports left dark by a voter flag
   // The voter judges a result one cycle after the compare pairs show it here, and a member the
   // exit tail has released in between has left the table. Its flags also light the ports its
-  // group had one cycle earlier, as a mismatch of a pair would.
-  core_mask_t [NUM_CORES-1:0] core_dark_q;
+  // group had one cycle earlier, as a mismatch of a pair would. A released member keeps its
+  // place in the group's member mask until the group dissolves, so through that mask its flag
+  // finds the members the group still holds and the group's port while the owner holds it.
+  core_mask_t [NUM_GROUPS-1:0] group_free;
+  core_mask_t [NUM_CORES-1:0] released_dark;
+  core_mask_t [NUM_CORES-1:0] voter_dark_q;
   core_mask_t [NUM_CORES-1:0] voter_dark;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      core_idx_t owner;
+      owner = table_i.group[group].port;
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        group_free[group][core] = ~table_i.core[core].member
+            | (table_i.core[core].group_id ^ 1'(group));
+      end
+      group_free[group][owner] = group_free[group][owner] & ~table_i.core[owner].member
+          & ~table_i.core[owner].isolated;
+    end
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      released_dark[core] = '1;
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        released_dark[core] = released_dark[core] & (group_free[group]
+            | {NUM_CORES{table_i.group[group].state == GROUP_NONE
+                         | ~table_i.group[group].members[core] | table_i.core[core].member}});
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      core_dark_q <= '1;
+      voter_dark_q <= '1;
     end else begin
-      core_dark_q <= core_dark;
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        voter_dark_q[core] <= core_dark[core] & released_dark[core];
+      end
     end
   end
 
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      voter_dark[core] = core_dark[core] & core_dark_q[core];
+      voter_dark[core] = core_dark[core] & voter_dark_q[core];
     end
   end
 

@@ -309,6 +309,41 @@ module tb_pdl_error;
     return ports;
   endfunction
 
+  // A member released in an exit tail has left the core table but stays in its group's member
+  // mask. A voter flag naming it lights the members the group still holds, and the group's
+  // port while its owner is a member or isolated.
+  function automatic core_mask_t released_ports_of(int core, group_table_t table_value);
+    core_mask_t ports;
+    ports = '0;
+    if (table_value.core[core].member) return ports;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int owner;
+      if (table_value.group[group].state == GROUP_NONE) continue;
+      if (!table_value.group[group].members[core]) continue;
+      for (int other = 0; other < NUM_CORES; other++) begin
+        if (table_value.core[other].member && table_value.core[other].group_id == group[0]) begin
+          ports[other] = 1'b1;
+        end
+      end
+      owner = table_value.group[group].port;
+      if (table_value.core[owner].member || table_value.core[owner].isolated) ports[owner] = 1'b1;
+    end
+    return ports;
+  endfunction
+
+  function automatic core_mask_t voter_ports_of_mask(core_mask_t cores, group_table_t table_value,
+                                                     group_table_t table_before);
+    core_mask_t ports;
+    ports = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (cores[core]) begin
+        ports |= ports_of(core, table_value) | ports_of(core, table_before)
+            | released_ports_of(core, table_before);
+      end
+    end
+    return ports;
+  endfunction
+
   function automatic core_mask_t ports_of_mask(core_mask_t cores, group_table_t table_value);
     core_mask_t ports;
     ports = '0;
@@ -589,8 +624,8 @@ module tb_pdl_error;
     fast[ERR_NO_MAJORITY] = staged_flags[UNIT_VOTER][ERR_NO_MAJORITY];
     for (int source = ERR_OUTVOTE; source <= ERR_NO_MAJORITY; source++) begin
       if (fast[source] != '0) begin
-        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, ports_of_mask(fast[source], table_value
-            ) | ports_of_mask(fast[source], table_prev), PAIR_BOUND);
+        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, voter_ports_of_mask(fast[source], table_value,
+                                                                       table_prev), PAIR_BOUND);
       end
     end
     for (int source = 1; source < NUM_ERR_SRC; source++) begin
@@ -1204,6 +1239,31 @@ module tb_pdl_error;
             "outvote in the dissolve cycle lit ports %b, expected the group's 0111",
             err_stat.integrity
             ));
+      clear_all();
+    end
+
+    // Exit tail: an outvote of a member released before the cycle ahead of its judgment lights
+    // its own port and those of the members the group still held then, with the group's port
+    // while its owner is one of them
+    for (int variant = 0; variant < 2; variant++) begin
+      group_table_t table_value;
+      core_mask_t released;
+      core_mask_t expected;
+      released = (variant == 0) ? 4'b0011 : 4'b0010;
+      expected = (variant == 0) ? 4'b0110 : 4'b0111;
+      table_value = free_table();
+      add_group(table_value, 0, 4'b0111, GROUP_EXIT);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (released[core]) table_value.core[core] = '0;
+      end
+      set_table(table_value);
+      clear_stage();
+      stage_flag(UNIT_NAMED, ERR_OUTVOTE, 4'b0010);
+      fire();
+      check_outcome($sformatf("outvote of a released member, released cores %b", released));
+      check(err_stat.integrity == expected, $sformatf(
+            "outvote of released core 1 with cores %b released lit ports %b, expected %b",
+            released, err_stat.integrity, expected));
       clear_all();
     end
 
