@@ -469,7 +469,10 @@ task automatic race_run(core_mask_t members, race_mode_e mode, int slot, int sec
     logic [31:0] named_ports;
     logic [31:0] formed_ports;
     want_status = detect ? 32'(1 << source) : 0;
-    want_first = detect ? (32'h8000_0000 | (32'(lowest) << 8) | 32'(source)) : 0;
+    // A re-arm clears valid only, so a degraded triple's record keeps the outvote that
+    // degraded it until the next error
+    want_first = detect ? (32'h8000_0000 | (32'(lowest) << 8) | 32'(source))
+        : (outvoted != 0) ? ((32'(core_of[outvoted_slot]) << 8) | 32'(ERR_OUTVOTE)) : 0;
     named_ports = !detect ? 0 : avail ? {20'h0, named, 8'h0} : {28'h0, named};
     formed_ports = !detect ? 0 : avail ? {20'h0, members, 8'h0} : {28'h0, members};
     if (status != want_status)
