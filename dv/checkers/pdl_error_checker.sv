@@ -21,6 +21,13 @@ module pdl_error_checker
     input core_idx_t                         first_core,
     input logic       [    STAMP_W-1:0]      first_stamp,
     input logic                              first_rearm,
+    input core_mask_t                        iso_release,
+    // Shared struct: we read the isolation bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input group_table_t                      table_value,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input core_mask_t                        selftest_pass,
+    input core_mask_t                        selftest_fail,
     input core_mask_t                        answer_hold,
     input core_mask_t                        answer_hold_n,
     input core_mask_t                        isolation_hold,
@@ -118,6 +125,21 @@ module pdl_error_checker
   a_first_named :
   assert property (@(posedge clk_i) disable iff (!checking_q) first_valid |-> first_source != ERR_NONE);
 
+  a_first_rearm_keeps :
+  assert property (@(posedge clk_i) disable iff (!checking_q) $fell(
+      first_valid
+  ) |-> $stable(
+      {first_source, first_core, first_stamp}
+  ));
+
+  // A core released from isolation starts with no self-test result
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_selftest
+    a_iso_release_clears_selftest :
+    assert property (@(posedge clk_i) disable iff (!checking_q)
+        iso_release[core] && table_value.core[core].isolated
+        |=> !selftest_pass[core] && !selftest_fail[core]);
+  end
+
   // The two forms of the answer gate agree in every cycle
   a_answer_hold_rails :
   assert property (@(posedge clk_i) disable iff (!checking_q) answer_hold_n == ~answer_hold);
@@ -148,6 +170,10 @@ bind pdl_error pdl_error_checker u_pdl_error_checker (
     .first_core        (first_core),
     .first_stamp       (first_stamp),
     .first_rearm       (regs_err_cmd_i.first_clear),
+    .iso_release       (regs_err_cmd_i.iso_release),
+    .table_value       (seq_err_stat_i.table_q),
+    .selftest_pass     (selftest_pass_q),
+    .selftest_fail     (selftest_mismatch_q),
     .answer_hold       (err_port_hold_o),
     .answer_hold_n     (err_port_hold_n_o),
     .isolation_hold    (err_seq_o.hold),
