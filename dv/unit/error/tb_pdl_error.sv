@@ -309,6 +309,41 @@ module tb_pdl_error;
     return ports;
   endfunction
 
+  // A member released in an exit tail has left the core table but stays in its group's member
+  // mask. A voter flag naming it lights the members the group still holds, and the group's
+  // port while its owner is a member or isolated.
+  function automatic core_mask_t released_ports_of(int core, group_table_t table_value);
+    core_mask_t ports;
+    ports = '0;
+    if (table_value.core[core].member) return ports;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int owner;
+      if (table_value.group[group].state == GROUP_NONE) continue;
+      if (!table_value.group[group].members[core]) continue;
+      for (int other = 0; other < NUM_CORES; other++) begin
+        if (table_value.core[other].member && table_value.core[other].group_id == group[0]) begin
+          ports[other] = 1'b1;
+        end
+      end
+      owner = table_value.group[group].port;
+      if (table_value.core[owner].member || table_value.core[owner].isolated) ports[owner] = 1'b1;
+    end
+    return ports;
+  endfunction
+
+  function automatic core_mask_t voter_ports_of_mask(core_mask_t cores, group_table_t table_value,
+                                                     group_table_t table_before);
+    core_mask_t ports;
+    ports = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (cores[core]) begin
+        ports |= ports_of(core, table_value) | ports_of(core, table_before)
+            | released_ports_of(core, table_before);
+      end
+    end
+    return ports;
+  endfunction
+
   function automatic core_mask_t ports_of_mask(core_mask_t cores, group_table_t table_value);
     core_mask_t ports;
     ports = '0;
@@ -589,14 +624,21 @@ module tb_pdl_error;
     fast[ERR_NO_MAJORITY] = staged_flags[UNIT_VOTER][ERR_NO_MAJORITY];
     for (int source = ERR_OUTVOTE; source <= ERR_NO_MAJORITY; source++) begin
       if (fast[source] != '0) begin
-        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, ports_of_mask(fast[source], table_value
-            ) | ports_of_mask(fast[source], table_prev), PAIR_BOUND);
+        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, voter_ports_of_mask(fast[source], table_value,
+                                                                       table_prev), PAIR_BOUND);
       end
     end
+    // Other flags are registered once, and the voter's two go only the fast way
     for (int source = 1; source < NUM_ERR_SRC; source++) begin
       core_mask_t flag_cores;
       flag_cores = '0;
-      for (int unit = 0; unit <= NUM_UNITS; unit++) flag_cores |= staged_flags[unit][source];
+      for (int unit = 0; unit <= NUM_UNITS; unit++) begin
+        if ((unit == UNIT_VOTER || unit == UNIT_NAMED)
+            && (source == ERR_OUTVOTE || source == ERR_NO_MAJORITY)) begin
+          continue;
+        end
+        flag_cores |= staged_flags[unit][source];
+      end
       if (flag_cores == '0) continue;
       if (source == ERR_CTRL_COPY) owe(0, '1, FLAG_BOUND);
       else
@@ -822,6 +864,7 @@ module tb_pdl_error;
     cmd_t value;
     int unsigned started;
     core_mask_t entry_cores;
+    logic [3:0] first_read;
     entry_cores = '0;
     if (entry < NUM_ENTRIES) begin
       entry_cores[entry_first(entry)]  = 1'b1;
@@ -833,6 +876,11 @@ module tb_pdl_error;
     value.cst_start = 1'b1;
     pulse_cmd(value);
     started = cycle;
+
+    // The first cycle a read can see, two cycles after the START write, shows the outcome
+    first_read = {err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy};
+    check(first_read == 4'b0001 || (first_read[3] && !first_read[0]), $sformatf(
+          "CST_STATUS %b in the first read after START of entry %0d", first_read, entry));
     if (expect_fail) owe(0, entry_cores, CST_CYCLES + 8);
     repeat (3) @(negedge clk);
     if (err_stat.cst_busy) begin
@@ -849,6 +897,9 @@ module tb_pdl_error;
       check(cycle >= started + CST_CYCLES, "self-test ended early");
     end
     check(seq_req.cst_busy == '0, "cst_busy left set");
+    check(err_stat.cst_refused == first_read[3], $sformatf(
+          "CST_STATUS refused %0d at the end, %0d in the first read after START of entry %0d",
+          err_stat.cst_refused, first_read[3], entry));
     refused = err_stat.cst_refused;
     pass = err_stat.cst_pass;
     fail = err_stat.cst_fail;
@@ -864,6 +915,7 @@ module tb_pdl_error;
     bit refused;
     bit pass;
     bit fail;
+    static int pair_entries[3] = '{0, 1, 3};
 
 
     enable_comb = '0;
@@ -1025,6 +1077,11 @@ module tb_pdl_error;
       model_first_valid = 0;
       repeat (2) @(negedge clk);
       check(!err_stat.first_valid, "re-arm did not clear the record");
+      check(err_stat.first_source == ERR_TIMER_EXIT && err_stat.first_core == 2'd2
+            && err_stat.first_stamp == model_first_stamp, $sformatf(
+            "re-arm changed the record to source %0d core %0d stamp %0d, expected %0d %0d %0d",
+            err_stat.first_source, err_stat.first_core, err_stat.first_stamp, ERR_TIMER_EXIT,
+            2'd2, model_first_stamp));
       check(err_stat.sticky[ERR_TIMER_EXIT] && err_stat.sticky[ERR_PAR_BUFFER],
             "re-arm touched the sticky status");
     end
@@ -1192,6 +1249,31 @@ module tb_pdl_error;
       clear_all();
     end
 
+    // Exit tail: an outvote of a member released before the cycle ahead of its judgment lights
+    // its own port and those of the members the group still held then, with the group's port
+    // while its owner is one of them
+    for (int variant = 0; variant < 2; variant++) begin
+      group_table_t table_value;
+      core_mask_t released;
+      core_mask_t expected;
+      released = (variant == 0) ? 4'b0011 : 4'b0010;
+      expected = (variant == 0) ? 4'b0110 : 4'b0111;
+      table_value = free_table();
+      add_group(table_value, 0, 4'b0111, GROUP_EXIT);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (released[core]) table_value.core[core] = '0;
+      end
+      set_table(table_value);
+      clear_stage();
+      stage_flag(UNIT_NAMED, ERR_OUTVOTE, 4'b0010);
+      fire();
+      check_outcome($sformatf("outvote of a released member, released cores %b", released));
+      check(err_stat.integrity == expected, $sformatf(
+            "outvote of released core 1 with cores %b released lit ports %b, expected %b",
+            released, err_stat.integrity, expected));
+      clear_all();
+    end
+
     // Voter flag rails
     // Each complement bit of the outvote, no-majority and live masks flipped for one cycle
     // must raise ERR_CTRL_COPY on that core, as if a unit had flagged it. The model takes the
@@ -1305,6 +1387,40 @@ module tb_pdl_error;
     check(err_stat.sticky[ERR_SELFTEST], "ERR_SELFTEST not raised");
     model_sticky[ERR_SELFTEST] = 1'b1;
     clear_all();
+
+    // ISO_RELEASE clears the SELFTEST_STATUS bits of the cores it releases only
+    selftest_write(0, cfg.selftest_expect, 1);
+    selftest_write(1, cfg.selftest_expect, 1);
+    selftest_write(2, cfg.selftest_expect ^ 64'h10, 1);
+    selftest_write(3, cfg.selftest_expect, 1);
+    repeat (6) @(negedge clk);
+    model_sticky[ERR_SELFTEST] = 1'b1;
+    clear_all();
+    check(err_stat.selftest_pass == 4'b1011 && err_stat.selftest_fail == 4'b0100, $sformatf(
+          "SELFTEST_STATUS pass %b fail %b before the release", err_stat.selftest_pass,
+          err_stat.selftest_fail));
+    begin
+      cmd_t value;
+      value = '0;
+      value.iso_release = 4'b0101;
+      @(negedge clk);
+      stat.table_q.core[0].isolated = 1'b1;
+      stat.table_q.core[2].isolated = 1'b1;
+      pulse_cmd(value);
+      stat.table_q.core[0].isolated = 1'b0;
+      stat.table_q.core[2].isolated = 1'b0;
+      check(err_stat.selftest_pass == 4'b1010 && err_stat.selftest_fail == 4'b0000, $sformatf(
+            "ISO_RELEASE of cores 0 and 2 left pass %b fail %b, expected 1010 and 0000",
+            err_stat.selftest_pass, err_stat.selftest_fail));
+    end
+    selftest_write(2, cfg.selftest_expect ^ 64'h10, 1);
+    check(err_stat.selftest_pass == 4'b1010 && err_stat.selftest_fail == 4'b0100, $sformatf(
+          "wrong signature after ISO_RELEASE gave pass %b fail %b, expected 1010 and 0100",
+          err_stat.selftest_pass, err_stat.selftest_fail));
+    repeat (6) @(negedge clk);
+    model_sticky[ERR_SELFTEST] = 1'b1;
+    clear_all();
+    stat.untested = '0;
     begin
       int unsigned start;
       @(negedge clk);
@@ -1358,20 +1474,58 @@ module tb_pdl_error;
       set_table(free_table());
       stat.join_state = JOIN_BARRIER;
       stat.snapshot   = 4'b0100;
+      stat.call       = 4'b0100;
       cst_run_index(2, 3, refused, pass, fail);
       check(refused, "self-test on a called core must be refused");
       stat.join_state = JOIN_DRAIN;
       stat.snapshot   = '0;
+      stat.call       = '0;
       stat.accepted   = 4'b0001;
       cst_run_index(0, 3, refused, pass, fail);
       check(refused, "self-test on an accepted core must be refused");
+
+      // The snapshot keeps the called cores through the drain, while the call has dropped
+      stat.snapshot = 4'b1111;
+      stat.accepted = 4'b1010;
+      cst_run_index(0, 2, refused, pass, fail);
+      check(!refused && pass, "self-test on cores called but not accepted, in the drain, should pass");
       stat.join_state = JOIN_IDLE;
       stat.snapshot   = 4'b1111;
+      stat.call       = 4'b1111;
       stat.accepted   = 4'b1111;
       cst_run_index(0, 3, refused, pass, fail);
       check(!refused && pass, "masks of an idle join must not refuse");
       stat.snapshot = '0;
+      stat.call = '0;
       stat.accepted = '0;
+
+      // CST_STATUS in the first read after START: a refused start after a pass, then an
+      // accepted start, then a start refused by the join's call
+      cst_run(7, 0, refused, pass, fail);
+      check(refused && pass, "entry 7 after a pass must be refused and keep the pass");
+      cfg.cst_entry = 3'd1;
+      pulse_cmd('{cst_start: 1'b1, default: '0});
+      check({err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy}
+            == 4'b0001, $sformatf("first read after an accepted START shows %b, expected 0001",
+            {err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy}));
+      while (err_stat.cst_busy) @(negedge clk);
+      check(err_stat.cst_pass, "self-test of entry 1 should pass");
+      stat.join_state = JOIN_BARRIER;
+      stat.snapshot = 4'b0011;
+      stat.call = 4'b0011;
+      foreach (pair_entries[index]) begin
+        cfg.cst_entry = 3'(pair_entries[index]);
+        pulse_cmd('{cst_start: 1'b1, default: '0});
+        check({err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy}
+              == 4'b1010, $sformatf(
+              "first read after START of entry %0d during a join shows %b, expected 1010",
+              pair_entries[index],
+              {err_stat.cst_refused, err_stat.cst_fail, err_stat.cst_pass, err_stat.cst_busy}));
+        repeat (2) @(negedge clk);
+      end
+      stat.join_state = JOIN_IDLE;
+      stat.snapshot = '0;
+      stat.call = '0;
       cst_run(6, 0, refused, pass, fail);
       check(refused, "entry 6 must be refused");
       cst_run(7, 0, refused, pass, fail);
