@@ -192,12 +192,18 @@ module pdl_frame
     assign plat_repl_sig[core].msip = sync_msip[core] | seq_stat.call[core];
     assign plat_repl_sig[core].halt_req = plat_frame_halt_req_i[core];
 
-    // An EXIT read is counted by the AR ready without the port's own address decode
+    // An EXIT read is counted by the AR ready without the port's own address decode, with the
+    // port's window decode repeated on the core's own request
     assign core_seq_exit[core] = core_frame_req_i[core].ar_valid
         & repl_seq_win_ready[core]
         & window_hit(
         core_frame_req_i[core].ar.addr, regs_cfg.win_base
-    ) & (core_frame_req_i[core].ar.addr[11:3] == WIN_OFS_EXIT[11:3]);
+    ) & (win_decode(
+        core_frame_req_i[core].ar.addr[11:3],
+        core_frame_req_i[core].ar.len,
+        core_frame_req_i[core].ar.size,
+        1'b0
+    ) == WIN_EXIT);
     assign core_seq_rfire[core] = frame_core_rsp_o[core].r_valid & core_frame_req_i[core].r_ready;
 
     assign frame_core_reset_o[core] = seq_core_ctrl[core].warm_reset;

@@ -198,6 +198,21 @@ package pdl_pkg;
     WIN_ILLEGAL  = 3'd5
   } win_op_e;
 
+  // Window decode of one access, bits 2:0 of the offset ignored
+  function automatic win_op_e win_decode(logic [11:3] word, logic [7:0] len, logic [2:0] size,
+                                         logic write);
+    if (len != 8'd0 || size > 3'd3) return WIN_ILLEGAL;
+    if (!write) begin
+      if (word == WIN_OFS_JOIN[11:3]) return WIN_JOIN;
+      if (word == WIN_OFS_EXIT[11:3]) return WIN_EXIT;
+      if (word == WIN_OFS_STATUS[11:3]) return WIN_STATUS;
+    end else begin
+      if (word == WIN_OFS_REQUEST[11:3]) return WIN_REQUEST;
+      if (word == WIN_OFS_SELFTEST[11:3]) return WIN_SELFTEST;
+    end
+    return WIN_ILLEGAL;
+  endfunction
+
   // Read data codes of JOIN and EXIT answers
   localparam logic [63:0] WIN_CODE_SUCCESS = 64'h0;
   localparam logic [63:0] WIN_CODE_REJECT = 64'h1;

@@ -80,21 +80,6 @@ module pdl_port_local
   present_e present_q;
   present_e present_d;
 
-  // Window decode, bits 2:0 of the offset ignored
-  function automatic win_op_e decode(logic [11:3] word, logic [7:0] len, logic [2:0] size,
-                                     logic write);
-    if (len != 8'd0 || size > 3'd3) return WIN_ILLEGAL;
-    if (!write) begin
-      if (word == WIN_OFS_JOIN[11:3]) return WIN_JOIN;
-      if (word == WIN_OFS_EXIT[11:3]) return WIN_EXIT;
-      if (word == WIN_OFS_STATUS[11:3]) return WIN_STATUS;
-    end else begin
-      if (word == WIN_OFS_REQUEST[11:3]) return WIN_REQUEST;
-      if (word == WIN_OFS_SELFTEST[11:3]) return WIN_SELFTEST;
-    end
-    return WIN_ILLEGAL;
-  endfunction
-
   // Accesses that wait for a control unit
   function automatic logic read_waits(logic valid, logic answered, win_op_e op);
     return valid && !answered && (op == WIN_JOIN || op == WIN_EXIT);
@@ -136,7 +121,7 @@ module pdl_port_local
       if (read_take_i) begin
         read_n[taken] = '0;
         read_n[taken].valid = 1'b1;
-        read_n[taken].op = decode(read_ax_i.addr[11:3], read_ax_i.len, read_ax_i.size, 1'b0);
+        read_n[taken].op = win_decode(read_ax_i.addr[11:3], read_ax_i.len, read_ax_i.size, 1'b0);
         read_n[taken].id = read_ax_i.id;
         read_n[taken].len = read_ax_i.len;
       end else if (read_q.valid && !read_q.answered) begin
@@ -170,7 +155,7 @@ module pdl_port_local
         write_n[taken] = '0;
         write_n[taken].valid = 1'b1;
         write_n[taken].op = write_refused_i ? WIN_ILLEGAL :
-            decode(write_ax_i.addr[11:3], write_ax_i.len, write_ax_i.size, 1'b1);
+            win_decode(write_ax_i.addr[11:3], write_ax_i.len, write_ax_i.size, 1'b1);
         write_n[taken].id = write_ax_i.id;
         write_n[taken].lane = write_ax_i.addr[3];
       end

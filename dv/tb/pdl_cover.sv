@@ -741,7 +741,7 @@ module pdl_cover
         end
       end
       if (req.ar_valid && rsp.ar_ready && req.ar.addr[39:12] == model.win_base &&
-          req.ar.addr[11:3] == WIN_OFS_EXIT[11:3]) begin
+          classify(req.ar, 0) == ACCESS_EXIT) begin
         exit_open[c] = 1;
         exit_id[c] = req.ar.id;
         success_wait[c] = 0;
