@@ -21,7 +21,7 @@ package pdl_lock_table_pkg;
       // Idle group entries are empty
       if (entry.state == GROUP_NONE) begin
         if (entry != '0 || state.formed[g] != '0 || state.exit_success[g] || state.exit_lead[g] ||
-            state.exit_since[g] != '0)
+            state.exit_since[g] != '0 || state.exit_age[g] != '0)
           rules[0] = 1'b0;
       end else begin
         // Live group: its size, and the members among the cores it was formed with
@@ -50,7 +50,8 @@ package pdl_lock_table_pkg;
 
         // Exit tail counters run only after a SUCCESS answer
         if ((state.exit_success[g] && !(entry.state == GROUP_LOCKED || entry.state == GROUP_EXIT)) ||
-            (!state.exit_success[g] && (state.exit_lead[g] || state.exit_since[g] != '0)))
+            (!state.exit_success[g] &&
+             (state.exit_lead[g] || state.exit_since[g] != '0 || state.exit_age[g] != '0)))
           rules[6] = 1'b0;
       end
     end

@@ -403,10 +403,13 @@ module pdl_seq_next
 
         GROUP_LOCKED, GROUP_EXIT: begin
           if (q.exit_success[g]) begin
-            // Exit tail: each member leaves in the cycle after it takes the answer, the
-            // lowest slot first and every further slot its slot distance later. The R
-            // handshakes are applied from the registers in the next cycle, here we only
-            // settle which members are due.
+            // Exit tail: each member leaves in the cycle after its own R handshake of the
+            // answer. The R handshakes are applied from the registers in the next cycle, here
+            // we only settle whose handshake now would be of the answer. A triple member
+            // reads the voted response buffer, which holds nothing but the answer. A pair
+            // member at slot distance d from the lead sees the lead's view d cycles late,
+            // so its beat is the answer from d cycles after the SUCCESS code until d cycles
+            // after the lead took it.
             lead = lowest(members);
             lead_slot = {1'b0, slot_in(q.formed[g], entry.size, 32'(lead))};
             since_now = q.exit_lead[g] ? q.exit_since[g] : 2'd0;
@@ -414,7 +417,9 @@ module pdl_seq_next
             for (int unsigned c = 0; c < NUM_CORES; c++) begin
               logic [2:0] distance;
               distance = {1'b0, slot_in(q.formed[g], entry.size, c)} - lead_slot;
-              due[c]   = staying[c] && {1'b0, since_now} >= distance;
+              due[c] = staying[c] && (entry.size == 2'd3 ||
+                                      ({1'b0, q.exit_age[g]} >= distance &&
+                                       {1'b0, since_now} <= distance));
             end
             // A safe request in the cycle of the last release keeps the group and takes
             // back this cycle's releases
@@ -504,6 +509,7 @@ module pdl_seq_next
         d.exit_rearm[g] = 1'b0;
         d.exit_lead[g] = 1'b0;
         d.exit_since[g] = '0;
+        d.exit_age[g] = '0;
         d.step[g] = '0;
         ev.answer[owner] = '0;
         ev.boundary = 1'b1;
@@ -543,6 +549,7 @@ module pdl_seq_next
       if (in_tail[g]) begin
         d.exit_lead[g] = tail_lead[g];
         if (tail_lead[g] && tail_since[g] != 2'd3) d.exit_since[g] = tail_since[g] + 2'd1;
+        if (q.exit_age[g] != 2'd3) d.exit_age[g] = q.exit_age[g] + 2'd1;
       end
       if (dissolving[g]) begin
         d.table_q.group[g] = '0;
@@ -552,6 +559,7 @@ module pdl_seq_next
         d.exit_success[g] = 1'b0;
         d.exit_lead[g] = 1'b0;
         d.exit_since[g] = '0;
+        d.exit_age[g] = '0;
         ev.boundary = 1'b1;
         ev.regroup = 1'b1;
       end
@@ -574,6 +582,7 @@ module pdl_seq_next
       d.exit_rearm[form_group] = 1'b0;
       d.exit_lead[form_group] = 1'b0;
       d.exit_since[form_group] = '0;
+      d.exit_age[form_group] = '0;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         if (q.accepted[c]) begin
           d.table_q.core[c].member = 1'b1;

@@ -31,6 +31,7 @@ package pdl_seq_pkg;
     logic [NUM_GROUPS-1:0] exit_rearm;
     logic [NUM_GROUPS-1:0] exit_lead;
     logic [NUM_GROUPS-1:0][1:0] exit_since;
+    logic [NUM_GROUPS-1:0][1:0] exit_age;
     entry_mask_t tail_compare;
     logic [NUM_GROUPS-1:0] rewarm;
     logic [NUM_GROUPS-1:0][STEP_W-1:0] step;
@@ -125,11 +126,11 @@ package pdl_seq_pkg;
   // Entries that only the deskew's held slot-1 tap aligns in a triple's exit tail
   //
   // A released slot-1 member's output of the cycle it took the EXIT answer reaches the compare
-  // in its release cycle, 2 - s cycles after the lead (the lowest member left, in slot s)
-  // took the answer. In lockstep that is the cycle after the member leaves. Everything but the
-  // leaving mask comes from the state, so we form it one cycle ahead as four entry masks, for
-  // the first or second core of an entry leaving while the other is kept or stays. Since is
-  // the tail's distance in the next cycle.
+  // in its release cycle, whenever it took the answer. A released slot-0 member's output
+  // there is of two cycles before, which is compared up to the cycle after its own release
+  // cycle. Everything but the leaving mask comes from the state, so we form it one cycle
+  // ahead as four entry masks, for the first or second core of an entry leaving while the
+  // other is kept or stays. Since is the tail's distance in the next cycle.
   function automatic held_sides_t held_sides(core_mask_t members, logic [1:0] size,
                                              core_mask_t formed, core_mask_t released,
                                              logic [1:0] since);
@@ -137,13 +138,11 @@ package pdl_seq_pkg;
     core_mask_t held;
     core_mask_t staying;
     core_mask_t kept;
-    logic [2:0] lead_slot;
     sides = '0;
-    lead_slot = {1'b0, slot_in(formed, size, 32'(lowest(members)))};
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       slot_t slot;
       slot = slot_in(formed, size, c);
-      held[c] = members[c] && !released[c] && slot == 2'd1 && {1'b0, since} == 3'd2 - lead_slot;
+      held[c] = members[c] && !released[c] && slot == 2'd1;
       staying[c] = members[c] && !released[c];
       kept[c] = members[c] && slot == 2'd0 && since != 2'd3;
     end
@@ -345,7 +344,7 @@ package pdl_seq_pkg;
       core_mask_t staying;
       lead_now = hint.lead_taken[g] || (rfires & hint.lead[g]) != '0;
       staying = early.table_q.group[g].members & ~early.released;
-      if (hint.tail[g] && lead_now) late.leaving[g] = hint.due[g] & rfires;
+      if (hint.tail[g]) late.leaving[g] = hint.due[g] & rfires;
       late.dissolving[g] = hint.tail[g] && (staying & ~late.leaving[g]) == '0;
       late.started[g] = hint.tail[g] && !hint.lead_taken[g] && lead_now;
       late.granted[g] = hint.answer_open[g] && !hint.answer_busy[g] &&
@@ -385,6 +384,7 @@ package pdl_seq_pkg;
           state.exit_success[g] = 1'b1;
           state.exit_lead[g] = 1'b0;
           state.exit_since[g] = '0;
+          state.exit_age[g] = '0;
         end
       end
 
@@ -407,6 +407,7 @@ package pdl_seq_pkg;
         state.exit_success[g] = 1'b0;
         state.exit_lead[g] = 1'b0;
         state.exit_since[g] = '0;
+        state.exit_age[g] = '0;
       end
     end
     return state;

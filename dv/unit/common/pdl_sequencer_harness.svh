@@ -160,9 +160,11 @@
   logic [NUM_CORES-1:0] busy;
 
   // Members take the EXIT answer of their group port one cycle after it is given, plus
-  // their slot. A member in rfire_block never takes it.
+  // their slot. A member in rfire_block never takes it. A member in rfire_force has an R
+  // handshake in the current cycle.
   core_mask_t exit_group[NUM_CORES];
   core_mask_t rfire_block = '0;
+  core_mask_t rfire_force = '0;
   int rfire_wait[NUM_CORES];
 
   // A port with reads still at the interconnect keeps a window answer, and its read hold,
@@ -178,7 +180,7 @@
       port_seq_stat[p] = '0;
       port_seq_stat[p].busy = busy[p];
       port_seq_stat[p].read_hold = pend_valid[p] || answer_left[p] != 0;
-      core_seq_rfire[p] = rfire_wait[p] == 0 && !rfire_block[p];
+      core_seq_rfire[p] = (rfire_wait[p] == 0 && !rfire_block[p]) || rfire_force[p];
     end
   end
 

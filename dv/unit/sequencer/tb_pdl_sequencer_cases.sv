@@ -309,6 +309,78 @@ module tb_pdl_sequencer_cases;
     err_seq = '0;
   endtask
 
+  // One cycle of R handshakes of the cores in mask
+  task automatic take_beat(core_mask_t mask);
+    rfire_force = mask;
+    tick();
+    rfire_force = '0;
+  endtask
+
+  // Pair {0,1} whose leader holds its RREADY low for two cycles of the answer. The checker
+  // takes the beat in the first cycle it sees it, which is the leader's cycle of taking it,
+  // and both leave in the next cycle.
+  task automatic test_pair_checker_takes_first();
+    form(4'b0011, 0);
+    rfire_block = 4'b0011;
+    exit_reads(4'b0011);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "SUCCESS given");
+    tick(2);
+    take_beat(4'b0011);
+    check(!seq_stat.table_q.core[0].member && !seq_stat.table_q.core[1].member &&
+              seq_stat.table_q.group[0].state == GROUP_NONE && seq_core_ctrl[1].source == 1,
+          "both released the cycle after their own handshake of the answer");
+    rfire_block = '0;
+  endtask
+
+  // Pair {0,1} whose checker misses the answer in its view. A later R handshake is of another
+  // beat, so it releases nothing and the checker waits for the reaction.
+  task automatic test_pair_checker_misses();
+    form(4'b0011, 0);
+    rfire_block = 4'b0010;
+    exit_reads(4'b0011);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "SUCCESS given");
+    tick(4);
+    check(!seq_stat.table_q.core[0].member && seq_stat.table_q.core[1].member,
+          "leader released, checker missed its beat");
+    take_beat(4'b0010);
+    check(seq_stat.table_q.core[1].member && seq_stat.table_q.group[0].state == GROUP_EXIT &&
+              seq_core_ctrl[1].source == 0,
+          "checker not released by a beat after the answer");
+    err_seq.safe[0] = 1'b1;
+    tick();
+    err_seq = '0;
+    check(seq_stat.table_q.group[0].state == GROUP_SAFE && seq_core_ctrl[1].warm_reset,
+          "checker held in the safe state");
+    err_seq.safe_release[0] = 1'b1;
+    tick();
+    err_seq.iso_release = 4'b0010;
+    tick();
+    err_seq.tested = 4'b0010;
+    tick();
+    err_seq = '0;
+    rfire_block = '0;
+  endtask
+
+  // Triple {0,1,2} whose member 0 holds its RREADY low. Member 1 takes the answer from the
+  // voted response buffer on its lockstep turn and leaves at once, the others after their
+  // own handshakes.
+  task automatic test_triple_member_before_lead();
+    form(4'b0111, 0);
+    rfire_block = 4'b0101;
+    exit_reads(4'b0111);
+    check(take_answer(0, WIN_EXIT, 0, WIN_CODE_SUCCESS), "SUCCESS given");
+    tick(3);
+    check(!seq_stat.table_q.core[1].member && seq_stat.table_q.core[0].member &&
+              seq_stat.table_q.core[2].member && !seq_vote_ctrl.live[1],
+          "member 1 released after its handshake, before member 0 took the answer");
+    take_beat(4'b0001);
+    check(!seq_stat.table_q.core[0].member && seq_stat.table_q.core[2].member,
+          "member 0 released after its handshake");
+    take_beat(4'b0100);
+    check(seq_stat.table_q.group[0].state == GROUP_NONE, "member 2 released, group dissolved");
+    rfire_block = '0;
+  endtask
+
   initial begin
     cycle = 0;
     passed = 0;
@@ -344,6 +416,12 @@ module tb_pdl_sequencer_cases;
     test_busy_answer_waits();
     frame_reset();
     test_degraded_exit_compare();
+    frame_reset();
+    test_pair_checker_takes_first();
+    frame_reset();
+    test_pair_checker_misses();
+    frame_reset();
+    test_triple_member_before_lead();
     check(stray_answers == 0, "no answer without a pending access");
     check(seq_err[ERR_CTRL_COPY] == '0, "copies agreed");
 
