@@ -44,6 +44,7 @@ module pdl_vote_select
   logic agree_02;
   logic agree_12;
   logic vote_on;
+  logic majority;
   logic [MAX_SLOTS-1:0] candidate;
   logic [MAX_SLOTS-1:0] agree_selected;
   logic [MAX_SLOTS-1:0] mask_q;
@@ -103,8 +104,9 @@ module pdl_vote_select
   assign agree_02 = agree_all[entry_02];
   assign agree_12 = agree_all[entry_12];
 
-  // Members taking part. Nothing is voted while the path is flushed.
-  assign voting = live & slot_active & ~mask_q & {MAX_SLOTS{~flush_i}};
+  // Members taking part. The path's flush stops the push only, so outputs driven before a
+  // quiesce or safe state are still judged and named.
+  assign voting = live & slot_active & ~mask_q;
 
   // While the entries of the voting members are disabled (reset, release) there is no vote.
   assign vote_on = (voting[0] & voting[1] & enable_all[entry_01]) |
@@ -122,7 +124,8 @@ module pdl_vote_select
     else select_o = 2'd2;
   end
 
-  assign push_o = vote_on & (|candidate);
+  assign majority = vote_on & (|candidate);
+  assign push_o = majority & ~flush_i;
   assign no_majority_o = vote_on & ~(|candidate);
 
   // Outvoted members
@@ -132,7 +135,7 @@ module pdl_vote_select
     agree_selected[2] = (select_o == 2'd2) | ((select_o == 2'd0) ? agree_02 : agree_12);
   end
 
-  assign named_o = {MAX_SLOTS{push_o}} & voting & ~agree_selected;
+  assign named_o = {MAX_SLOTS{majority}} & voting & ~agree_selected;
 
   // Own mask of named members, kept until the group's last judged cycle
   assign mask_d = (|slot_active) ? (mask_q | named_o) : '0;

@@ -46,6 +46,7 @@ module pdl_vote_select_n
   logic vote_off;
   logic [MAX_SLOTS-1:0] rejected;
   logic no_candidate;
+  logic minority_n;
   logic [MAX_SLOTS-1:0] differ_selected;
   logic [MAX_SLOTS-1:0] mask_n_q;
   logic [MAX_SLOTS-1:0] mask_n_d;
@@ -105,8 +106,8 @@ module pdl_vote_select_n
   assign differ_02 = differ_all[entry_02];
   assign differ_12 = differ_all[entry_12];
 
-  // Members left out: not live, masked, path inactive or flushed
-  assign silent = live_n | slot_active_n | ~mask_n_q | {MAX_SLOTS{flush_i}};
+  // Members left out: not live, masked or path inactive. The flush stops the push only.
+  assign silent = live_n | slot_active_n | ~mask_n_q;
 
   assign vote_off = (silent[0] || silent[1] || !enable_all[entry_01]) &&
                     (silent[0] || silent[2] || !enable_all[entry_02]) &&
@@ -121,7 +122,8 @@ module pdl_vote_select_n
   assign select_n_o[1] = !rejected[0] || !rejected[1];
   assign select_n_o[0] = !rejected[0] || rejected[1];
 
-  assign push_n_o = vote_off || no_candidate;
+  assign minority_n = vote_off || no_candidate;
+  assign push_n_o = minority_n || flush_i;
   assign no_majority_n_o = vote_off || !no_candidate;
 
   always_comb begin
@@ -130,7 +132,7 @@ module pdl_vote_select_n
     differ_selected[2] = (select_n_o != 2'b01) && ((select_n_o == 2'b11) ? differ_02 : differ_12);
   end
 
-  assign named_n_o = {MAX_SLOTS{push_n_o}} | silent | ~differ_selected;
+  assign named_n_o = {MAX_SLOTS{minority_n}} | silent | ~differ_selected;
 
   // Own mask, complement form, kept until the group's last judged cycle
   assign mask_n_d = (&slot_active_n) ? '1 : (mask_n_q & named_n_o);

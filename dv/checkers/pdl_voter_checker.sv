@@ -57,7 +57,8 @@ module pdl_voter_checker
     else masked_q <= masked_q | named_i;
   end
 
-  assign voting = judged_live & judged_active & ~masked_q & {MAX_SLOTS{~ctrl_i.flush}};
+  // A flushed path is judged as any other, it only takes no push
+  assign voting = judged_live & judged_active & ~masked_q;
 
   function automatic logic agree(int unsigned a, int unsigned b);
     int unsigned e;
@@ -99,10 +100,17 @@ module pdl_voter_checker
   end
 
   a_named_only_with_push :
-  assert property (named_i != '0 |-> push_i)
+  assert property (named_i != '0 |-> push_i || ctrl_i.flush)
   else begin
     failures++;
     $error("member named without a vote");
+  end
+
+  a_no_push_flushed :
+  assert property (ctrl_i.flush |-> !push_i)
+  else begin
+    failures++;
+    $error("push into a flushed path");
   end
 
   a_outvote_flag :

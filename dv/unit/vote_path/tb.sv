@@ -538,6 +538,7 @@ module tb;
       logic agree_01, agree_02, agree_12;
       logic [MAX_SLOTS-1:0] candidate;
       logic vote_on;
+      logic majority;
       logic push;
       logic no_majority;
       int unsigned select;
@@ -560,19 +561,20 @@ module tb;
       // Each slot votes with the live bit it had when it drove the bundle
       for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
         judged_active[k] = hist_active[past_index(c, 4-k)];
-        voting[k] = hist_live[past_index(c, 4-k)][k] && judged_active[k] && !model_mask[k] &&
-            !ctrl.flush;
+        voting[k] = hist_live[past_index(c, 4-k)][k] && judged_active[k] && !model_mask[k];
       end
       vote_on = (voting[0] && voting[1] && enabled_01) || (voting[0] && voting[2] && enabled_02) ||
           (voting[1] && voting[2] && enabled_12);
       candidate[0] = voting[0] && ((voting[1] && agree_01) || (voting[2] && agree_02));
       candidate[1] = voting[1] && ((voting[0] && agree_01) || (voting[2] && agree_12));
       candidate[2] = voting[2] && ((voting[0] && agree_02) || (voting[1] && agree_12));
-      push = vote_on && candidate != '0;
+      // A flushed path is judged as any other and takes no push
+      majority = vote_on && candidate != '0;
+      push = majority && !ctrl.flush;
       no_majority = vote_on && candidate == '0;
       select = candidate[0] ? 0 : candidate[1] ? 1 : 2;
       named = '0;
-      if (push) begin
+      if (majority) begin
         for (int unsigned k = 0; k < MAX_SLOTS; k++) begin
           logic same;
           if (k == select) same = 1'b1;
@@ -1251,6 +1253,9 @@ module tb;
       push_n_flip = 1'b0;
       select_n_flip = '0;
       flush_group();
+      // The voter judges the flipped controls up to four cycles later, also under the flush,
+      // so the copies' masks differ until the closed group has cleared them
+      repeat (5) @(negedge clk);
       rail_fault_planted = 1'b0;
     end
     $asserton(0, u_voter.u_voter_checker.a_copies);
