@@ -55,6 +55,7 @@ test-rollback:
 elab:
 	$(ELAB_CMD)
 	$(RB_ELAB_CMD)
+	yosys -q -s dv/structure/core_reset_flop.ys
 
 # Each mutant builds its own copy once, so its builds are not kept. MUTANTS_ARGS passes
 # further words to the runner, such as --only M49 M50.

@@ -30,7 +30,8 @@ module pdl_seq_copy
     output seq_hint_t                  stored_hint_o,
     output core_mask_t [1:0]           stored_shake_o,
     output seq_event_t                 event_o,
-    output logic                       dissolved_o
+    output logic                       dissolved_o,
+    output core_mask_t                 warm_reset_d_o
 );
 
   localparam seq_state_t STATE_RESET = '0;
@@ -86,6 +87,10 @@ module pdl_seq_copy
 
   // Controls are decoded from the next state without the handshakes, and patched with what
   // they change once they come out of the registers
+  seq_ctrl_t ctrl_d;
+
+  assign ctrl_d = seq_decode_carried(state_d, carried_d);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_state_q <= STATE_RESET ^ STATE_FLIP;
@@ -95,10 +100,26 @@ module pdl_seq_copy
       stored_rfire_q <= MASK_FLIP;
     end else begin
       stored_state_q <= state_d ^ STATE_FLIP;
-      stored_ctrl_q  <= seq_decode_carried(state_d, carried_d) ^ CTRL_FLIP;
+      stored_ctrl_q  <= ctrl_d ^ CTRL_FLIP;
       stored_hint_q  <= hint_d ^ HINT_FLIP;
       stored_exit_q  <= core_seq_exit_i ^ MASK_FLIP;
       stored_rfire_q <= core_seq_rfire_i ^ MASK_FLIP;
+    end
+  end
+
+  // Core warm reset of the next cycle, for the top's output flop. It takes this cycle's R
+  // handshakes as the patch will take them from the registers, so the pin keeps the patched
+  // control's timing. A member due in the exit tail is decoded as out of reset, so a release
+  // only adds the platform's hold, after the decode.
+  core_mask_t leaving_d;
+
+  always_comb begin
+    leaving_d = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (hint_d.tail[g]) leaving_d = leaving_d | (hint_d.due[g] & core_seq_rfire_i);
+    end
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      warm_reset_d_o[c] = ctrl_d.core[c].warm_reset || (leaving_d[c] && state_d.held[c]);
     end
   end
 

@@ -70,6 +70,8 @@ module pdl_sequencer
   core_mask_t [1:0] stored_shake_b;
   logic dissolved_a;
   logic dissolved_b;
+  core_mask_t warm_reset_d_a;
+  core_mask_t warm_reset_d_b;
 
   (* keep_hierarchy = "yes" *)
   pdl_seq_copy #(
@@ -95,7 +97,8 @@ module pdl_sequencer
       .stored_hint_o       (stored_hint_a),
       .stored_shake_o      (stored_shake_a),
       .event_o             (event_a),
-      .dissolved_o         (dissolved_a)
+      .dissolved_o         (dissolved_a),
+      .warm_reset_d_o      (warm_reset_d_a)
   );
 
   // Copy B takes the isolation hold from the error unit's complement rail, so a stuck rail
@@ -131,7 +134,8 @@ module pdl_sequencer
       .stored_hint_o       (stored_hint_b),
       .stored_shake_o      (stored_shake_b),
       .event_o             (event_b),
-      .dissolved_o         (dissolved_b)
+      .dissolved_o         (dissolved_b),
+      .warm_reset_d_o      (warm_reset_d_b)
   );
 
   // Copy compare: every state and control flop of A against its complement in B, this
@@ -292,6 +296,18 @@ module pdl_sequencer
     drain_idle_b = (ctrl_b.drain & busy) == '0;
   end
 
+  // Core warm reset, one flop per core set by either copy. A core may take it as an
+  // asynchronous reset, so it leaves straight from the flop.
+  core_mask_t core_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_reset_q <= '1;
+    end else begin
+      core_reset_q <= warm_reset_d_a | warm_reset_d_b;
+    end
+  end
+
   // Controls that open a port, from both copies
   always_comb begin
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
@@ -303,7 +319,7 @@ module pdl_sequencer
       seq_port_ctrl_o[p].clear = ctrl_a.port[p].clear || ctrl_b.port[p].clear;
 
       seq_core_ctrl_o[p] = ctrl_a.core[p];
-      seq_core_ctrl_o[p].warm_reset = ctrl_a.core[p].warm_reset || ctrl_b.core[p].warm_reset;
+      seq_core_ctrl_o[p].warm_reset = core_reset_q[p];
 
       seq_port_lock_o[p] = {ctrl_a.locked[p], ~ctrl_b.locked[p]};
     end
