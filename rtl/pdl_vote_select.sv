@@ -47,6 +47,7 @@ module pdl_vote_select
   logic majority;
   logic [MAX_SLOTS-1:0] candidate;
   logic [MAX_SLOTS-1:0] agree_selected;
+  logic [MAX_SLOTS-1:0] learned;
   logic [MAX_SLOTS-1:0] mask_q;
   logic [MAX_SLOTS-1:0] mask_d;
   logic mask_enable;
@@ -138,8 +139,12 @@ module pdl_vote_select
   assign named_o = {MAX_SLOTS{majority}} & voting & ~agree_selected;
 
   // Own mask of named members, kept until the group's last judged cycle
-  assign mask_d = (|slot_active) ? (mask_q | named_o) : '0;
-  assign mask_enable = !(|slot_active) || (|named_o);
+  // Members named under a flush stay out of it. The judgments then still come from outputs
+  // of before the flush, and a complement control the copy check has just flagged would
+  // otherwise leave the two copies' masks apart until the group dissolves.
+  assign learned = named_o & {MAX_SLOTS{~flush_i}};
+  assign mask_d = (|slot_active) ? (mask_q | learned) : '0;
+  assign mask_enable = !(|slot_active) || (|learned);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

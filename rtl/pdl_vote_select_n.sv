@@ -48,6 +48,7 @@ module pdl_vote_select_n
   logic no_candidate;
   logic minority_n;
   logic [MAX_SLOTS-1:0] differ_selected;
+  logic [MAX_SLOTS-1:0] learned_n;
   logic [MAX_SLOTS-1:0] mask_n_q;
   logic [MAX_SLOTS-1:0] mask_n_d;
   logic mask_enable;
@@ -135,8 +136,9 @@ module pdl_vote_select_n
   assign named_n_o = {MAX_SLOTS{minority_n}} | silent | ~differ_selected;
 
   // Own mask, complement form, kept until the group's last judged cycle
-  assign mask_n_d = (&slot_active_n) ? '1 : (mask_n_q & named_n_o);
-  assign mask_enable = (&slot_active_n) || !(&named_n_o);
+  assign learned_n = named_n_o | {MAX_SLOTS{flush_i}};
+  assign mask_n_d = (&slot_active_n) ? '1 : (mask_n_q & learned_n);
+  assign mask_enable = (&slot_active_n) || !(&learned_n);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

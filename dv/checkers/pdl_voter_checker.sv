@@ -54,7 +54,7 @@ module pdl_voter_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) masked_q <= '0;
     else if (judged_active == '0) masked_q <= '0;
-    else masked_q <= masked_q | named_i;
+    else if (!ctrl_i.flush) masked_q <= masked_q | named_i;
   end
 
   // A flushed path is judged as any other, it only takes no push

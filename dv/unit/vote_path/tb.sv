@@ -618,7 +618,7 @@ module tb;
         end
       end
       if (judged_active == '0) model_mask = '0;
-      else model_mask = model_mask | named;
+      else if (!ctrl.flush) model_mask = model_mask | named;
     end
     if (pushed_w_beats > pushed_aw_beats) w_ahead_cycles++;
 
@@ -1253,9 +1253,6 @@ module tb;
       push_n_flip = 1'b0;
       select_n_flip = '0;
       flush_group();
-      // The voter judges the flipped controls up to four cycles later, also under the flush,
-      // so the copies' masks differ until the closed group has cleared them
-      repeat (5) @(negedge clk);
       rail_fault_planted = 1'b0;
     end
     $asserton(0, u_voter.u_voter_checker.a_copies);
