@@ -168,7 +168,7 @@ module pdl_replicate
     assign repl_core_sig_o[c] = delivered.sig;
 
     // AR ready as the core sees it for a window read. It takes the port's ready without the
-    // address decode, which the exit arrivals repeat on the core's own address, so the
+    // address decode, which the exit arrivals repeat on the core's own request, so the
     // sequencer does not wait for the decode of the port's source.
     always_comb begin
       repl_win_ready_o[c] = 1'b1;
