@@ -199,6 +199,19 @@ module pdl_sequencer_checker
       state_a
   ));
 
+  // An exit-tail member leaves only in the cycle after an R handshake of its own
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_release
+    assert_release_after_rfire :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_a.released[c] && !$past(state_a.released[c]) |-> $past(core_seq_rfire_i[c]));
+
+    // The warm reset flop carries the patched control of its cycle
+    assert_core_reset_flop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_error || $past(copy_error) ||
+        seq_core_ctrl_o[c].warm_reset == ctrl_a.core[c].warm_reset);
+  end
+
   // Internal state consistency
   assert_drained_only_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
