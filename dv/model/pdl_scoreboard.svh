@@ -1604,8 +1604,10 @@ class pdl_scoreboard;
             reference = c;
         if (reference < 0) continue;
       end
+      // A released member takes its own port's inputs, also one released before the reference
       for (int c = 0; c < NUM_CORES; c++)
-        if (model.group_members[g][c] && model.group_live[g][c] && !diverged[g] && !outvote_pending(c))
+        if (model.group_members[g][c] && model.group_live[g][c] && !model.released[c] &&
+            !diverged[g] && !outvote_pending(c))
           live.push_back(c);
       foreach (live[i]) begin
         int m;
