@@ -92,16 +92,29 @@ module pdl_seq_next
 
   // Join requests
   core_mask_t eligible;
-  logic [2:0] eligible_count;
+  logic eligible_two;
+  logic eligible_three;
   logic [1:0] group_count;
   logic triple_exists;
+  logic refuse_pair;
+  logic refuse_triple;
 
   always_comb begin
     // A member released in an exit tail waits until its old group has dissolved, so that
     // it cannot form a new group on a port the old group still carries
     eligible = free_core & ~q.untested & ~q.released & ~plat_seq_reset_req_i & ~q.held &
         ~err_seq_i.cst_busy & regs_seq_cfg_i.eligible;
-    eligible_count = count_of(eligible);
+    // Threshold terms instead of a count, since the window answers wait on them
+    eligible_two = 1'b0;
+    eligible_three = 1'b0;
+    for (int unsigned a = 0; a < NUM_CORES; a++) begin
+      for (int unsigned b = a + 1; b < NUM_CORES; b++) begin
+        if (eligible[a] && eligible[b]) eligible_two = 1'b1;
+        for (int unsigned c = b + 1; c < NUM_CORES; c++) begin
+          if (eligible[a] && eligible[b] && eligible[c]) eligible_three = 1'b1;
+        end
+      end
+    end
     group_count = '0;
     triple_exists = 1'b0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
@@ -110,20 +123,20 @@ module pdl_seq_next
         if (q.table_q.group[g].size == 2'd3) triple_exists = 1'b1;
       end
     end
+
+    // Refusal of each size, settled from the state before any request picks one
+    refuse_pair = q.join_state != JOIN_IDLE || !eligible_two || group_count == 2'd2 ||
+        triple_exists;
+    refuse_triple = q.join_state != JOIN_IDLE || !eligible_three || group_count != 2'd0;
   end
 
-  function automatic logic refused(logic [1:0] size, logic running, logic [2:0] count,
-                                   logic [1:0] groups, logic triple);
-    if (running) return 1'b1;
-    if (size != 2'd2 && size != 2'd3) return 1'b1;
-    if ({1'b0, size} > count) return 1'b1;
-    if (size == 2'd3 && groups != 2'd0) return 1'b1;
-    if (size == 2'd2 && (groups == 2'd2 || triple)) return 1'b1;
-    return 1'b0;
+  function automatic logic refused(logic [1:0] size, logic pair, logic triple);
+    if (size == 2'd2) return pair;
+    if (size == 2'd3) return triple;
+    return 1'b1;
   endfunction
 
   // Join machine
-  logic running;
   logic open_join;
   logic [1:0] open_size;
   logic trigger_edge;
@@ -165,15 +178,12 @@ module pdl_seq_next
     if (frame_busy) d.frame_step = q.frame_step + 1'b1;
 
     // Requests in priority order: APB, REQUEST by port, trigger
-    running = q.join_state != JOIN_IDLE;
     open_join = 1'b0;
     open_size = '0;
     trigger_edge = regs_seq_cfg_i.trigger_enable && sync_seq_trigger_i && !q.trigger;
 
     if (regs_seq_cmd_i.join_start) begin
-      if (!refused(
-              regs_seq_cmd_i.join_size, running, eligible_count, group_count, triple_exists
-          )) begin
+      if (!refused(regs_seq_cmd_i.join_size, refuse_pair, refuse_triple)) begin
         open_join = 1'b1;
         open_size = regs_seq_cmd_i.join_size;
         d.join_refused = 1'b0;
@@ -187,9 +197,7 @@ module pdl_seq_next
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
       if (shown_request[p]) begin
         ev.answer[p].valid = 1'b1;
-        if (!open_join && !refused(
-                port_seq_win_i[p].data[1:0], running, eligible_count, group_count, triple_exists
-            )) begin
+        if (!open_join && !refused(port_seq_win_i[p].data[1:0], refuse_pair, refuse_triple)) begin
           open_join = 1'b1;
           open_size = port_seq_win_i[p].data[1:0];
           d.join_refused = 1'b0;
@@ -201,9 +209,7 @@ module pdl_seq_next
     end
 
     if (trigger_edge) begin
-      if (!open_join && !refused(
-              regs_seq_cfg_i.trigger_size, running, eligible_count, group_count, triple_exists
-          )) begin
+      if (!open_join && !refused(regs_seq_cfg_i.trigger_size, refuse_pair, refuse_triple)) begin
         open_join = 1'b1;
         open_size = regs_seq_cfg_i.trigger_size;
         d.join_refused = 1'b0;
