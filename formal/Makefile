@@ -11,7 +11,6 @@ SIM_RUNS := $(addprefix sim-,$(PROOFS))
 
 # Tasks of each proof, as named in its .sby file
 detect_TASKS := detect.prove detect.cover detect.idle detect.code
-# triple.flushed fails on an open finding (README, Findings)
 triple_TASKS := triple.prove triple.cover triple.flushed
 vote_TASKS := vote.prove vote.cover
 port_TASKS := port.prove port.cover

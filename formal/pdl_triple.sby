@@ -1,5 +1,5 @@
-# Every divergence of a voting member of a triple reaches the pins in time, and (task flushed)
-# also one judged while the voted path is flushed, which the voter does not report
+# Every divergence of a voting member of a triple reaches the pins in time, also (task flushed,
+# bounded) with the voted path flushed in every cycle
 [tasks]
 prove
 cover

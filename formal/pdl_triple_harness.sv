@@ -136,6 +136,11 @@ module pdl_triple_harness
     assume (!(test_active && test_entry < 3'(NUM_ENTRIES) && cmp_enable_i[test_entry]));
   end
 
+`ifdef TRIPLE_FLUSHED
+  // The voted path flushed in every cycle, as in a quiesce or safe state
+  always_comb assume (vote_ctrl_i.flush);
+`endif
+
   pdl_triple_props u_props (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -169,20 +169,15 @@ module pdl_triple_props
     if (!rst_ni) begin
       named_mask_q <= '0;
     end else begin
-      named_mask_q <= (|judged_active) ? (named_mask_q | named_i) : '0;
+      named_mask_q <= (|judged_active) ?
+          (named_mask_q | (named_i & {MAX_SLOTS{!vote_ctrl_i.flush}})) : '0;
     end
   end
 
-  // Members taking part in the vote. Nothing is voted while the path is flushed, so outputs
-  // compared in the last two cycles before a group's quiesce or safe state are not judged.
-  // TRIPLE_FLUSHED drops that exception to show the gap.
+  // Members taking part in the vote. A flushed path is judged as any other.
   logic [MAX_SLOTS-1:0] voting;
 
-`ifdef TRIPLE_FLUSHED
   assign voting = judged_live & judged_active & ~named_mask_q;
-`else
-  assign voting = judged_live & judged_active & ~named_mask_q & {MAX_SLOTS{!vote_ctrl_i.flush}};
-`endif
 
   // Two voting slots of different cores that diverged in the aligned cycle, and the ports each
   // of them lights. The slots are judged with the controls of different cycles, so without

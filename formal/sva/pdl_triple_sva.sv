@@ -174,13 +174,14 @@ module pdl_triple_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) named_mask_q <= '0;
-    else named_mask_q <= (|judged_active) ? (named_mask_q | named_i) : '0;
+    else
+      named_mask_q <= (|judged_active) ?
+          (named_mask_q | (named_i & {MAX_SLOTS{!vote_ctrl_i.flush}})) : '0;
   end
 
   always_comb begin
     for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
-      still_voting[pair] = !vote_ctrl_i.flush && !named_mask_q[pair_first(pair)] &&
-          !named_mask_q[pair_second(pair)];
+      still_voting[pair] = !named_mask_q[pair_first(pair)] && !named_mask_q[pair_second(pair)];
     end
   end
 
