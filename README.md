@@ -101,7 +101,7 @@ commit that carries this README.
 | planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows of the frame: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 12 rows, 59 rows and 2 waivers in all | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | not measured on this commit: the frame's coverage build in `.ci/run` had not finished when this README was written (see known issues); 99.8 percent of lines and 96.7 percent of branches on the frame before the answer gate and the new tests | `make coverage` |
 | cover points of the test plan | every bin hit | not measured on this commit (as above); the new bins of `cg_exit_ready` and `cg_random_race` were hit in runs of their own tests under Verilator | `make coverage` |
-| every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), except a divergence judged while the voted path is flushed, where the bounded check `triple.flushed` fails at step 6 (see known issues); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
+| every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), also while the voted path is flushed, with a bounded check to depth 10 of a path flushed in every cycle (`triple.flushed`); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
 | no voted output without a majority (proof) | never | proved by k-induction, depth 6 | `make formal-ci` |
 | no AXI transaction lost or duplicated across a regrouping (port proof) | never | proved by k-induction, depth 2, full environment | `make formal-ci` |
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
@@ -199,12 +199,6 @@ Each line is a test, target or feature that is not met or not built, with its re
   by the idle-entry check, as ERR_CMP_SELFTEST one cycle after the pair bound and with no
   safe state. The registered code of a pair's entry feeds only the voter, so forcing it to
   00 or 11 in a pair raises no error and has no effect at the ports.
-- A divergence in a triple is not reported when the voted path is flushed in its judgment
-  cycle. The sequencer raises the flush and drops the compare enables in the same cycle, as
-  a triple enters the quiesce state of a group warm reset or the safe state, so the outputs
-  of the two cycles before are judged under the flush, and the voter neither votes nor names
-  a member then. A pair reports the same case. `triple.flushed` fails on it (`make formal`,
-  `formal/README.rst`); it was not replayed at the top level.
 - Inputs that both control copies of a firewall stage share (its output ready, input valid,
   flush and reset) are caught only by the port's count of AWs in the stage, so an output
   ready stuck low with AWs queued is flagged only after duplicate AWs have left. A parity
@@ -319,11 +313,9 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ## Release 1.0
 
-Release 1.0 is not claimed, for three reasons. `make faultsim` ran on the RTL of this commit
+Release 1.0 is not claimed, for two reasons. `make faultsim` ran on the RTL of this commit
 only at a reduced sample (150 activated faults per unit in one workload test), because the
-release size did not fit the time of the run. `make formal` fails on `triple.flushed`, a
-divergence in a triple that is not reported when the voted path is flushed in its judgment
-cycle. Two new random race runs fail on design faults: a comparator self-test START during
+release size did not fit the time of the run. Two new random race runs fail on design faults: a comparator self-test START during
 a join's drain is refused against the specification, and a triple's window access can be
 decoded with a WIN_BASE written after its handover, which sends a window write to the
 interconnect. `make synth`, `make pnr`, `make gatesim`, `make model` and `make mutants-equiv`
@@ -349,11 +341,12 @@ The test command is `make test`: the unit and top-level tests of the frame and t
 the rollback unit in the simulator, each with a summary line "N passed, N failed", and the
 register header checks. Lint, elaboration, coverage and mutants cover both blocks. `make lint` runs
 Verilator -Wall and slang on the RTL and Verilator on every testbench, `make elab` checks the
-elaborated design for latches, loops and undriven or multiply driven nets, `make mutants`
+elaborated design for latches, loops and undriven or multiply driven nets and that each core's
+warm reset leaves the frame from a flop, `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`, `make coverage` measures line, branch
 and cover-point coverage with Verilator, and `make formal-ci` runs the proofs that fit CI's
 budget. CI runs these six through `.ci/run`. Outside CI: `make synth`, `make model`,
-`make formal` (all proofs of the frame, adding the failing flushed-triple check to the CI set), `make
+`make formal` (all proofs of the frame, adding the flushed-triple check to the CI set), `make
 mutants-equiv`, `make pnr` (the flat layout of the frame, ten to thirty minutes), `make
 gatesim` and `make faultsim` (40 minutes with `FAULTSIM_JOBS=6` at the reduced sample above, and several hours at the release size). The simulator, synthesis,
 layout and equivalence tools are called only through `tools/`, whose README gives their
