@@ -92,16 +92,29 @@ module pdl_seq_next
 
   // Join requests
   core_mask_t eligible;
-  logic [2:0] eligible_count;
+  logic eligible_two;
+  logic eligible_three;
   logic [1:0] group_count;
   logic triple_exists;
+  logic refuse_pair;
+  logic refuse_triple;
 
   always_comb begin
     // A member released in an exit tail waits until its old group has dissolved, so that
     // it cannot form a new group on a port the old group still carries
     eligible = free_core & ~q.untested & ~q.released & ~plat_seq_reset_req_i & ~q.held &
         ~err_seq_i.cst_busy & regs_seq_cfg_i.eligible;
-    eligible_count = count_of(eligible);
+    // Threshold terms instead of a count, since the window answers wait on them
+    eligible_two = 1'b0;
+    eligible_three = 1'b0;
+    for (int unsigned a = 0; a < NUM_CORES; a++) begin
+      for (int unsigned b = a + 1; b < NUM_CORES; b++) begin
+        if (eligible[a] && eligible[b]) eligible_two = 1'b1;
+        for (int unsigned c = b + 1; c < NUM_CORES; c++) begin
+          if (eligible[a] && eligible[b] && eligible[c]) eligible_three = 1'b1;
+        end
+      end
+    end
     group_count = '0;
     triple_exists = 1'b0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
@@ -110,20 +123,20 @@ module pdl_seq_next
         if (q.table_q.group[g].size == 2'd3) triple_exists = 1'b1;
       end
     end
+
+    // Refusal of each size, settled from the state before any request picks one
+    refuse_pair = q.join_state != JOIN_IDLE || !eligible_two || group_count == 2'd2 ||
+        triple_exists;
+    refuse_triple = q.join_state != JOIN_IDLE || !eligible_three || group_count != 2'd0;
   end
 
-  function automatic logic refused(logic [1:0] size, logic running, logic [2:0] count,
-                                   logic [1:0] groups, logic triple);
-    if (running) return 1'b1;
-    if (size != 2'd2 && size != 2'd3) return 1'b1;
-    if ({1'b0, size} > count) return 1'b1;
-    if (size == 2'd3 && groups != 2'd0) return 1'b1;
-    if (size == 2'd2 && (groups == 2'd2 || triple)) return 1'b1;
-    return 1'b0;
+  function automatic logic refused(logic [1:0] size, logic pair, logic triple);
+    if (size == 2'd2) return pair;
+    if (size == 2'd3) return triple;
+    return 1'b1;
   endfunction
 
   // Join machine
-  logic running;
   logic open_join;
   logic [1:0] open_size;
   logic trigger_edge;
@@ -165,15 +178,12 @@ module pdl_seq_next
     if (frame_busy) d.frame_step = q.frame_step + 1'b1;
 
     // Requests in priority order: APB, REQUEST by port, trigger
-    running = q.join_state != JOIN_IDLE;
     open_join = 1'b0;
     open_size = '0;
     trigger_edge = regs_seq_cfg_i.trigger_enable && sync_seq_trigger_i && !q.trigger;
 
     if (regs_seq_cmd_i.join_start) begin
-      if (!refused(
-              regs_seq_cmd_i.join_size, running, eligible_count, group_count, triple_exists
-          )) begin
+      if (!refused(regs_seq_cmd_i.join_size, refuse_pair, refuse_triple)) begin
         open_join = 1'b1;
         open_size = regs_seq_cmd_i.join_size;
         d.join_refused = 1'b0;
@@ -187,9 +197,7 @@ module pdl_seq_next
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
       if (shown_request[p]) begin
         ev.answer[p].valid = 1'b1;
-        if (!open_join && !refused(
-                port_seq_win_i[p].data[1:0], running, eligible_count, group_count, triple_exists
-            )) begin
+        if (!open_join && !refused(port_seq_win_i[p].data[1:0], refuse_pair, refuse_triple)) begin
           open_join = 1'b1;
           open_size = port_seq_win_i[p].data[1:0];
           d.join_refused = 1'b0;
@@ -201,9 +209,7 @@ module pdl_seq_next
     end
 
     if (trigger_edge) begin
-      if (!open_join && !refused(
-              regs_seq_cfg_i.trigger_size, running, eligible_count, group_count, triple_exists
-          )) begin
+      if (!open_join && !refused(regs_seq_cfg_i.trigger_size, refuse_pair, refuse_triple)) begin
         open_join = 1'b1;
         open_size = regs_seq_cfg_i.trigger_size;
         d.join_refused = 1'b0;
@@ -403,10 +409,13 @@ module pdl_seq_next
 
         GROUP_LOCKED, GROUP_EXIT: begin
           if (q.exit_success[g]) begin
-            // Exit tail: each member leaves in the cycle after it takes the answer, the
-            // lowest slot first and every further slot its slot distance later. The R
-            // handshakes are applied from the registers in the next cycle, here we only
-            // settle which members are due.
+            // Exit tail: each member leaves in the cycle after its own R handshake of the
+            // answer. The R handshakes are applied from the registers in the next cycle, here
+            // we only settle whose handshake now would be of the answer. A triple member
+            // reads the voted response buffer, which holds nothing but the answer. A pair
+            // member at slot distance d from the lead sees the lead's view d cycles late,
+            // so its beat is the answer from d cycles after the SUCCESS code until d cycles
+            // after the lead took it.
             lead = lowest(members);
             lead_slot = {1'b0, slot_in(q.formed[g], entry.size, 32'(lead))};
             since_now = q.exit_lead[g] ? q.exit_since[g] : 2'd0;
@@ -414,7 +423,9 @@ module pdl_seq_next
             for (int unsigned c = 0; c < NUM_CORES; c++) begin
               logic [2:0] distance;
               distance = {1'b0, slot_in(q.formed[g], entry.size, c)} - lead_slot;
-              due[c]   = staying[c] && {1'b0, since_now} >= distance;
+              due[c] = staying[c] && (entry.size == 2'd3 ||
+                                      ({1'b0, q.exit_age[g]} >= distance &&
+                                       {1'b0, since_now} <= distance));
             end
             // A safe request in the cycle of the last release keeps the group and takes
             // back this cycle's releases
@@ -504,6 +515,7 @@ module pdl_seq_next
         d.exit_rearm[g] = 1'b0;
         d.exit_lead[g] = 1'b0;
         d.exit_since[g] = '0;
+        d.exit_age[g] = '0;
         d.step[g] = '0;
         ev.answer[owner] = '0;
         ev.boundary = 1'b1;
@@ -543,6 +555,7 @@ module pdl_seq_next
       if (in_tail[g]) begin
         d.exit_lead[g] = tail_lead[g];
         if (tail_lead[g] && tail_since[g] != 2'd3) d.exit_since[g] = tail_since[g] + 2'd1;
+        if (q.exit_age[g] != 2'd3) d.exit_age[g] = q.exit_age[g] + 2'd1;
       end
       if (dissolving[g]) begin
         d.table_q.group[g] = '0;
@@ -552,6 +565,7 @@ module pdl_seq_next
         d.exit_success[g] = 1'b0;
         d.exit_lead[g] = 1'b0;
         d.exit_since[g] = '0;
+        d.exit_age[g] = '0;
         ev.boundary = 1'b1;
         ev.regroup = 1'b1;
       end
@@ -574,6 +588,7 @@ module pdl_seq_next
       d.exit_rearm[form_group] = 1'b0;
       d.exit_lead[form_group] = 1'b0;
       d.exit_since[form_group] = '0;
+      d.exit_age[form_group] = '0;
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         if (q.accepted[c]) begin
           d.table_q.core[c].member = 1'b1;
