@@ -34,12 +34,19 @@ module pdl_triple_props
         || first.halted != second.halted || first.wfi != second.wfi;
   endfunction
 
-  // An error naming a core lights its own port and, for a member, every member's port
+  // An error naming a core lights its own port and, for a member, the port of every core
+  // its group still holds. A member released by the exit tail stays in the group's member
+  // mask but is no longer held.
   function automatic core_mask_t lit_ports(group_table_t table_value, int unsigned core);
     core_mask_t ports;
     ports = core_mask_t'(1) << core;
     if (table_value.core[core].member) begin
-      ports = ports | table_value.group[table_value.core[core].group_id].members;
+      for (int unsigned other = 0; other < NUM_CORES; other++) begin
+        if (table_value.core[other].member
+            && table_value.core[other].group_id == table_value.core[core].group_id) begin
+          ports[other] = 1'b1;
+        end
+      end
     end
     return ports;
   endfunction

@@ -99,14 +99,13 @@ module pdl_error_pin_comp
   end
 
   // Ports left dark by a voter flag
-  // The voter judges a result one cycle after the compare pairs show it here, and a member the
-  // exit tail has released in between has left the table. Its flags also light the ports its
-  // group had one cycle earlier, as a mismatch of a pair would. A released member keeps its
-  // place in the group's member mask until the group dissolves, so through that mask its flag
-  // finds the members the group still holds and the group's port while the owner holds it.
+  // The voter judges outputs driven up to four cycles before, and the pins light on the ports
+  // of every core the group had in the cycle before the judgment, so we register the ports
+  // here. A member released by the exit tail has left the core table but stays in its group's
+  // member mask until the group dissolves. Through that mask its flag finds the members the
+  // group still holds, and the group's port while the owner is a member or isolated.
   core_mask_t [NUM_GROUPS-1:0] group_free;
-  core_mask_t [NUM_CORES-1:0] released_dark;
-  core_mask_t [NUM_CORES-1:0] voter_dark_q;
+  core_mask_t [NUM_CORES-1:0] held_dark;
   core_mask_t [NUM_CORES-1:0] voter_dark;
 
   always_comb begin
@@ -121,28 +120,23 @@ module pdl_error_pin_comp
           & ~table_i.core[owner].isolated;
     end
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      released_dark[core] = '1;
+      held_dark[core] = ~(core_mask_t'(1) << core);
       for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        released_dark[core] = released_dark[core] & (group_free[group]
-            | {NUM_CORES{table_i.group[group].state == GROUP_NONE
-                         | ~table_i.group[group].members[core] | table_i.core[core].member}});
+        held_dark[core] = held_dark[core] & (group_free[group]
+            | {NUM_CORES{(table_i.group[group].state == GROUP_NONE
+                          | (~table_i.group[group].members[core]
+                             & (table_i.group[group].port != core_idx_t'(core))))
+                         & (~table_i.core[core].member
+                            | (table_i.core[core].group_id ^ 1'(group)))}});
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      voter_dark_q <= '1;
+      voter_dark <= '1;
     end else begin
-      for (int unsigned core = 0; core < NUM_CORES; core++) begin
-        voter_dark_q[core] <= core_dark[core] & released_dark[core];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      voter_dark[core] = core_dark[core] & voter_dark_q[core];
+      voter_dark <= held_dark;
     end
   end
 

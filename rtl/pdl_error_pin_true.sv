@@ -110,14 +110,13 @@ module pdl_error_pin_true
   end
 
   // Ports lit by a voter flag
-  // The voter judges a result one cycle after the compare pairs show it here, and a member the
-  // exit tail has released in between has left the table. Its flags also light the ports its
-  // group had one cycle earlier, as a mismatch of a pair would. A released member keeps its
-  // place in the group's member mask until the group dissolves, so through that mask its flag
-  // finds the members the group still holds and the group's port while the owner holds it.
+  // The voter judges outputs driven up to four cycles before, and the pins light on the ports
+  // of every core the group had in the cycle before the judgment, so we register the ports
+  // here. A member released by the exit tail has left the core table but stays in its group's
+  // member mask until the group dissolves. Through that mask its flag finds the members the
+  // group still holds, and the group's port while the owner is a member or isolated.
   core_mask_t [NUM_GROUPS-1:0] group_held;
-  core_mask_t [NUM_CORES-1:0] released_ports;
-  core_mask_t [NUM_CORES-1:0] voter_ports_q;
+  core_mask_t [NUM_CORES-1:0] held_ports;
   core_mask_t [NUM_CORES-1:0] voter_ports;
 
   always_comb begin
@@ -133,11 +132,12 @@ module pdl_error_pin_true
       end
     end
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      released_ports[core] = '0;
+      held_ports[core] = core_mask_t'(1) << core;
       for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        if (table_i.group[group].state != GROUP_NONE && table_i.group[group].members[core]
-            && !table_i.core[core].member) begin
-          released_ports[core] = released_ports[core] | group_held[group];
+        if ((table_i.group[group].state != GROUP_NONE && (table_i.group[group].members[core]
+            || table_i.group[group].port == core_idx_t'(core)))
+            || (table_i.core[core].member && table_i.core[core].group_id == 1'(group))) begin
+          held_ports[core] = held_ports[core] | group_held[group];
         end
       end
     end
@@ -145,17 +145,9 @@ module pdl_error_pin_true
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      voter_ports_q <= '0;
+      voter_ports <= '0;
     end else begin
-      for (int unsigned core = 0; core < NUM_CORES; core++) begin
-        voter_ports_q[core] <= core_ports[core] | released_ports[core];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      voter_ports[core] = core_ports[core] | voter_ports_q[core];
+      voter_ports <= held_ports;
     end
   end
 

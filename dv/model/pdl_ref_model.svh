@@ -608,6 +608,7 @@ class pdl_ref_model;
   function void raise(err_src_e source, core_mask_t cores, longint unsigned earliest,
                       longint unsigned latest);
     bit avail;
+    bit voted;
     core_mask_t lit;
     avail = ERR_AVAILABILITY_MASK[source];
     sticky[source] = 1;
@@ -615,17 +616,20 @@ class pdl_ref_model;
     if (clear_status_at != 0 && clear_status_at + 2 >= earliest) status_unsure = 1;
     if (clear_first_at != 0 && clear_first_at + 2 >= earliest) first_unsure = 1;
     if (clear_port_at != 0 && clear_port_at + 2 >= earliest) port_unsure = 1;
+    voted = source == ERR_OUTVOTE || source == ERR_NO_MAJORITY;
     lit = cores;
-    for (int c = 0; c < NUM_CORES; c++)
-      if (cores[c] && member[c] && core_group[c] >= 0 && !released[c])
-        lit |= group_formed[core_group[c]];
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!cores[c] || !member[c] || core_group[c] < 0) continue;
+      if (voted) lit |= held_before(core_group[c], latest);
+      else if (!released[c]) lit |= group_formed[core_group[c]];
+    end
     // A control copy error lights every port, whichever cores it names
     if (source == ERR_CTRL_COPY) lit = '1;
 
     // A core the exit has released is no longer a member, but the outputs were driven while it
     // was one, and the specification leaves open whether the other member ports light too
     for (int c = 0; c < NUM_CORES; c++)
-      if (cores[c] && member[c] && core_group[c] >= 0 && released[c])
+      if (!voted && cores[c] && member[c] && core_group[c] >= 0 && released[c])
         loose_pins(group_formed[core_group[c]] & ~lit, avail);
     if (!first_valid) begin
       first_valid = 1;
@@ -656,6 +660,18 @@ class pdl_ref_model;
     tb_info($sformatf("model: error %s cores %b expected in [%0d,%0d]", source.name(), cores,
                       earliest, latest));
     settle(latest);
+  endfunction
+
+  // The voter's flags light the ports of the cores the group had in the cycle before the
+  // judgment, which is the cycle before the pins' latest. Every release up to that cycle is
+  // known when the outputs meet at the compare, since a release follows the handshake by one.
+  function core_mask_t held_before(int g, longint unsigned latest);
+    core_mask_t held;
+    held = group_formed[g];
+    for (int c = 0; c < NUM_CORES; c++)
+      if (held[c] && released[c] && core_group[c] == g && released_at[c] + 2 <= latest)
+        held[c] = 0;
+    return held;
   endfunction
 
   function void loose_pins(core_mask_t ports, bit avail);

@@ -309,37 +309,36 @@ module tb_pdl_error;
     return ports;
   endfunction
 
-  // A member released in an exit tail has left the core table but stays in its group's member
-  // mask. A voter flag naming it lights the members the group still holds, and the group's
-  // port while its owner is a member or isolated.
-  function automatic core_mask_t released_ports_of(int core, group_table_t table_value);
+  // A voter flag lights the ports of the cores its group held in the cycle before. A member
+  // released in an exit tail has left the core table but stays in its group's member mask,
+  // so it finds its group through the mask. The group's port counts while its owner is a
+  // member or isolated.
+  function automatic core_mask_t held_ports_of(int core, group_table_t table_value);
     core_mask_t ports;
-    ports = '0;
-    if (table_value.core[core].member) return ports;
+    ports = core_mask_t'(1 << core);
     for (int group = 0; group < NUM_GROUPS; group++) begin
       int owner;
-      if (table_value.group[group].state == GROUP_NONE) continue;
-      if (!table_value.group[group].members[core]) continue;
+      bit in_group;
+      owner = table_value.group[group].port;
+      in_group = (table_value.group[group].state != GROUP_NONE
+          && (table_value.group[group].members[core] || owner == core))
+          || (table_value.core[core].member && table_value.core[core].group_id == group[0]);
+      if (!in_group) continue;
       for (int other = 0; other < NUM_CORES; other++) begin
         if (table_value.core[other].member && table_value.core[other].group_id == group[0]) begin
           ports[other] = 1'b1;
         end
       end
-      owner = table_value.group[group].port;
       if (table_value.core[owner].member || table_value.core[owner].isolated) ports[owner] = 1'b1;
     end
     return ports;
   endfunction
 
-  function automatic core_mask_t voter_ports_of_mask(core_mask_t cores, group_table_t table_value,
-                                                     group_table_t table_before);
+  function automatic core_mask_t voter_ports_of_mask(core_mask_t cores, group_table_t table_before);
     core_mask_t ports;
     ports = '0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      if (cores[core]) begin
-        ports |= ports_of(core, table_value) | ports_of(core, table_before)
-            | released_ports_of(core, table_before);
-      end
+      if (cores[core]) ports |= held_ports_of(core, table_before);
     end
     return ports;
   endfunction
@@ -618,14 +617,14 @@ module tb_pdl_error;
     end
 
     // The voter's outvote and no majority reach the pins as fast as a pair mismatch, on the
-    // ports of this cycle's and the previous cycle's groups
+    // ports of the cores the previous cycle's groups held
     fast[ERR_OUTVOTE] = staged_flags[UNIT_VOTER][ERR_OUTVOTE]
         | staged_flags[UNIT_NAMED][ERR_OUTVOTE];
     fast[ERR_NO_MAJORITY] = staged_flags[UNIT_VOTER][ERR_NO_MAJORITY];
     for (int source = ERR_OUTVOTE; source <= ERR_NO_MAJORITY; source++) begin
       if (fast[source] != '0) begin
-        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, voter_ports_of_mask(fast[source], table_value,
-                                                                       table_prev), PAIR_BOUND);
+        owe(ERR_AVAILABILITY_MASK[source] ? 1 : 0, voter_ports_of_mask(fast[source], table_prev),
+            PAIR_BOUND);
       end
     end
     // Other flags are registered once, and the voter's two go only the fast way
@@ -1249,15 +1248,15 @@ module tb_pdl_error;
       clear_all();
     end
 
-    // Exit tail: an outvote of a member released before the cycle ahead of its judgment lights
-    // its own port and those of the members the group still held then, with the group's port
-    // while its owner is one of them
-    for (int variant = 0; variant < 2; variant++) begin
+    // Exit tail: an outvote of core 1 lights its own port and those of the members the group
+    // still held in the cycle before, with the group's port while its owner is one of them,
+    // whether core 1 was released by then or not
+    for (int variant = 0; variant < 3; variant++) begin
       group_table_t table_value;
       core_mask_t released;
       core_mask_t expected;
-      released = (variant == 0) ? 4'b0011 : 4'b0010;
-      expected = (variant == 0) ? 4'b0110 : 4'b0111;
+      released = (variant == 0) ? 4'b0011 : (variant == 1) ? 4'b0010 : 4'b0001;
+      expected = (variant == 1) ? 4'b0111 : 4'b0110;
       table_value = free_table();
       add_group(table_value, 0, 4'b0111, GROUP_EXIT);
       for (int core = 0; core < NUM_CORES; core++) begin
