@@ -259,6 +259,7 @@ endtask
 task automatic test_cst_start_drain();
   logic [31:0] data;
   int unsigned waited;
+  bit locked_seen;
   program_clear(PROG_TEST);
   program_set(PROG_TEST, 0, OP_WAIT_CALL);
   program_set(PROG_TEST, 1, OP_READ, SLOW_BASE, 0, 2);
@@ -291,8 +292,31 @@ task automatic test_cst_start_drain();
   cycles(6);
   reg_expect(REG_CST_STATUS, 32'h1);
   if (model.join_state != JOIN_DRAIN) tb_error("the drain ended before the START was checked");
-  repair_cst_wait(32'h2);
-  wait_group(0, GROUP_LOCKED, 2000);
+
+  // Busy and nothing else until the pass, while the pair forms, runs its short program and
+  // leaves
+  locked_seen = 0;
+  waited = 0;
+  do begin
+    for (int i = 0; i < 20; i++) begin
+      cycles(1);
+      if (model.group_state[0] == GROUP_LOCKED) locked_seen = 1;
+    end
+    waited += 20;
+    reg_read(REG_CST_STATUS, data);
+    if (data[0] && data != 32'h1)
+      tb_error($sformatf("CST_STATUS reads %h during the self-test, expected 1", data));
+  end while (data[0] && waited < 1500);
+  if (data != 32'h2)
+    tb_error($sformatf("CST_STATUS reads %h at the end of the self-test, expected 2", data));
+  wait_join_idle();
+  waited = 0;
+  while (!locked_seen && waited < 400) begin
+    cycles(1);
+    waited++;
+    if (model.group_state[0] == GROUP_LOCKED) locked_seen = 1;
+  end
+  if (!locked_seen) tb_error("the pair of cores 1 and 3 never showed LOCKED");
 endtask
 
 // ------------------------------------------------------------------------------------------------
