@@ -1273,6 +1273,46 @@ module tb_pdl_error;
       clear_all();
     end
 
+    // Exit tail of a pair: a mismatch names both members, so it lights both ports and no
+    // other after the release of either
+    for (int variant = 0; variant < 2; variant++) begin
+      group_table_t table_value;
+      core_mask_t released;
+      released = (variant == 0) ? 4'b0001 : 4'b0010;
+      table_value = free_table();
+      add_group(table_value, 0, 4'b0011, GROUP_EXIT);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (released[core]) table_value.core[core] = '0;
+      end
+      set_table(table_value);
+      clear_stage();
+      stage_pair(entry_index(0, 1), PAIR_ZERO, 1);
+      fire();
+      check_outcome($sformatf("pair exit tail mismatch, released cores %b", released));
+      check(err_stat.integrity == 4'b0011, $sformatf(
+            "pair exit tail mismatch with cores %b released lit ports %b, expected 0011",
+            released, err_stat.integrity));
+      clear_all();
+    end
+
+    // Exit tail: a registered flag naming a member lights every core the group was formed
+    // with until it dissolves, released ones included
+    begin
+      group_table_t table_value;
+      table_value = free_table();
+      add_group(table_value, 0, 4'b0111, GROUP_EXIT);
+      table_value.core[0] = '0;
+      set_table(table_value);
+      clear_stage();
+      stage_flag(0, ERR_PAR_DELAY, 4'b0010);
+      fire();
+      check_outcome("registered flag of a member after the owner's release");
+      check(err_stat.integrity == 4'b0111, $sformatf(
+            "registered flag of member 1 after core 0's release lit ports %b, expected 0111",
+            err_stat.integrity));
+      clear_all();
+    end
+
     // Voter flag rails
     // Each complement bit of the outvote, no-majority and live masks flipped for one cycle
     // must raise ERR_CTRL_COPY on that core, as if a unit had flagged it. The model takes the
