@@ -110,7 +110,7 @@ are design rules for buffering, not exceptions.
 Results
 =======
 
-Results of ``make pnr PNR_THREADS=2`` on the RTL of this commit (area in square micrometres,
+Results of ``make pnr PNR_THREADS=4`` on the RTL of this commit (area in square micrometres,
 slack in ps, time in minutes on a shared 8-core machine):
 
 .. list-table:: Results of make pnr
@@ -119,23 +119,23 @@ slack in ps, time in minutes on a shared 8-core machine):
    * - figure
      - value
    * - cells (logic, clock tree and repair buffers, ties; no taps or fillers)
-     - 146,482
+     - 147,081
    * - area
-     - 19,200.6
+     - 19,235.7
    * - utilisation
-     - 50.0 percent
+     - 49.7 percent
    * - setup slack WC / BC
-     - +40.2 / +332.2 (no negative slack at either corner)
+     - +62.2 / +334.8 (no negative slack at either corner)
    * - hold slack WC / BC
-     - +19.2 / +9.6
+     - +11.2 / +9.0
    * - router violations
      - 0
    * - routed nets
-     - 148,008 of 148,008
+     - 147,903 of 147,903
    * - routed netlist equal to the RTL
      - proved
    * - time (synthesis, layout, equivalence)
-     - 0.5, 7.9 and 1.0
+     - 0.3, 4.3 and 1.1
 
 The worst paths at each corner are:
 
@@ -148,24 +148,24 @@ The worst paths at each corner are:
      - to
      - slack (ps)
    * - setup WC
-     - ``u_sequencer.u_copy_b/stored_rfire_q[2]``
-     - ``frame_core_rsp_o[296]``
-     - 40.2
+     - ``core_frame_req_i[269]``
+     - ``frame_core_rsp_o[299]``
+     - 62.2
    * - hold WC
-     - ``apb_frame_req_i[10]``
-     - ``u_regs.restore_hi_q[3]``
-     - 19.2
+     - ``core_frame_req_i[244]``
+     - ``u_deskew.delay1_q[286]``
+     - 11.2
    * - setup BC
-     - ``core_frame_req_i[656]``
-     - ``frame_core_rsp_o[447]``
-     - 332.2
+     - ``core_frame_req_i[885]``
+     - ``frame_core_rsp_o[599]``
+     - 334.8
    * - hold BC
-     - ``u_vote_path.slot_payload_s3_q[54]``
-     - ``u_vote_path.slot_payload_s4_q[54]``
-     - 9.6
+     - ``core_frame_req_i[244]``
+     - ``u_deskew.delay1_q[286]``
+     - 9.0
 
-The worst setup path at WC runs from the sequencer's registered R handshakes through the
-patched controls to a core's AXI answer. The paths that missed in the earlier unit-by-unit
+The worst setup path at WC runs from a core request input to a core response output, both
+timed with the port budgets of the constraints. The paths that missed in the earlier unit-by-unit
 layout meet once the frame is laid out whole. In an earlier run of this flow, before the
 sequencer registered the handshakes, the sequencer's control copy to a core's AXI answer
 had 81.6 ps of setup slack at WC, a port response through the replication unit into the
