@@ -355,6 +355,44 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
 
 The whole corner point is ``cg_corner.corner``.
 
+Directed tests of specified edges (``dv/tests/top_repairs.svh``) drive one rule of the
+specification each, with the inputs that break it most easily, and check the pins and
+registers against the reference model and against fixed expected values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Tests
+     - Rule and input
+   * - top_exit_illegal_read_pair, top_exit_illegal_read_triple
+     - A window read at the EXIT offset with AxSIZE 4 or AxLEN 1 gets SLVERR and is no
+       EXIT arrival; the group stays LOCKED and no exit timer runs.
+   * - top_exit_release_checker_early, top_exit_release_checker_late,
+       top_exit_release_triple_early
+     - A member is released in the cycle after its own handshake of the EXIT answer, with
+       a checker's RREADY high early or low in its due cycle and a triple member taking the
+       answer before member 0.
+   * - top_reset_quiet_request, top_reset_owed_answer, top_reset_quiet_group
+     - No valid or ready reaches a core held in warm reset, and a member's pending local
+       answers are dropped at the join's reset step.
+   * - top_triple_win_base_status, top_fw_win_base_write
+     - An access is decoded by the WIN_BASE of its handover cycle, for a triple's STATUS read
+       against a WIN_BASE write 2 to 4 cycles later and a free core's write in the firewall
+       stage against a write 3 cycles before to 4 after its handover.
+   * - top_triple_outvote_warm_reset
+     - A triple divergence judged as the owner's warm reset flushes the voted path still
+       shows ERR_OUTVOTE in t+5 and isolates the member.
+   * - top_cst_start_drain, top_cst_status_first_read
+     - A comparator self-test START for a core called but not accepted is taken in the
+       join's drain, and the first CST_STATUS read after START shows its outcome.
+   * - top_tail_outvote_released
+     - An exit-tail outvote lights the ports of the cores the group had in the cycle before
+       the judgment only.
+   * - top_err_first_rearm, top_iso_release_selftest
+     - A re-arm of ERR_FIRST keeps its source, core and stamp, and ISO_RELEASE clears the
+       released cores' SELFTEST_STATUS bits.
+
 Races of the random test
 ========================
 
