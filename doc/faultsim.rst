@@ -580,7 +580,7 @@ test.
        sequencer.
    * - sequencer
      - 1
-     - The ``voted`` bit of core 2's datapath controls (``seq_core_ctrl_o[19]``) stuck at 1 on
+     - The ``voted`` bit of core 2's datapath controls (``seq_core_ctrl_o[2].voted``) stuck at 1 on
        the branch from the output's last gate to the port. Core 2 gets its responses from the
        voted path's view instead of its port from cycle 15, with no error.
      - As for the port controls before FS-11, the output compare reads the net ahead of that

@@ -285,6 +285,8 @@ package pdl_pkg;
     slot_t slot;
     logic voted;
     logic warm_reset;
+    // An exit-tail member whose view has passed the EXIT answer, but which has not taken it
+    logic tail_hold;
     vec_sel_e vector;
   } core_ctrl_t;
 

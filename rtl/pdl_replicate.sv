@@ -168,10 +168,11 @@ module pdl_replicate
       end
     end
 
-    // No valid and no ready toward a core held in warm reset
+    // No valid and no ready toward a core held in warm reset, nor toward an exit-tail member
+    // whose delayed view has passed the EXIT answer and now shows the released leader's traffic
     logic open_core;
 
-    assign open_core = !seq_repl_reset_i[c];
+    assign open_core = !seq_repl_reset_i[c] && !seq_repl_ctrl_i[c].tail_hold;
 
     always_comb begin
       repl_core_rsp_o[c] = bundle;

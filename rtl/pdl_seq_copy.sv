@@ -31,7 +31,8 @@ module pdl_seq_copy
     output core_mask_t [1:0]           stored_shake_o,
     output seq_event_t                 event_o,
     output logic                       dissolved_o,
-    output core_mask_t                 warm_reset_d_o
+    output core_mask_t                 warm_reset_d_o,
+    output core_mask_t                 tail_hold_d_o
 );
 
   localparam seq_state_t STATE_RESET = '0;
@@ -107,10 +108,11 @@ module pdl_seq_copy
     end
   end
 
-  // Core warm reset of the next cycle, for the top's output flop. It takes this cycle's R
-  // handshakes as the patch will take them from the registers, so the pin keeps the patched
-  // control's timing. A member due in the exit tail is decoded as out of reset, so a release
-  // only adds the platform's hold, after the decode.
+  // Core warm reset and tail hold of the next cycle, for the top's output flops. They take
+  // this cycle's R handshakes as the patch will take them from the registers, so the flops
+  // keep the patched controls' timing. A member due in the exit tail is decoded as out of
+  // reset, so a release only adds the platform's hold, after the decode, and clears the tail
+  // hold.
   core_mask_t leaving_d;
 
   always_comb begin
@@ -120,6 +122,7 @@ module pdl_seq_copy
     end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       warm_reset_d_o[c] = ctrl_d.core[c].warm_reset || (leaving_d[c] && state_d.held[c]);
+      tail_hold_d_o[c] = ctrl_d.core[c].tail_hold && !leaving_d[c];
     end
   end
 

@@ -234,6 +234,11 @@ package pdl_seq_pkg;
           ctrl.core[c].warm_reset = frame_busy || state.step[core.group_id] < STEP_W'(core.slot);
           default: ctrl.core[c].warm_reset = frame_busy;
         endcase
+        // A pair checker's view passes the answer once the leader's distance since it took
+        // the answer exceeds the checker's slot, and from then on it shows the released
+        // leader's own traffic
+        ctrl.core[c].tail_hold = entry.size == 2'd2 && core.slot != '0 &&
+            state.exit_lead[core.group_id] && state.exit_since[core.group_id] > core.slot;
       end else if (core.isolated && carried[c]) begin
         // An isolated owner must not see its own port, which still carries the group, nor the
         // port of a member already released by the exit, which runs free

@@ -72,6 +72,8 @@ module pdl_sequencer
   logic dissolved_b;
   core_mask_t warm_reset_d_a;
   core_mask_t warm_reset_d_b;
+  core_mask_t tail_hold_d_a;
+  core_mask_t tail_hold_d_b;
 
   (* keep_hierarchy = "yes" *)
   pdl_seq_copy #(
@@ -98,7 +100,8 @@ module pdl_sequencer
       .stored_shake_o      (stored_shake_a),
       .event_o             (event_a),
       .dissolved_o         (dissolved_a),
-      .warm_reset_d_o      (warm_reset_d_a)
+      .warm_reset_d_o      (warm_reset_d_a),
+      .tail_hold_d_o       (tail_hold_d_a)
   );
 
   // Copy B takes the isolation hold from the error unit's complement rail, so a stuck rail
@@ -135,7 +138,8 @@ module pdl_sequencer
       .stored_shake_o      (stored_shake_b),
       .event_o             (event_b),
       .dissolved_o         (dissolved_b),
-      .warm_reset_d_o      (warm_reset_d_b)
+      .warm_reset_d_o      (warm_reset_d_b),
+      .tail_hold_d_o       (tail_hold_d_b)
   );
 
   // Copy compare: every state and control flop of A against its complement in B, this
@@ -308,6 +312,18 @@ module pdl_sequencer
     end
   end
 
+  // Exit-tail hold, one flop per core set by either copy, so the gate on the core's
+  // replicated view starts from a flop
+  core_mask_t core_tail_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_tail_hold_q <= '0;
+    end else begin
+      core_tail_hold_q <= tail_hold_d_a | tail_hold_d_b;
+    end
+  end
+
   // Controls that open a port, from both copies
   always_comb begin
     for (int unsigned p = 0; p < NUM_CORES; p++) begin
@@ -320,6 +336,7 @@ module pdl_sequencer
 
       seq_core_ctrl_o[p] = ctrl_a.core[p];
       seq_core_ctrl_o[p].warm_reset = core_reset_q[p];
+      seq_core_ctrl_o[p].tail_hold = core_tail_hold_q[p];
 
       seq_port_lock_o[p] = {ctrl_a.locked[p], ~ctrl_b.locked[p]};
     end

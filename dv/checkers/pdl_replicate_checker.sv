@@ -83,8 +83,8 @@ module pdl_replicate_checker
       end
       view = (ctrl.slot == 2'd3) ? '0 : vote_repl_view_i[ctrl.slot];
 
-      // Held in warm reset
-      if (seq_repl_reset_i[c]) begin
+      // Held in warm reset or in the exit tail
+      if (seq_repl_reset_i[c] || ctrl.tail_hold) begin
         {expected.rsp.aw_ready, expected.rsp.w_ready, expected.rsp.ar_ready} = '0;
         {expected.rsp.r_valid, expected.rsp.b_valid} = '0;
         {view.r_valid, view.b_valid} = '0;
@@ -93,7 +93,7 @@ module pdl_replicate_checker
 
     quiet_in_warm_reset :
     assert property (@(posedge clk_i)
-        armed_q && seq_repl_reset_i[c] |-> !repl_core_rsp_o[c].aw_ready &&
+        armed_q && (seq_repl_reset_i[c] || ctrl.tail_hold) |-> !repl_core_rsp_o[c].aw_ready &&
         !repl_core_rsp_o[c].w_ready && !repl_core_rsp_o[c].ar_ready &&
         !repl_core_rsp_o[c].r_valid && !repl_core_rsp_o[c].b_valid);
 

@@ -210,6 +210,12 @@ module pdl_sequencer_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         copy_error || $past(copy_error) ||
         seq_core_ctrl_o[c].warm_reset == ctrl_a.core[c].warm_reset);
+
+    // The tail hold flop carries the patched control of its cycle
+    assert_core_tail_hold_flop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_error || $past(copy_error) ||
+        seq_core_ctrl_o[c].tail_hold == ctrl_a.core[c].tail_hold);
   end
 
   // Internal state consistency
