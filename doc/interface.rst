@@ -893,6 +893,12 @@ owner issues a read in its release cycle and the interconnect answers at once, o
 owner sees the R beat, and members 1 and 2 see only the EXIT answer before their own
 release.
 
+In a pair the checker sees the group's port two cycles late, so after the leader's release
+its view would show the free leader's traffic. If the leader takes the answer in cycle u
+and the checker has not taken it by u+2, the checker sees no R or B valid and no request
+ready from u+3 until it is held. Its RREADY differs from the leader's, so the reaction
+follows (see `Exit tail`_).
+
 The time from the last member's EXIT read handshake to the last release is limited in
 `Targets`_.
 
