@@ -45,7 +45,12 @@ module pdl_triple_sva
     core_mask_t ports;
     ports = core_mask_t'(1) << core;
     if (table_value.core[core].member) begin
-      ports = ports | table_value.group[table_value.core[core].group_id].members;
+      for (int unsigned other = 0; other < NUM_CORES; other++) begin
+        if (table_value.core[other].member
+            && table_value.core[other].group_id == table_value.core[core].group_id) begin
+          ports[other] = 1'b1;
+        end
+      end
     end
     return ports;
   endfunction
