@@ -119,23 +119,23 @@ slack in ps, time in minutes on a shared 8-core machine):
    * - figure
      - value
    * - cells (logic, clock tree and repair buffers, ties; no taps or fillers)
-     - 147,081
+     - 148,102
    * - area
-     - 19,235.7
+     - 19,355.2
    * - utilisation
-     - 49.7 percent
+     - 49.9 percent
    * - setup slack WC / BC
-     - +62.2 / +334.8 (no negative slack at either corner)
+     - +61.4 / +333.3 (no negative slack at either corner)
    * - hold slack WC / BC
-     - +11.2 / +9.0
+     - +13.9 / +8.9
    * - router violations
      - 0
    * - routed nets
-     - 147,903 of 147,903
+     - 149,614 of 149,614
    * - routed netlist equal to the RTL
      - proved
    * - time (synthesis, layout, equivalence)
-     - 0.3, 4.3 and 1.1
+     - 0.5, 9.0 and 3.2
 
 The worst paths at each corner are:
 
@@ -148,21 +148,21 @@ The worst paths at each corner are:
      - to
      - slack (ps)
    * - setup WC
-     - ``core_frame_req_i[269]``
-     - ``frame_core_rsp_o[299]``
-     - 62.2
+     - ``core_frame_req_i[949]``
+     - ``frame_core_rsp_o[597]``
+     - 61.4
    * - hold WC
-     - ``core_frame_req_i[244]``
-     - ``u_deskew.delay1_q[286]``
-     - 11.2
+     - ``plat_frame_reset_req_i[0]``
+     - ``plat_seq_reset_req_q[0]``
+     - 13.9
    * - setup BC
-     - ``core_frame_req_i[885]``
-     - ``frame_core_rsp_o[599]``
-     - 334.8
+     - ``core_frame_req_i[879]``
+     - ``frame_core_rsp_o[449]``
+     - 333.3
    * - hold BC
-     - ``core_frame_req_i[244]``
-     - ``u_deskew.delay1_q[286]``
-     - 9.0
+     - ``u_deskew.delay1_q[287]``
+     - ``u_deskew.delay2_q[287]``
+     - 8.9
 
 The worst setup path at WC runs from a core request input to a core response output, both
 timed with the port budgets of the constraints. The paths that missed in the earlier unit-by-unit
