@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the RTL with eqy, module by module.
+"""Prove a surviving mutant equivalent to the RTL, module by module.
 
 The module that holds the mutated line is compared, before and after the fault, with every
 other file of its design (the frame, or the rollback unit with its macro model) read
-alongside. A pass is recorded in equivalent.txt by hand, with the reasoning; this script only
-runs the proof.
+alongside. A module without registers is proved whole by SAT on a flat miter of the two
+versions, because eqy's partitions of a large next-state function cut it at internal
+variables whose two sides it cannot match. Other modules go through eqy. A pass is recorded
+in equivalent.txt by hand, with the reasoning; this script only runs the proof.
 """
 
 import argparse
@@ -30,6 +32,26 @@ def frame_sources(file_list):
         else:
             sources.append(line)
     return sources
+
+
+def prove_combinational(row, module, sources, work):
+    """SAT on a flat miter of the two versions; every output must agree for every input."""
+    steps = []
+    for side in ("gold", "gate"):
+        files = " ".join(f"{side}/{Path(source).name}" for source in sources)
+        steps += [f"read_slang {files} --top {module}", f"prep -top {module}",
+                  f"rename {module} {side}", f"design -stash {side}"]
+    steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter",
+              "hierarchy -top miter", "flatten", "opt -fast",
+              "sat -verify -prove-asserts miter"]
+    (work / "proof.ys").write_text("\n".join(steps) + "\n")
+    result = subprocess.run(["yosys", "-q", "-s", "proof.ys"], cwd=work, capture_output=True,
+                            text=True)
+    print(result.stdout[-600:] + result.stderr[-600:])
+    verdict = "proved equivalent" if result.returncode == 0 else "not proved"
+    print(f"{row['id']} {module}: {verdict} (flat miter)")
+    return result.returncode
 
 
 def main():
@@ -70,6 +92,8 @@ def main():
     target.write_text("".join(lines))
 
     module = re.search(r"^module\s+(\w+)", target.read_text(), re.MULTILINE).group(1)
+    if not re.search(r"\balways_ff\b", target.read_text()):
+        sys.exit(prove_combinational(row, module, sources, work))
     (work / "proof.eqy").write_text(
         f"[gold]\nread_slang {' '.join('gold/' + Path(s).name for s in sources)} --top {module}\n"
         f"prep -top {module}\n\n"
