@@ -89,8 +89,14 @@ build_flags=(--binary --assert --timing --coverage-line --coverage-user
 build_flags+=("${defines[@]}")
 
 # A pinned key keeps every run of a regression on one build while the
-# sources are being edited
-key=${VERILATOR_SIM_KEY:-}
+# sources are being edited. A run with defines needs a build of its own, so
+# it does not take the pinned one.
+key=""
+pinned=0
+if [ ${#defines[@]} -eq 0 ] && [ -n "${VERILATOR_SIM_KEY:-}" ]; then
+  key=$VERILATOR_SIM_KEY
+  pinned=1
+fi
 [ -n "$key" ] || key=$(
   {
     verilator --version
@@ -109,7 +115,7 @@ mkdir -p "$dir"
 # Build once per source set
 (
   flock 9
-  if [ ! -x "$dir/sim" ] && [ -n "${VERILATOR_SIM_KEY:-}" ]; then
+  if [ ! -x "$dir/sim" ] && [ "$pinned" = 1 ]; then
     echo "verilator_sim: no build for key $key" >&2
     exit 1
   fi
