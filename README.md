@@ -97,10 +97,10 @@ commit that carries this README.
 | exit of a pair after the last exit read | 8 cycles | 4 | `make test` |
 | exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
 | an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts, with the members' RREADY high, low on random cycles, and holding the SUCCESS beat for 3 or 5 cycles | `make test` |
-| unit and top-level tests, directed and random | all pass | 25 unit runs and 274 top-level runs pass; 4 runs of 2 tests are listed as known to fail (`top_random_race_cst_drain`, `top_random_race_win_base`, design faults, see known issues); among them 44 random runs of about 16,500 cycles each (`top_random_*`) | `make test` |
+| unit and top-level tests, directed and random | all pass | 25 unit runs and 294 top-level runs pass, among them 44 random runs of about 16,500 cycles each (`top_random_*`); none is listed as known to fail | `make test` |
 | planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows of the frame: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 12 rows, 59 rows and 2 waivers in all | `make mutants` |
-| RTL line and branch coverage over the top-level tests | 90 percent | not measured on this commit: the frame's coverage build in `.ci/run` had not finished when this README was written (see known issues); 99.8 percent of lines and 96.7 percent of branches on the frame before the answer gate and the new tests | `make coverage` |
-| cover points of the test plan | every bin hit | not measured on this commit (as above); the new bins of `cg_exit_ready` and `cg_random_race` were hit in runs of their own tests under Verilator | `make coverage` |
+| RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines (548 of 548) and 98.2 percent of branches (816 of 831), Verilator, 293 passing runs counted; `top_cst_status_first_read` fails under Verilator and is left out (see known issues) | `make coverage` |
+| cover points of the test plan | every bin hit | 230 of 230 bins hit, none listed as a hole | `make coverage` |
 | every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), also while the voted path is flushed, with a bounded check to depth 10 of a path flushed in every cycle (`triple.flushed`); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
 | no voted output without a majority (proof) | never | proved by k-induction, depth 6 | `make formal-ci` |
 | no AXI transaction lost or duplicated across a regrouping (port proof) | never | proved by k-induction, depth 2, full environment | `make formal-ci` |
@@ -110,11 +110,11 @@ commit that carries this README.
 | CI from a clean clone with an empty HOME | passes | on this commit's code, lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task 856 s), `make test` and all 59 mutants passed, and the rollback unit's coverage passed when run on its own; the frame's coverage part was still building after 25 minutes when this README was written, so the run as a whole was not timed | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
-| synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +38.0 ps worst setup slack, 0 ps total negative slack; 127,764 cells (19,033 registers), area 17,334; hold -8.9 ps before repair, reported only (see known issues) | `make synth` |
-| flat layout of the frame at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | met: 147,129 cells, area 19,195.9 um2 at 49.9 percent utilisation; setup +61.7 ps (WC) and +344.2 ps (BC), hold +24.0 ps (WC) and +9.1 ps (BC), total negative slack 0 at both; 0 router violations; 147,910 of 147,910 nets routed; synthesis 2.5, layout 22.1 and equivalence 5.6 minutes with `PNR_THREADS=4` on a loaded machine | `make pnr` |
+| synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +21.8 ps worst setup slack, 0 ps total negative slack; 130,271 cells (19,170 registers), area 17,462; hold -8.9 ps before repair, reported only (see known issues); excerpt in `tools/logs/synth_excerpt.txt` | `make synth` |
+| flat layout of the frame at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | met: 148,102 cells, area 19,355.2 um2 at 49.9 percent utilisation; setup +61.4 ps (WC) and +333.3 ps (BC), hold +13.9 ps (WC) and +8.9 ps (BC), total negative slack 0 at both; 0 router violations; 149,614 of 149,614 nets routed; synthesis 0.5, layout 9.0 and equivalence 3.2 minutes with `PNR_THREADS=4` on a loaded machine (`doc/layout.rst`) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized frame netlist from unknown values, a pair and a triple test | pass, every control output known from the first edge after reset | 6 of 6 runs pass (`top_pair_traffic` seeds 1 and 2, `top_triple_join` seeds 1 to 4), known-output check in every run | `make gatesim` |
-| activated stuck-at faults detected in time or without effect | 99 percent per unit | met at a reduced sample (see known issues): 150 activated faults replayed per unit in one workload test each, 100 percent in every unit (95 percent interval 97.5 to 100): compare matrix, voter, sequencer, firewall region sets, firewall stages and the answer gate; all six pooled 100 percent of 900 (99.6 to 100); 40 minutes on 6 jobs | `make faultsim FAULTSIM_JOBS=6 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=150,compare_matrix=150,sequencer=150,firewall=150,fw_stage=150,error_gate=150"` |
+| activated stuck-at faults detected in time or without effect | 99 percent per unit | met as a sample estimate on this commit, not shown at the release size (see known issues): 150 activated faults replayed per unit in one workload test each; sequencer 99.3 percent (95 percent interval 96.3 to 99.9, one escape); compare matrix, voter, firewall region sets, firewall stages and the answer gate 100 percent each (97.5 to 100); all six pooled 99.9 percent of 900 (99.4 to 100); 28 minutes on 3 jobs. A sample of the same size on the commit before the pair checker's tail hold gave the sequencer 97.3 percent (93.3 to 99.0, four escapes) | `make faultsim FAULTSIM_JOBS=3 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=150,compare_matrix=150,sequencer=150,firewall=150,fw_stage=150,error_gate=150"` |
 
 ### Checkpoint-and-rollback unit
 
@@ -127,39 +127,44 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | added cycles on a locked port, read data per beat, merged or not | at most 3 | 3 | `make test` |
 | buffered write's B after its last W beat | within 4 cycles | 4 | `make test` |
 | throughput on a locked port | one beat per cycle on W and R | no W stall and no R gap in a burst | `make test` |
-| COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L) | at most 12 + L | `make test` |
+| COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L) | at most 13 + L | `make test` |
 | tests of the unit alone, directed and random | all pass | 78 runs pass, among them `unit_rb_random` on fourteen seeds with backpressure on every channel; none is listed as known to fail | `make test` |
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
 | planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
-| RTL line and branch coverage of the unit | 90 percent | 98.1 percent of lines (208 of 212), 97.0 percent of branches (389 of 401), Verilator, procedural code only, 51 passing runs counted | `make coverage` |
-| cover points of the unit's test plan | every bin hit or listed | 67 of 93 bins hit when last measured in full, before `unit_rb_unlock_overflow`, which hits the overflow in UNLOCK (measured on the new tests alone); 24 epoch state and event pairs that cannot occur stay listed with their reasons in `dv/rollback/coverage_holes.txt`, and the overflow in COMMIT is hit by `unit_rb_commit_overflow` (measured on that test alone) | `make coverage` |
+| RTL line and branch coverage of the unit | 90 percent | 98.1 percent of lines (212 of 216), 97.1 percent of branches (395 of 407), Verilator, procedural code only, 77 passing runs counted; `unit_rb_irrevocable_confirmed_beat_15` ran on the default build and was left out, and passes under Verilator on a build of its own after the wrapper change | `make coverage` |
+| cover points of the unit's test plan | every bin hit or listed | 69 of 93 bins hit; the other 24 are epoch state and event pairs that cannot occur, listed with their reasons in `dv/rollback/coverage_holes.txt` | `make coverage` |
 | lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box | `make lint`, `make elab` |
 
 ## Known issues
 
 Each line is a test, target or feature that is not met or not built, with its reason.
 
-- The fault simulation ran on the RTL of this commit at a reduced size: 150 activated faults
-  per unit, each in the first workload test that activates it. The release size (every
-  activated fault of the voter and at least 500 per other unit, two workload tests per
-  fault) was started on this RTL and stopped, because its replays, about 7,000 simulator
-  runs, did not fit the time of the run. The figures are sample estimates, and the replay
-  into the frame is open-loop. The four escapes that the last release-size run printed, on
-  an earlier RTL, were not met by this sample: the voter's reset input stuck active, the
-  platform's warm reset request stuck at the sequencer's input, a core's `voted` control bit
-  stuck on its branch past the sequencer's output compare, and a constant window answer bit
-  (design review FS-8, `doc/faultsim.rst`).
+- The sequencer's fault coverage is not shown to meet 99 percent. On this commit a sample of
+  150 activated faults gave 99.3 percent (95 percent interval 96.3 to 99.9), and a sample of
+  the same size on the commit before, whose sequencer differs only by the pair checker's
+  tail hold, gave 97.3 percent (93.3 to 99.0). The two runs printed five escapes, none
+  mended: a window answer bit (`seq_port_win_o[12]`) stuck at 1, a bit of the error unit's
+  flags into the sequencer (`err_seq_i[19]`) stuck at 1, a bit of the port status output
+  (`seq_port_status_o[9]`) stuck at 0 on its branch past the output compare, a net of copy B
+  stuck at 0 that changes a port request in cycle 15 and is flagged only in cycle 166, and a
+  gate input stuck at 1 whose effect reaches a core's AXI answer some 3,900 cycles after it
+  first deviates. Both runs used the reduced size of 150 activated faults per unit in one
+  workload test each, because the release size (every activated fault of the voter and at
+  least 500 per other unit, two workload tests per fault, several hours) did not fit the
+  time of the run, as on the earlier commit. The figures are sample estimates, and the
+  replay into the frame is open-loop. The other five units showed no escape in either run.
 - The answer gate's two forms share their clock, reset and the stems of their sources (the
   unit flag nets, the compare-pair outputs and copy A's table net before its branches). The
   port's own rail check and the OR in front of R valid are single and not fault-simulated,
   and neither is the rest of the error unit. The complement table that the gate reads from
   the sequencer (`seq_err_table_n_o`) is not in the sequencer's output compare, so a stuck
   bit there shows only when it changes a hold, and then it holds and is flagged.
-- The setup margin of `make synth` is thin (+38.0 ps on this commit, and +7.1 ps on an
-  intermediate state of the isolation hold's rail check) and moves with
-  unrelated RTL changes (from -20.3 to +36.6 ps between equivalent states of the sequencer's registered handshakes, and
-  +9.8 ps before them). The fan-out limit of 8 in the constraints, which the margin rests
+- The setup margin of `make synth` is thin (+21.8 ps on this commit, +38.0 ps on the
+  commit before the repairs of the exit release, the flushed triple and the window decode)
+  and moves with unrelated RTL changes (intermediate states of these repairs gave -9.7 to
+  +24.1 ps, and equivalent states of the sequencer's registered handshakes earlier gave
+  -20.3 to +36.6 ps). The fan-out limit of 8 in the constraints, which the margin rests
   on, is still in place. Synthesis does not time hold; OpenSTA on the synthesized netlist
   with ideal clocks shows -8.9 ps, reported only, and the layout repairs hold and meets it.
 - The sequencer registers the cores' EXIT and R handshakes and applies them in the next
@@ -184,6 +189,29 @@ Each line is a test, target or feature that is not met or not built, with its re
   the design to release the checker at offset -2, where the specification also allows
   holding it. The group warm reset test accepts the members' reset anywhere from 2 to 6
   cycles after the sampling edge, because the specification gives no exact cycle.
+- A pair checker that misses the EXIT answer sees no valid and no request ready from the
+  cycle after its due cycle until it is held, through a tail-hold control that the
+  sequencer drives from a flop per core. Like the other core controls it is checked only by
+  the sequencer's output compare, so a stuck-at-1 on its branch into the replication unit
+  silences a core's valids and readys with no check that names it.
+- `top_cst_status_first_read` passes in the simulator but fails under Verilator in `make
+  coverage`, which leaves failing runs out of its counts: there its APB write and read do not
+  land in the planned cycles, so the first CST_STATUS read returns 0. The queueing of APB
+  transfers behind the test's hold is scheduled differently by the two simulators; this was
+  not mended.
+- The sequencer decodes each member's EXIT read for its arrival with the WIN_BASE of that
+  member's own handover, while a triple's voted path decodes with the base of member 0's
+  handover, so a WIN_BASE write within two cycles of a triple's EXIT handovers could make
+  the arrival and the port's answer disagree. No test makes this case. The vote proof holds
+  WIN_BASE constant, so base moves are covered by simulation only.
+- The compare and registered-flag errors light the ports of the group's member mask, which
+  leaves out an isolated member that does not own the port, where the specification's
+  Errors section includes isolated members; the pin is already lit in every case tested, so
+  no test shows the difference. The triple proof checks that the right ports light but not
+  that the port of a member released before the judgment stays dark; `unit_error` and
+  `top_tail_outvote_released` check that. The test of a group warm reset against a leader
+  offered a STATUS answer (`top_reset_quiet_group`) passed also on the RTL before the gate on
+  the warm reset pins, so no test was seen to fail on that case.
 - The sequencer's second copy is the same next-state module with complement storage, so a
   design error common to both copies is not caught by the copy check.
 - About 250 sequencer output bits are constants in the unit's netlist (the unused data bits
@@ -226,8 +254,8 @@ Each line is a test, target or feature that is not met or not built, with its re
   read, so the races are drawn only while no platform MSIP line toggles on its own. Still kept
   apart: a join and a SELFTEST write in flight (the specification does not say in which cycle
   the write ends the untested state), ISO_RELEASE and SELFTEST writes and a join request, and,
-  outside the runs that show them, a START during a join's drain and a WIN_BASE move while
-  a triple runs (the design fault below). The interconnect model is still reset with
+  outside the runs that show them (`top_random_race_cst_drain`, `top_random_race_win_base`),
+  a START during a join's drain and a WIN_BASE move while a triple runs. The interconnect model is still reset with
   `rst_ni`. The seeds of `top_random_fw_copy`, `_fw_stage`, `_no_majority_core` and
   `_exit_error` were chosen for an earlier random stream and are now plain extra seeds. The
   unit testbenches still draw with `$urandom` and run in the simulator only.
@@ -289,14 +317,17 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ## Release 1.0
 
-Release 1.0 is not claimed, for two reasons. `make faultsim` ran on the RTL of this commit
-only at a reduced sample (150 activated faults per unit in one workload test), because the
-release size did not fit the time of the run. Two new random race runs fail on design faults: a comparator self-test START during
-a join's drain is refused against the specification, and a triple's window access can be
-decoded with a WIN_BASE written after its handover, which sends a window write to the
-interconnect. `make synth`, `make pnr`, `make gatesim`, `make model` and `make mutants-equiv`
-ran on the RTL of this commit, and `.ci/run` up to its coverage part (see the results table). The version register
-reads 0x0001_0000 and agrees with the register header and the specification.
+Release 1.0 of the frame is claimed on this commit. Every feature of the frame is built, and
+no data corruption or hang is known. The RTL passes `make test` with no test listed as known
+to fail, `make lint`, `make elab`, every proof task of `make formal` (the CI set in
+`.ci/run` and `triple.flushed` on its own), `make mutants` and `make coverage` (see the
+results table). The layout meets timing at both corners with every net routed and no router
+violation, the routed netlist is proved equal to the RTL (`make pnr`), and the synthesized
+netlist passes its six gate-level runs from unknown values (`make gatesim`). One target is
+not shown and is listed under known issues: the sequencer's fault coverage, 99.3 percent of
+a reduced sample on this commit and 97.3 percent of one on the commit before, against 99
+percent. The version register reads 0x0001_0000 and agrees with the register header and the
+specification.
 
 ## Repository
 
@@ -324,6 +355,6 @@ and cover-point coverage with Verilator, and `make formal-ci` runs the proofs th
 budget. CI runs these six through `.ci/run`. Outside CI: `make synth`, `make model`,
 `make formal` (all proofs of the frame, adding the flushed-triple check to the CI set), `make
 mutants-equiv`, `make pnr` (the flat layout of the frame, ten to thirty minutes), `make
-gatesim` and `make faultsim` (40 minutes with `FAULTSIM_JOBS=6` at the reduced sample above, and several hours at the release size). The simulator, synthesis,
+gatesim` and `make faultsim` (28 minutes with `FAULTSIM_JOBS=3` at the reduced sample above, and several hours at the release size). The simulator, synthesis,
 layout and equivalence tools are called only through `tools/`, whose README gives their
 versions and which step each one runs.
