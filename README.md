@@ -290,6 +290,12 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 - Random seeds beyond the listed ones were run once by hand on this commit: seeds 11 to 200
   of `unit_rb_random` pass.
+- An irrevocable write is held until every older write has handed over its W beats and they
+  are stored and drained, so an irrevocable read that waits beside such a write is held
+  until that write's forced drain ends as well. A read sorted in FIXED with no dirty line
+  may be presented while a forced drain that a later access started runs, or wait for it,
+  and the reference model accepts both from its estimate of when FORCE was entered, which
+  runs a cycle ahead of the unit.
 - The reference model checks STATUS fields within four cycles and the arm and empty pairs
   within three, estimates when clean copies retire, and infers when the forced and unlock
   drains start, so a timing fault smaller than that slack is not seen.
