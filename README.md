@@ -107,7 +107,7 @@ commit that carries this README.
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
 | join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`) | `make model` |
-| CI from a clean clone with an empty HOME | passes | on this commit's code, lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task 856 s), `make test` and all 59 mutants passed, and the rollback unit's coverage passed when run on its own; the frame's coverage part was still building after 25 minutes when this README was written, so the run as a whole was not timed | `.ci/run` |
+| CI from a clean clone with an empty HOME | passes | passed in 27 minutes 20 seconds on this commit's code, on a machine shared with other runs: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 701 s), `make coverage`, `make test` and all 59 mutants | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +21.8 ps worst setup slack, 0 ps total negative slack; 130,271 cells (19,170 registers), area 17,462; hold -8.9 ps before repair, reported only (see known issues); excerpt in `tools/logs/synth_excerpt.txt` | `make synth` |
@@ -132,7 +132,7 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
 | planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
-| RTL line and branch coverage of the unit | 90 percent | 98.1 percent of lines (212 of 216), 97.1 percent of branches (395 of 407), Verilator, procedural code only, 77 passing runs counted; `unit_rb_irrevocable_confirmed_beat_15` ran on the default build and was left out, and passes under Verilator on a build of its own after the wrapper change | `make coverage` |
+| RTL line and branch coverage of the unit | 90 percent | 98.1 percent of lines (212 of 216), 97.1 percent of branches (395 of 407), Verilator, procedural code only, 78 passing runs counted, none left out | `make coverage` |
 | cover points of the unit's test plan | every bin hit or listed | 69 of 93 bins hit; the other 24 are epoch state and event pairs that cannot occur, listed with their reasons in `dv/rollback/coverage_holes.txt` | `make coverage` |
 | lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box | `make lint`, `make elab` |
 
