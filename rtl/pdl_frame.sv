@@ -184,6 +184,20 @@ module pdl_frame
   core_mask_t core_seq_exit;
   core_mask_t core_seq_rfire;
 
+  // Window base of the last two cycles
+  // A member in slot k hands its copy of a group access over k cycles after slot 0, and every
+  // copy is decoded with the base of slot 0's handover, so slot k takes the base of k cycles
+  // ago. Free cores are in slot 0 and take the current base.
+  granule_t [2:1] regs_core_win_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regs_core_win_base_q <= '{default: WIN_BASE_RESET};
+    end else begin
+      regs_core_win_base_q <= {regs_core_win_base_q[1], regs_cfg.win_base};
+    end
+  end
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : gen_core
     assign core_out[core].req = core_frame_req_i[core];
     assign core_out[core].halted = core_frame_halted_i[core];
@@ -195,11 +209,21 @@ module pdl_frame
     assign plat_repl_sig[core].halt_req = plat_frame_halt_req_i[core];
 
     // An EXIT read is counted by the AR ready without the port's own address decode, with the
-    // port's window decode repeated on the core's own request
+    // window decode repeated on the core's own request at the base of the group's handover
+    granule_t handover_base;
+
+    always_comb begin
+      case (seq_core_ctrl[core].slot)
+        2'd1: handover_base = regs_core_win_base_q[1];
+        2'd2: handover_base = regs_core_win_base_q[2];
+        default: handover_base = regs_cfg.win_base;
+      endcase
+    end
+
     assign core_seq_exit[core] = core_frame_req_i[core].ar_valid
         & repl_seq_win_ready[core]
         & window_hit(
-        core_frame_req_i[core].ar.addr, regs_cfg.win_base
+        core_frame_req_i[core].ar.addr, handover_base
     ) & (win_decode(
         core_frame_req_i[core].ar.addr[11:3],
         core_frame_req_i[core].ar.len,

@@ -128,8 +128,9 @@ module pdl_port
   logic ar_window;
   logic aw_window;
 
-  // The core is decoded here with the base of its handover. A voted request comes decoded by
-  // the voted path with the base of member 0's handover, which may be cycles older.
+  // The port's own core is free or a pair leader in slot 0, so its handover is its group's and
+  // it is decoded here with the base of that cycle. A voted request comes decoded by the voted
+  // path with the base of member 0's handover, which may be cycles older.
   logic core_ar_window;
   logic core_aw_window;
 
