@@ -436,15 +436,19 @@ class pdl_scoreboard;
     return int'(when % HIST);
   endfunction
 
-  function bit window(axi_addr_t addr);
-    return addr[AXI_ADDR_W-1:12] == model.win_base;
-  endfunction
-
-  // A voted access decodes with the base in force when it was handed over in slot-0 time, which
-  // a WIN_BASE write may have changed before the vote
+  // A group's access decodes with the base in force at its handover in slot-0 time, which a
+  // WIN_BASE write may have changed before a later member's copy or the vote. One previous base
+  // is enough because slot time lags by two cycles at most and APB access phases are at least
+  // two cycles apart, so only the latest write can fall between the two.
   function bit window_at(axi_addr_t addr, longint unsigned handed);
     if (handed <= win_changed) return addr[AXI_ADDR_W-1:12] == win_base_previous;
     return addr[AXI_ADDR_W-1:12] == model.win_base;
+  endfunction
+
+  // Slot-0 time of a core's own handover: a member hands its copy over one cycle per slot late
+  function longint unsigned group_handover(int c, longint unsigned now);
+    if (!model.member[c] || model.released[c] || model.core_group[c] < 0) return now;
+    return now - longint'(model.core_slot[c]);
   endfunction
 
   function longint unsigned vote_handed(int p, int ch, int index);
@@ -682,7 +686,7 @@ class pdl_scoreboard;
       item.id = req.ar.id;
       item.beats = int'(req.ar.len) + 1;
       item.hs = now;
-      if (window(req.ar.addr)) begin
+      if (window_at(req.ar.addr, group_handover(c, now))) begin
         item.kind = KIND_LOCAL;
         item.tag = window_tag(req.ar, 0);
         if (p >= 0) model.window_access(p, req.ar, 0, 0, now);
@@ -727,7 +731,7 @@ class pdl_scoreboard;
         item.beats = (early_beats[c] > int'(req.aw.len) + 1) ? int'(req.aw.len) + 1 : early_beats[c];
         early_beats[c] -= item.beats;
       end
-      if (window(req.aw.addr)) begin
+      if (window_at(req.aw.addr, group_handover(c, now))) begin
         item.kind = KIND_LOCAL;
         item.tag = window_tag(req.aw, 1);
       end else if (p >= 0 && !model.port_is_group(p)) begin
@@ -769,7 +773,7 @@ class pdl_scoreboard;
         item.aw = req.aw;
         item.hs = now;
         item.aw_pending = 1;
-        if (window(req.aw.addr)) begin
+        if (window_at(req.aw.addr, group_handover(c, now))) begin
           item.kind = KIND_LOCAL;
           item.tag = window_tag(req.aw, 1);
         end else item.kind = KIND_PORT;

@@ -740,7 +740,8 @@ module pdl_cover
           exit_open[c] = 0;
         end
       end
-      if (req.ar_valid && rsp.ar_ready && req.ar.addr[39:12] == model.win_base &&
+      if (req.ar_valid && rsp.ar_ready &&
+          model.sb.window_at(req.ar.addr, model.sb.group_handover(c, cycle)) &&
           classify(req.ar, 0) == ACCESS_EXIT) begin
         exit_open[c] = 1;
         exit_id[c] = req.ar.id;
