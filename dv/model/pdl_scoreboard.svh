@@ -440,9 +440,12 @@ class pdl_scoreboard;
   // WIN_BASE write may have changed before a later member's copy or the vote. One previous base
   // is enough because slot time lags by two cycles at most and APB access phases are at least
   // two cycles apart, so only the latest write can fall between the two.
+  function granule_t base_at(longint unsigned handed);
+    return (handed <= win_changed) ? win_base_previous : model.win_base;
+  endfunction
+
   function bit window_at(axi_addr_t addr, longint unsigned handed);
-    if (handed <= win_changed) return addr[AXI_ADDR_W-1:12] == win_base_previous;
-    return addr[AXI_ADDR_W-1:12] == model.win_base;
+    return addr[AXI_ADDR_W-1:12] == base_at(handed);
   endfunction
 
   // Slot-0 time of a core's own handover: a member hands its copy over one cycle per slot late

@@ -182,6 +182,15 @@ module pdl_frame_tb;
     obs = new();
   end
 
+  // A program reads WIN_BASE in its own time, and a member reads the base its group's slot 0
+  // read, so a write between the members' steps cannot split the group's access. It is set at
+  // the falling edge so that a step never races the scoreboard's APB update.
+  always @(negedge clk) begin
+    if (checking)
+      for (int c = 0; c < NUM_CORES; c++)
+        program_window[c] = scoreboard.base_at(scoreboard.group_handover(c, cycle));
+  end
+
   always @(posedge clk) begin
     if (checking) begin
       obs.rst_ni = rst_ni;

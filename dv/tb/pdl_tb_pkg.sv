@@ -144,6 +144,9 @@ package pdl_tb_pkg;
   core_op_t program_rom[NUM_PROGRAMS][PROGRAM_LEN];
   granule_t rom_window = WIN_BASE_RESET;
 
+  // WIN_BASE as each core's program reads it
+  granule_t program_window[NUM_CORES];
+
   function automatic void program_clear(int unsigned index);
     for (int i = 0; i < PROGRAM_LEN; i++) program_rom[index][i] = '{OP_END, 0, 0, 0, 0};
   endfunction
@@ -305,7 +308,7 @@ package pdl_tb_pkg;
     endfunction
 
     function automatic axi_addr_t window_address(logic [11:0] offset);
-      return {rom_window, offset};
+      return {program_window[index], offset};
     endfunction
 
     function automatic axi_addr_t data_address();
