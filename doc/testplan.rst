@@ -355,9 +355,10 @@ The requirements name five corner cases, and each has a bin of ``cg_corner.corne
 
 The whole corner point is ``cg_corner.corner``.
 
-Directed tests of specified edges (``dv/tests/top_repairs.svh``) drive one rule of the
-specification each, with the inputs that break it most easily, and check the pins and
-registers against the reference model and against fixed expected values.
+Directed tests of specified edges (``dv/tests/top_repairs.svh`` and
+``dv/tests/top_exit_base.svh``) drive one rule of the specification each, with the inputs
+that break it most easily, and check the pins and registers against the reference model and
+against fixed expected values.
 
 .. list-table::
    :header-rows: 1
@@ -380,6 +381,11 @@ registers against the reference model and against fixed expected values.
      - An access is decoded by the WIN_BASE of its handover cycle, for a triple's STATUS read
        against a WIN_BASE write 2 to 4 cycles later and a free core's write in the firewall
        stage against a write 3 cycles before to 4 after its handover.
+   * - top_exit_base_pair, top_exit_base_triple
+     - A group's EXIT read is decoded with the WIN_BASE of slot 0's handover for every
+       member, against a write 2 cycles before to 3 after that handover. Each member gets
+       SUCCESS and the group dissolves, or, with the write before the handover, the read goes
+       to the interconnect and an EXIT read at the new base succeeds.
    * - top_triple_outvote_warm_reset
      - A triple divergence judged as the owner's warm reset flushes the voted path still
        shows ERR_OUTVOTE in t+5 and isolates the member.

@@ -611,6 +611,7 @@ module pdl_frame_tb;
   `include "top_seq_outputs.svh"
 `endif
   `include "top_repairs.svh"
+  `include "top_exit_base.svh"
 
   // Each group of tests runs from its own process, which keeps Verilator's generated code for
   // one process small. Verilator also copies a task's body into every call, so a group whose
@@ -650,6 +651,7 @@ module pdl_frame_tb;
   `PDL_TEST_GROUP(seq_output_tests)
 `endif
   `PDL_TEST_GROUP(repair_tests)
+  `PDL_TEST_GROUP(exit_base_tests)
 
   task automatic run_test(string name);
     test_go = 1;

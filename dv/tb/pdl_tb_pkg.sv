@@ -123,7 +123,9 @@ package pdl_tb_pkg;
   // OP_EXIT b[3]: after a BUSY answer, read EXIT again in the next cycle if nothing is
   // outstanding; b[4]: a write presented d cycles after the first EXIT read is issued; b[5]:
   // after a BUSY answer, present the retry d cycles after the BUSY handshake; b[6], with b[5]:
-  // present a STATUS read in that cycle instead, and the retry once it is answered
+  // present a STATUS read in that cycle instead, and the retry once it is answered. An a other
+  // than zero is the address of the step's EXIT reads, which then stays put across a WIN_BASE
+  // write as it does for software that keeps its own copy of the window address.
   localparam int unsigned EXIT_RETRY_AT_ONCE = 8;
   localparam int unsigned EXIT_LATE_WRITE = 16;
   localparam int unsigned EXIT_RETRY_AFTER = 32;
@@ -482,7 +484,7 @@ package pdl_tb_pkg;
           // step runs in the cycle the SUCCESS answer is taken, so its request is presented in
           // the release cycle
           if (phase == 0) begin
-            window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
+            exit_read(op);
             if (remaining != 64'hE1 && op.b[0]) push_read(make_ax(data_address(), 1, 2, 4), TAG_NONE);
             if (remaining != 64'hE1 && op.b[1]) random_write_now();
             if (remaining != 64'hE1 && op.b[4]) begin
@@ -494,7 +496,7 @@ package pdl_tb_pkg;
           end else if (phase == 2) begin
             if (last_answer.data[63:0] == WIN_CODE_BUSY) begin
               if (op.b[3] && outstanding() == 0) begin
-                window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
+                exit_read(op);
                 phase = 1;
               end else if (op.b[5]) begin
                 retry_wait = (op.d > 1) ? op.d - 1 : 0;
@@ -512,7 +514,7 @@ package pdl_tb_pkg;
             retry_wait--;
             if (retry_wait == 0) retry_after_busy(op);
           end else if (phase == 5 && outstanding() == 0) begin
-            window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
+            exit_read(op);
             phase = 1;
           end
         end
@@ -606,9 +608,14 @@ package pdl_tb_pkg;
         window_read(WIN_OFS_STATUS, TAG_STATUS, op.c);
         phase = 5;
       end else begin
-        window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
+        exit_read(op);
         phase = 1;
       end
+    endfunction
+
+    function automatic void exit_read(core_op_t op);
+      if (op.a != 0) push_read(make_ax(op.a[AXI_ADDR_W-1:0], 0, op.c, 3), TAG_EXIT);
+      else window_read(WIN_OFS_EXIT, TAG_EXIT, op.c);
     endfunction
 
     function automatic void random_write_now();
