@@ -2034,7 +2034,9 @@ Side effects
      - Used by the next join snapshot.
    * - WIN_BASE
      - Decodes accesses handed over from the next cycle. An access already presented at
-       the port keeps its decode. Pending window accesses are not affected.
+       the port keeps its decode. Pending window accesses are not affected. A group's
+       access is decoded with the base of its slot-0 handover for every member's copy,
+       including the copy that counts as the member's EXIT arrival.
 
 PSLVERR rules
 -------------
