@@ -123,9 +123,9 @@ package pdl_tb_pkg;
   // OP_EXIT b[3]: after a BUSY answer, read EXIT again in the next cycle if nothing is
   // outstanding; b[4]: a write presented d cycles after the first EXIT read is issued; b[5]:
   // after a BUSY answer, present the retry d cycles after the BUSY handshake; b[6], with b[5]:
-  // present a STATUS read in that cycle instead, and the retry once it is answered. An a other
-  // than zero is the address of the step's EXIT reads, which then stays put across a WIN_BASE
-  // write as it does for software that keeps its own copy of the window address.
+  // present a STATUS read in that cycle instead, and the retry once it is answered. A nonzero
+  // a is the address of the step's EXIT reads, which then stays put across a WIN_BASE write,
+  // as it does for software that keeps its own copy of the window address.
   localparam int unsigned EXIT_RETRY_AT_ONCE = 8;
   localparam int unsigned EXIT_LATE_WRITE = 16;
   localparam int unsigned EXIT_RETRY_AFTER = 32;
