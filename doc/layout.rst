@@ -119,23 +119,23 @@ slack in ps, time in minutes on a shared 8-core machine):
    * - figure
      - value
    * - cells (logic, clock tree and repair buffers, ties; no taps or fillers)
-     - 148,102
+     - 147,876
    * - area
-     - 19,355.2
+     - 19,281.9
    * - utilisation
-     - 49.9 percent
+     - 49.8 percent
    * - setup slack WC / BC
-     - +61.4 / +333.3 (no negative slack at either corner)
+     - +63.1 / +339.9 (no negative slack at either corner)
    * - hold slack WC / BC
-     - +13.9 / +8.9
+     - +28.8 / +9.4
    * - router violations
      - 0
    * - routed nets
-     - 149,614 of 149,614
+     - 148,675 of 148,675
    * - routed netlist equal to the RTL
      - proved
    * - time (synthesis, layout, equivalence)
-     - 0.5, 9.0 and 3.2
+     - 0.3, 5.6 and 0.9
 
 The worst paths at each corner are:
 
@@ -148,21 +148,21 @@ The worst paths at each corner are:
      - to
      - slack (ps)
    * - setup WC
-     - ``core_frame_req_i[949]``
-     - ``frame_core_rsp_o[597]``
-     - 61.4
-   * - hold WC
-     - ``plat_frame_reset_req_i[0]``
-     - ``plat_seq_reset_req_q[0]``
-     - 13.9
-   * - setup BC
-     - ``core_frame_req_i[879]``
+     - ``core_frame_req_i[267]``
      - ``frame_core_rsp_o[449]``
-     - 333.3
+     - 63.1
+   * - hold WC
+     - ``core_frame_req_i[887]``
+     - ``gen_port[2].u_port.u_fw_stage.u_decision_true/granule_q[22]``
+     - 28.8
+   * - setup BC
+     - ``core_frame_req_i[1168]``
+     - ``frame_core_rsp_o[449]``
+     - 339.9
    * - hold BC
-     - ``u_deskew.delay1_q[287]``
-     - ``u_deskew.delay2_q[287]``
-     - 8.9
+     - ``u_deskew.delay1_q[935]``
+     - ``u_deskew.delay2_q[935]``
+     - 9.4
 
 The worst setup path at WC runs from a core request input to a core response output, both
 timed with the port budgets of the constraints. The paths that missed in the earlier unit-by-unit
@@ -199,8 +199,8 @@ Gate-level test
 
 ``make gatesim`` runs the synthesized frame netlist of ``make synth`` in the simulator from
 unknown values, with the kit's functional cell models and no timing. It runs the
-top-level tests ``top_pair_traffic`` and ``top_triple_join`` (two seeds each), with the
-check of ``dv/gate/`` bound to the frame. That check fails the run if any AXI valid or
-ready, warm reset, halt or interrupt line, safety-manager pin or the APB ready is unknown
-at any clock edge from the first one after reset release. All four runs passed on this
-commit.
+top-level tests ``top_pair_traffic`` (seeds 1 and 2) and ``top_triple_join`` (seeds 1 to
+4), with the check of ``dv/gate/`` bound to the frame. That check fails the run if any AXI
+valid or ready, warm reset, halt or interrupt line, safety-manager pin or the APB ready is
+unknown at any clock edge from the first one after reset release. All six runs passed on
+this commit.
