@@ -43,6 +43,9 @@ localparam int unsigned NUM_RANDOM_RACES = 9;
 localparam int unsigned CST_END_EARLIEST = 670;
 localparam int unsigned CST_END_LATEST = 705;
 
+// Cycles an EXIT answer with nothing to wait for may take to reach its core (the exit target)
+localparam int unsigned EXIT_ANSWER_WAIT = 8;
+
 typedef struct packed {
   logic [31:0] value;
   logic [31:0] mask;
@@ -129,6 +132,8 @@ class pdl_ref_model;
   bit exit_deciding[NUM_GROUPS];
   bit exit_idle_seen[NUM_GROUPS];
   bit exit_busy_seen[NUM_GROUPS];
+  // First cycle of the current run in which the EXIT answer had nothing left to wait for
+  longint unsigned exit_free_since[NUM_GROUPS];
   bit exit_success[NUM_GROUPS];
   // Cycle of a last release that waits for the open window of a safe group to close
   longint unsigned exit_dissolve_due[NUM_GROUPS];
@@ -403,6 +408,7 @@ class pdl_ref_model;
     group_port[g] = 0;
     exit_arrived[g] = 0;
     exit_deciding[g] = 0;
+    exit_free_since[g] = 0;
     exit_success[g] = 0;
     exit_busy_at[g] = 0;
     exit_dissolve_due[g] = 0;
@@ -1678,6 +1684,7 @@ class pdl_ref_model;
     exit_deciding[to] = exit_deciding[from];
     exit_idle_seen[to] = exit_idle_seen[from];
     exit_busy_seen[to] = exit_busy_seen[from];
+    exit_free_since[to] = exit_free_since[from];
     exit_success[to] = exit_success[from];
     exit_released[to] = exit_released[from];
     exit_release_at[to] = exit_release_at[from];
@@ -2507,6 +2514,8 @@ class pdl_ref_model;
         if (sb.group_outstanding(g) == 0) exit_idle_seen[g] = 1;
         else exit_busy_seen[g] = 1;
       end
+      if (!sb.exit_answer_free(g)) exit_free_since[g] = 0;
+      else if (exit_free_since[g] == 0) exit_free_since[g] = now;
       if (group_state[g] == GROUP_QUIESCE && group_quiesce_wait[g] &&
           !platform_held_raw(group_port[g]) && sb.port_idle(group_port[g])) begin
         group_quiesce_wait[g] = 0;
@@ -2526,6 +2535,15 @@ class pdl_ref_model;
         settle(now + RESET_CYCLES + 8);
       end
       if (timer_running[g] && now >= timer_start[g] + timer_limit[timer_kind[g]]) begin
+        // Once every live member has arrived, only a read ahead of the EXIT answer or a core
+        // that does not take it may let the timer expire. A free run of EXIT_ANSWER_WAIT cycles
+        // before the expiry means no code was chosen.
+        if (timer_kind[g] == TIMER_EXIT && exit_free_since[g] != 0 &&
+            now >= exit_free_since[g] + EXIT_ANSWER_WAIT)
+          tb_error($sformatf({"exit timer of group %0d expired in %0d with no EXIT answer, though ",
+                              "every live member had arrived and its EXIT read waited at port %0d ",
+                              "with nothing outstanding since %0d"}, g, now, group_port[g],
+                             exit_free_since[g]));
         raise(err_src_e'(int'(ERR_TIMER_BARRIER) + timer_kind[g]), group_live[g], now - 1,
               now + 4);
         enter_safe(g, now, now + 7);

@@ -403,6 +403,25 @@ class pdl_scoreboard;
     return obs.core_rsp[c].r_valid === 1'b1 && obs.core_rsp[c].r.id == local_r[p][0].id;
   endfunction
 
+  // Every live member has arrived and the group's EXIT read is next to be answered at its port,
+  // with no read at the interconnect, on its way there or still to reach the core, and no answer
+  // shown yet. The specification lets nothing else hold the answer.
+  function bit exit_answer_free(int g);
+    int p;
+    int c;
+    p = model.group_port[g];
+    c = port_core(p);
+    if (!model.exit_deciding[g] || model.exit_success[g] || port_loose[p]) return 0;
+    if (local_r[p].size() == 0 || local_r[p][0].tag != TAG_EXIT || local_r[p][0].group != g)
+      return 0;
+    if (core_reads[c].size() == 0 || core_reads[c][0].tag != TAG_EXIT) return 0;
+    if (port_reads[p].size() != 0 || expect_ar[p].size() != 0 || deliver_r[p].size() != 0 ||
+        obs.port_req[p].ar_valid)
+      return 0;
+    foreach (votes[p][0][i]) if (!votes[p][0][i].at_port && !votes[p][0][i].local_only) return 0;
+    return !exit_answer_presented(g);
+  endfunction
+
   // Transfers of a group other than its own EXIT reads
   function int group_outstanding(int g);
     int count;
