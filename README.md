@@ -97,8 +97,8 @@ commit that carries this README.
 | exit of a pair after the last exit read | 8 cycles | 4 | `make test` |
 | exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
 | an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts, with the members' RREADY high, low on random cycles, and holding the SUCCESS beat for 3 or 5 cycles | `make test` |
-| unit and top-level tests, directed and random | all pass | 25 unit runs and 294 top-level runs pass, among them 44 random runs of about 16,500 cycles each (`top_random_*`); none is listed as known to fail | `make test` |
-| planted faults | every one caught, proved equivalent or waived (at most two) | 47 rows of the frame: 43 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 12 rows, 59 rows and 2 waivers in all | `make mutants` |
+| unit and top-level tests, directed and random | all pass | 25 unit runs and 296 top-level runs pass, among them 44 random runs of about 16,500 cycles each (`top_random_*`); none is listed as known to fail | `make test` |
+| planted faults | every one caught, proved equivalent or waived (at most two) | 48 rows of the frame: 44 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 12 rows, 60 rows and 2 waivers in all | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines (548 of 548) and 98.2 percent of branches (816 of 831), Verilator, 293 passing runs counted; `top_cst_status_first_read` fails under Verilator and is left out (see known issues) | `make coverage` |
 | cover points of the test plan | every bin hit | 230 of 230 bins hit, none listed as a hole | `make coverage` |
 | every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), also while the voted path is flushed, with a bounded check to depth 10 of a path flushed in every cycle (`triple.flushed`); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
@@ -110,8 +110,8 @@ commit that carries this README.
 | CI from a clean clone with an empty HOME | passes | passed in 27 minutes 20 seconds on this commit's code, on a machine shared with other runs: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 701 s), `make coverage`, `make test` and all 59 mutants | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
-| synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +21.8 ps worst setup slack, 0 ps total negative slack; 130,271 cells (19,170 registers), area 17,462; hold -8.9 ps before repair, reported only (see known issues); excerpt in `tools/logs/synth_excerpt.txt` | `make synth` |
-| flat layout of the frame at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | met: 148,102 cells, area 19,355.2 um2 at 49.9 percent utilisation; setup +61.4 ps (WC) and +333.3 ps (BC), hold +13.9 ps (WC) and +8.9 ps (BC), total negative slack 0 at both; 0 router violations; 149,614 of 149,614 nets routed; synthesis 0.5, layout 9.0 and equivalence 3.2 minutes with `PNR_THREADS=4` on a loaded machine (`doc/layout.rst`) | `make pnr` |
+| synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +3.6 ps worst setup slack, 0 ps total negative slack; 129,166 cells (19,226 registers), area 17,504; hold -8.9 ps before repair, reported only (see known issues); excerpt in `tools/logs/synth_excerpt.txt` | `make synth` |
+| flat layout of the frame at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | met: 147,876 cells, area 19,281.9 um2 at 49.8 percent utilisation; setup +63.1 ps (WC) and +339.9 ps (BC), hold +28.8 ps (WC) and +9.4 ps (BC), total negative slack 0 at both; 0 router violations; 148,675 of 148,675 nets routed; synthesis 0.3, layout 5.6 and equivalence 0.9 minutes with `PNR_THREADS=4` (`doc/layout.rst`) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized frame netlist from unknown values, a pair and a triple test | pass, every control output known from the first edge after reset | 6 of 6 runs pass (`top_pair_traffic` seeds 1 and 2, `top_triple_join` seeds 1 to 4), known-output check in every run | `make gatesim` |
 | activated stuck-at faults detected in time or without effect | 99 percent per unit | met as a sample estimate on this commit, not shown at the release size (see known issues): 150 activated faults replayed per unit in one workload test each; sequencer 99.3 percent (95 percent interval 96.3 to 99.9, one escape); compare matrix, voter, firewall region sets, firewall stages and the answer gate 100 percent each (97.5 to 100); all six pooled 99.9 percent of 900 (99.4 to 100); 28 minutes on 3 jobs. A sample of the same size on the commit before the pair checker's tail hold gave the sequencer 97.3 percent (93.3 to 99.0, four escapes) | `make faultsim FAULTSIM_JOBS=3 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=150,compare_matrix=150,sequencer=150,firewall=150,fw_stage=150,error_gate=150"` |
@@ -160,8 +160,10 @@ Each line is a test, target or feature that is not met or not built, with its re
   and neither is the rest of the error unit. The complement table that the gate reads from
   the sequencer (`seq_err_table_n_o`) is not in the sequencer's output compare, so a stuck
   bit there shows only when it changes a hold, and then it holds and is flagged.
-- The setup margin of `make synth` is thin (+21.8 ps on this commit, +38.0 ps on the
-  commit before the repairs of the exit release, the flushed triple and the window decode)
+- The setup margin of `make synth` is thin (+3.6 ps on this commit, +21.8 ps on the commit
+  before the EXIT arrivals took the base of the group's slot-0 handover, whose worst paths
+  do not pass through that change, and +38.0 ps before the repairs of the exit release, the
+  flushed triple and the window decode)
   and moves with unrelated RTL changes (intermediate states of these repairs gave -9.7 to
   +24.1 ps, and equivalent states of the sequencer's registered handshakes earlier gave
   -20.3 to +36.6 ps). The fan-out limit of 8 in the constraints, which the margin rests
@@ -199,11 +201,12 @@ Each line is a test, target or feature that is not met or not built, with its re
   land in the planned cycles, so the first CST_STATUS read returns 0. The queueing of APB
   transfers behind the test's hold is scheduled differently by the two simulators; this was
   not mended.
-- The sequencer decodes each member's EXIT read for its arrival with the WIN_BASE of that
-  member's own handover, while a triple's voted path decodes with the base of member 0's
-  handover, so a WIN_BASE write within two cycles of a triple's EXIT handovers could make
-  the arrival and the port's answer disagree. No test makes this case. The vote proof holds
-  WIN_BASE constant, so base moves are covered by simulation only.
+- The vote proof holds WIN_BASE constant, so a base move between the handovers of a
+  triple's copies is checked in simulation only (`top_triple_win_base_status`,
+  `top_exit_base_triple`, `top_random_race_win_base`). The frame checker's assertion on the
+  members' EXIT arrivals chooses the base by slot as the design does, so an error in that
+  rule common to both is caught only by the directed tests `top_exit_base_pair` and
+  `top_exit_base_triple`.
 - The compare and registered-flag errors light the ports of the group's member mask, which
   leaves out an isolated member that does not own the port, where the specification's
   Errors section includes isolated members; the pin is already lit in every case tested, so
