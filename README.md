@@ -114,7 +114,7 @@ commit that carries this README.
 | flat layout of the frame at 600 MHz, WC and BC | every net routed, no router violation, no negative setup or hold slack | met: 147,876 cells, area 19,281.9 um2 at 49.8 percent utilisation; setup +63.1 ps (WC) and +339.9 ps (BC), hold +28.8 ps (WC) and +9.4 ps (BC), total negative slack 0 at both; 0 router violations; 148,675 of 148,675 nets routed; synthesis 0.3, layout 5.6 and equivalence 0.9 minutes with `PNR_THREADS=4` (`doc/layout.rst`) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized frame netlist from unknown values, a pair and a triple test | pass, every control output known from the first edge after reset | 6 of 6 runs pass (`top_pair_traffic` seeds 1 and 2, `top_triple_join` seeds 1 to 4), known-output check in every run | `make gatesim` |
-| activated stuck-at faults detected in time or without effect | 99 percent per unit | met as a sample estimate on this commit, not shown at the release size (see known issues): 150 activated faults replayed per unit in one workload test each; sequencer 99.3 percent (95 percent interval 96.3 to 99.9, one escape); compare matrix, voter, firewall region sets, firewall stages and the answer gate 100 percent each (97.5 to 100); all six pooled 99.9 percent of 900 (99.4 to 100); 28 minutes on 3 jobs. A sample of the same size on the commit before the pair checker's tail hold gave the sequencer 97.3 percent (93.3 to 99.0, four escapes) | `make faultsim FAULTSIM_JOBS=3 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=150,compare_matrix=150,sequencer=150,firewall=150,fw_stage=150,error_gate=150"` |
+| activated stuck-at faults detected in time or without effect | 99 percent per unit | met as a sample estimate on this commit, not shown at the release size (see known issues): 150 activated faults replayed per unit in one workload test each; sequencer 99.3 percent (95 percent interval 96.3 to 99.9, one escape); compare matrix, voter, firewall region sets, firewall stages and the answer gate 100 percent each (97.5 to 100); all six pooled 99.9 percent of 900 (99.4 to 100); 9 minutes on 3 jobs. A sample of the same size on the commit before the pair checker's tail hold gave the sequencer 97.3 percent (93.3 to 99.0, four escapes) | `make faultsim FAULTSIM_JOBS=3 FAULTSIM_ARGS="--tests-per-fault 1 --replay-limit voter=150,compare_matrix=150,sequencer=150,firewall=150,fw_stage=150,error_gate=150"` |
 
 ### Checkpoint-and-rollback unit
 
@@ -142,7 +142,7 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 - The sequencer's fault coverage is not shown to meet 99 percent. On this commit a sample of
   150 activated faults gave 99.3 percent (95 percent interval 96.3 to 99.9), and a sample of
-  the same size on the commit before, whose sequencer differs only by the pair checker's
+  the same size on an earlier commit, whose sequencer differs only by the pair checker's
   tail hold, gave 97.3 percent (93.3 to 99.0). The two runs printed five escapes, none
   mended: a window answer bit (`seq_port_win_o[12]`) stuck at 1, a bit of the error unit's
   flags into the sequencer (`err_seq_i[19]`) stuck at 1, a bit of the port status output
@@ -334,7 +334,7 @@ results table). The layout meets timing at both corners with every net routed an
 violation, the routed netlist is proved equal to the RTL (`make pnr`), and the synthesized
 netlist passes its six gate-level runs from unknown values (`make gatesim`). One target is
 not shown and is listed under known issues: the sequencer's fault coverage, 99.3 percent of
-a reduced sample on this commit and 97.3 percent of one on the commit before, against 99
+a reduced sample on this commit and 97.3 percent of one on an earlier commit, against 99
 percent. The version register reads 0x0001_0000 and agrees with the register header and the
 specification.
 
@@ -364,6 +364,6 @@ and cover-point coverage with Verilator, and `make formal-ci` runs the proofs th
 budget. CI runs these six through `.ci/run`. Outside CI: `make synth`, `make model`,
 `make formal` (all proofs of the frame, adding the flushed-triple check to the CI set), `make
 mutants-equiv`, `make pnr` (the flat layout of the frame, ten to thirty minutes), `make
-gatesim` and `make faultsim` (28 minutes with `FAULTSIM_JOBS=3` at the reduced sample above, and several hours at the release size). The simulator, synthesis,
+gatesim` and `make faultsim` (9 minutes with `FAULTSIM_JOBS=3` at the reduced sample above, and several hours at the release size). The simulator, synthesis,
 layout and equivalence tools are called only through `tools/`, whose README gives their
 versions and which step each one runs.
