@@ -99,7 +99,7 @@ commit that carries this README.
 | an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts, with the members' RREADY high, low on random cycles, and holding the SUCCESS beat for 3 or 5 cycles | `make test` |
 | unit and top-level tests, directed and random | all pass | 25 unit runs and 296 top-level runs pass, among them 44 random runs of about 16,500 cycles each (`top_random_*`); none is listed as known to fail | `make test` |
 | planted faults | every one caught, proved equivalent or waived (at most two) | 48 rows of the frame: 44 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 12 rows, 60 rows and 2 waivers in all | `make mutants` |
-| RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines (548 of 548) and 98.2 percent of branches (816 of 831), Verilator, 293 passing runs counted; `top_cst_status_first_read` fails under Verilator and is left out (see known issues) | `make coverage` |
+| RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines (553 of 553) and 98.2 percent of branches (821 of 836), Verilator, 295 passing runs counted; `top_cst_status_first_read` fails under Verilator and is left out (see known issues) | `make coverage` |
 | cover points of the test plan | every bin hit | 230 of 230 bins hit, none listed as a hole | `make coverage` |
 | every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), also while the voted path is flushed, with a bounded check to depth 10 of a path flushed in every cycle (`triple.flushed`); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
 | no voted output without a majority (proof) | never | proved by k-induction, depth 6 | `make formal-ci` |
@@ -107,7 +107,7 @@ commit that carries this README.
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
 | join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`) | `make model` |
-| CI from a clean clone with an empty HOME | passes | passed in 27 minutes 20 seconds on this commit's code, on a machine shared with other runs: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 701 s), `make coverage`, `make test` and all 59 mutants | `.ci/run` |
+| CI from a clean clone with an empty HOME | passes | passed in 20 minutes 35 seconds on this commit's code: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 419 s), `make coverage`, `make test` and all 60 mutants | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +3.6 ps worst setup slack, 0 ps total negative slack; 129,166 cells (19,226 registers), area 17,504; hold -8.9 ps before repair, reported only (see known issues); excerpt in `tools/logs/synth_excerpt.txt` | `make synth` |
