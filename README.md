@@ -205,8 +205,8 @@ Each line is a test, target or feature that is not met or not built, with its re
   triple's copies is checked in simulation only (`top_triple_win_base_status`,
   `top_exit_base_triple`, `top_random_race_win_base`). The frame checker's assertion on the
   members' EXIT arrivals chooses the base by slot as the design does, so an error in that
-  rule common to both is caught only by the directed tests `top_exit_base_pair` and
-  `top_exit_base_triple`.
+  rule common to both is caught only by the reference model in the tests that move WIN_BASE
+  during an exit (`top_exit_base_pair`, `top_exit_base_triple`).
 - The compare and registered-flag errors light the ports of the group's member mask, which
   leaves out an isolated member that does not own the port, where the specification's
   Errors section includes isolated members; the pin is already lit in every case tested, so
