@@ -280,10 +280,13 @@ held until one of them ends. A frame port allows 16, so this never shows behind 
 
 When the decoded lock turns to locked, the hold bit is set. Hold takes effect on a channel
 once a transfer already presented there has been accepted, so no valid toward the
-interconnect is ever withdrawn. When nothing is outstanding on the pass-through, the unit
-selects its locked path and the epoch becomes FIXED. The held requests then enter the
-locked path. With the frame nothing is outstanding at a join, because the join's drain
-emptied the port, so the switch takes two cycles after the lock pins change.
+interconnect is ever withdrawn. The hold never splits a write: the remaining beats of a W
+burst partly passed, the beats owed to an AW already passed and the AW of a W burst passed
+ahead of it still pass, except that a full write count holds that AW. When nothing is
+outstanding on the pass-through, the unit selects its locked path and the epoch becomes
+FIXED. The held requests then enter the locked path. With the frame nothing is outstanding
+at a join, because the join's drain emptied the port, so the switch takes two cycles after
+the lock pins change.
 
 Locked port
 ===========
