@@ -22,5 +22,8 @@ ELAB_CMD = gatesyn lint --top pdl_frame --rules chip --no-latches -f $(RTL_F)
 RB_ELAB_CMD = gatesyn lint --top pdl_rollback --rules chip --no-latches \
   --blackbox fakeregfile_128x64 $(addprefix --ours ,$(shell cat $(RB_MACROS_F))) -f $(RB_RTL_F)
 
+# The rollback unit's check with its top-level parameters set, given as NAME=VALUE words
+RB_ELAB_PARAMS_CMD = $(RB_ELAB_CMD) $(addprefix -G ,$(1))
+
 # Synthesis and timing of the whole frame
 SYNTH_CMD = $(TOOLS_DIR)synth.sh
