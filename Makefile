@@ -3,6 +3,12 @@
 RTL_F := rtl/pdl_frame.f
 RB_RTL_F := rtl/pdl_rollback.f
 RB_MACROS_F := dv/macros/macros.f
+
+# Second geometry of the rollback unit, as top-level parameters. Its single way builds the
+# padded way slot that the default four ways never build. slang passes over a name that the
+# top lacks, but Verilator and the elaboration check refuse one.
+RB_SECOND_GEOMETRY := CONFIRM_CYCLES=15 BUFFER_LINES=256 BUFFER_WAYS=1
+
 BUILD := build
 SEED ?= 1
 JOBS ?= $(shell nproc)
@@ -24,10 +30,13 @@ lint-verilator:
 	verilator --lint-only -Wall -Wno-MULTITOP --top-module pdl_frame rtl/lint.vlt -f $(RTL_F)
 	verilator --lint-only -Wall --top-module pdl_rollback rtl/lint.vlt rtl/pdl_rollback.vlt \
 	  -f $(RB_RTL_F) -f $(RB_MACROS_F)
+	verilator --lint-only -Wall --top-module pdl_rollback $(addprefix -G,$(RB_SECOND_GEOMETRY)) \
+	  rtl/lint.vlt rtl/pdl_rollback.vlt -f $(RB_RTL_F) -f $(RB_MACROS_F)
 
 lint-slang:
 	slang --top pdl_frame -f $(RTL_F)
 	slang --top pdl_rollback -f $(RB_RTL_F) -f $(RB_MACROS_F)
+	slang --top pdl_rollback $(addprefix -G ,$(RB_SECOND_GEOMETRY)) -f $(RB_RTL_F) -f $(RB_MACROS_F)
 
 lint-tb:
 	verilator --lint-only -Wall --timing --timescale 1ns/1ps -Wno-MULTITOP --top-module pdl_frame_tb rtl/lint.vlt dv/lint_tb.vlt \
@@ -55,6 +64,7 @@ test-rollback:
 elab:
 	$(ELAB_CMD)
 	$(RB_ELAB_CMD)
+	$(call RB_ELAB_PARAMS_CMD,$(RB_SECOND_GEOMETRY))
 	yosys -q -s dv/structure/core_reset_flop.ys
 
 # Each mutant builds its own copy once, so its builds are not kept. MUTANTS_ARGS passes
