@@ -124,7 +124,7 @@ typedef enum int {
 
 class rb_model;
   int unsigned confirm_cycles = RB_CONFIRM_CYCLES;
-  int unsigned ways = RB_BUFFER_WAYS;
+  int unsigned ways = TB_BUFFER_WAYS;
 
   // Registers
   logic arm_enable;
@@ -315,7 +315,7 @@ class rb_model;
     foreach (clean_line_pass[line]) if (clean_line_pass[line] <= pass) lines.push_back(line);
     foreach (lines[i]) begin
       clean_line_pass.delete(lines[i]);
-      clean_count[int'(lines[i] % 128)]--;
+      clean_count[int'(lines[i] % TB_BUFFER_SETS)]--;
     end
   endfunction
 
@@ -443,6 +443,7 @@ class rb_model;
 
   // A drain write of the line was presented: its bytes become a clean copy
   function void drain_line(longint unsigned line, rb_port_access access);
+    int unsigned set;
     for (int b = 0; b < AXI_STRB_W; b++) begin
       longint unsigned addr;
       addr = line * 16 + b;
@@ -465,11 +466,12 @@ class rb_model;
         pass_bytes.push_back(addr);
       end
     end
+    set = int'(line % TB_BUFFER_SETS);
     dirty_line[line] = 0;
-    dirty_count[int'(line % 128)]--;
+    dirty_count[set]--;
     if (!clean_line_pass.exists(line)) begin
-      if (!clean_count.exists(int'(line % 128))) clean_count[int'(line % 128)] = 0;
-      clean_count[int'(line % 128)]++;
+      if (!clean_count.exists(set)) clean_count[set] = 0;
+      clean_count[set]++;
     end
     clean_line_pass[line] = passes;
   endfunction

@@ -6,7 +6,7 @@ class rb_targets;
   longint limit[string];
   bit required[string];
 
-  function new();
+  function new(int unsigned confirm_cycles = RB_CONFIRM_CYCLES);
     limit["free_added_aw"] = 0;
     limit["free_added_w"] = 0;
     limit["free_added_ar"] = 0;
@@ -17,7 +17,7 @@ class rb_targets;
     limit["buffered_b_after_last_w"] = 4;
     limit["w_stall_cycles"] = 0;
     limit["r_gap_cycles"] = 0;
-    limit["commit_cycles_less_lines"] = RB_CONFIRM_CYCLES + 16;
+    limit["commit_cycles_less_lines"] = confirm_cycles + 16;
   endfunction
 
   function void record(string name, longint value);

@@ -101,7 +101,7 @@ function automatic longint unsigned line_of(axi_addr_t addr);
 endfunction
 
 function automatic int unsigned set_of(axi_addr_t addr);
-  return int'(addr[10:4]);
+  return int'(line_of(addr) % TB_BUFFER_SETS);
 endfunction
 
 // Default contents of memory that nobody wrote

@@ -251,7 +251,8 @@ endtask
 
 // Lines that share one set of the buffer
 function automatic axi_addr_t set_line(int unsigned set, int unsigned way_index);
-  return MEM_BASE + axi_addr_t'(set) * 16 + axi_addr_t'(way_index) * 40'h800;
+  return MEM_BASE + axi_addr_t'(set) * 16 +
+      axi_addr_t'(way_index) * axi_addr_t'(TB_BUFFER_SETS) * 16;
 endfunction
 
 // Reset, then the port locked, armed and made revocable by a first commit

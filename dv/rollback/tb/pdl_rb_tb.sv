@@ -45,7 +45,9 @@ module pdl_rb_tb;
   localparam int unsigned CONFIRM = `RB_TB_CONFIRM_CYCLES;
 
   pdl_rollback #(
-      .CONFIRM_CYCLES(CONFIRM)
+      .CONFIRM_CYCLES(CONFIRM),
+      .BUFFER_LINES  (TB_BUFFER_LINES),
+      .BUFFER_WAYS   (TB_BUFFER_WAYS)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_ni),
@@ -83,7 +85,7 @@ module pdl_rb_tb;
     memory = new();
     pins = new();
     apb = new();
-    targets = new();
+    targets = new(CONFIRM);
     scoreboard = new(targets);
     scoreboard.memory = memory;
     model = scoreboard.model;
@@ -162,7 +164,55 @@ module pdl_rb_tb;
   `include "rb_answers.svh"
   `include "rb_spec_rows.svh"
 
+  // The digits of text, or -1 when it is empty or holds anything else
+  function automatic int decimal(string text);
+    if (text.len() == 0) return -1;
+    for (int i = 0; i < text.len(); i++) if (text[i] < "0" || text[i] > "9") return -1;
+    return text.atoi();
+  endfunction
+
+  // A name <test>_<lines>x<ways>_<confirm> asks for a build of that geometry and bound
+  function automatic bit split_build(string name, output string test, output int lines,
+                                     output int ways, output int confirm);
+    int last;
+    int times_at;
+    string geometry;
+    last = -1;
+    for (int i = name.len() - 1; i >= 0 && last < 0; i--) if (name[i] == "_") last = i;
+    if (last <= 0) return 0;
+    confirm = decimal(name.substr(last + 1, name.len() - 1));
+    for (int i = last - 1; i >= 0; i--)
+      if (name[i] == "_") begin
+        geometry = name.substr(i + 1, last - 1);
+        test = name.substr(0, i - 1);
+        break;
+      end
+    times_at = -1;
+    for (int i = 0; i < geometry.len(); i++) if (geometry[i] == "x") times_at = i;
+    if (times_at <= 0 || confirm < 0) return 0;
+    lines = decimal(geometry.substr(0, times_at - 1));
+    ways = decimal(geometry.substr(times_at + 1, geometry.len() - 1));
+    return lines > 0 && ways > 0;
+  endfunction
+
   task automatic run_test(string name);
+    string test;
+    int lines;
+    int ways;
+    int confirm;
+    if (!split_build(name, test, lines, ways, confirm)) begin
+      run_named_test(name);
+      return;
+    end
+    if (lines != TB_BUFFER_LINES || ways != TB_BUFFER_WAYS || confirm != CONFIRM) begin
+      tb_error($sformatf("%s needs BUFFER_LINES %0d, BUFFER_WAYS %0d and CONFIRM_CYCLES %0d, the build has %0d, %0d and %0d",
+                         name, lines, ways, confirm, TB_BUFFER_LINES, TB_BUFFER_WAYS, CONFIRM));
+      return;
+    end
+    run_named_test(test);
+  endtask
+
+  task automatic run_named_test(string name);
     case (name)
       "unit_rb_free_smoke": test_free_smoke();
       "unit_rb_free_backpressure": test_free_backpressure();

@@ -121,7 +121,7 @@ endtask
 // An event in each cycle from the COMMIT handshake to the end of its drain
 task automatic test_commit_event();
   start_unit();
-  for (int delay = 0; delay < 14; delay++) begin
+  for (int delay = 0; delay < model.confirm_cycles + 9; delay++) begin
     rb_write_item item;
     for (int unsigned l = 0; l < 6; l++) send_write(make_write(MEM_BASE + 40'h2000 + l * 16, 0, 4));
     wait_idle();
@@ -134,7 +134,7 @@ task automatic test_commit_event();
     wait_write(item);
     tb_info($sformatf("COMMIT taken at %0d, event planned %0d cycles later, answered %0d",
                       item.last_w_cycle, delay, item.resp));
-    if (item.resp != (delay < RB_CONFIRM_CYCLES ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
+    if (item.resp != (delay < model.confirm_cycles ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
       tb_error($sformatf("COMMIT with an event %0d cycles after it answered %0d", delay, item.resp));
     wait_idle();
     cycles(30);
@@ -205,22 +205,22 @@ task automatic test_overflow();
   logic [31:0] data;
   start_unit();
   reg_write(RB_REG_IRQ_ENABLE, 32'h1);
-  for (int w = 0; w < RB_BUFFER_WAYS; w++) do_write(make_write(set_line(5, w), 0, 4));
-  do_write(make_write(set_line(5, RB_BUFFER_WAYS), 0, 4));
+  for (int w = 0; w < TB_BUFFER_WAYS; w++) do_write(make_write(set_line(5, w), 0, 4));
+  do_write(make_write(set_line(5, TB_BUFFER_WAYS), 0, 4));
   wait_state(RB_EPOCH_FIXED, 200);
   reg_expect(RB_REG_OVERFLOWS, 1);
   reg_expect(RB_REG_IRQ_STATUS, 1);
   reg_write(RB_REG_IRQ_STATUS, 1);
   commit_expect();
   // The fourth beat of an eight-line burst finds its set full
-  for (int w = 0; w < RB_BUFFER_WAYS; w++) do_write(make_write(set_line(19, w + 1), 0, 4));
+  for (int w = 0; w < TB_BUFFER_WAYS; w++) do_write(make_write(set_line(19, w + 1), 0, 4));
   do_write(make_write(set_line(16, 0), 7, 4));
   for (int unsigned l = 0; l < 8; l++) send_read(make_read(set_line(16 + l, 0), 0, 4));
   wait_idle();
   reg_expect(RB_REG_OVERFLOWS, 2);
   commit_expect();
   // An event while the overflowing beat waits: the beat is sunk
-  for (int w = 0; w < RB_BUFFER_WAYS; w++) do_write(make_write(set_line(40, w), 0, 4));
+  for (int w = 0; w < TB_BUFFER_WAYS; w++) do_write(make_write(set_line(40, w), 0, 4));
   send_write(make_write(set_line(40, 7), 0, 4));
   error_event(3);
   wait_idle();
@@ -397,7 +397,8 @@ task automatic test_empty_held();
 endtask
 
 // The cycles of the specification's commit table, with the interconnect always ready and each
-// B in the cycle after its beat: the COMMIT B in h+12+L, or h+10 without a line
+// B in the cycle after its beat: the COMMIT B in h+12+L, or h+10 without a line, which a
+// longer detection bound delays by as many cycles
 int unsigned timed_commit_lines[4] = '{0, 1, 4, 9};
 
 task automatic test_commit_timing();
@@ -417,7 +418,7 @@ task automatic test_commit_timing();
     item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
     do_write(item);
     h = item.aw_cycle > item.last_w_cycle ? item.aw_cycle : item.last_w_cycle;
-    expected = h + (lines == 0 ? 10 : 12 + lines);
+    expected = h + (lines == 0 ? 10 : 12 + lines) + model.confirm_cycles - RB_CONFIRM_CYCLES;
     tb_info($sformatf("COMMIT of %0d lines: handshake %0d, B %0d, %0d drain writes", lines, h,
                       item.b_cycle, scoreboard.drain_writes - drained));
     if (item.b_cycle != expected)
@@ -503,7 +504,7 @@ task automatic test_event_table();
   wait_state(RB_EPOCH_FIXED, 100);
 
   // Overflow in FIXED
-  for (int w = 0; w <= RB_BUFFER_WAYS; w++) do_write(make_write(set_line(30, w), 0, 4));
+  for (int w = 0; w <= TB_BUFFER_WAYS; w++) do_write(make_write(set_line(30, w), 0, 4));
   wait_idle();
   wait_state(RB_EPOCH_FIXED, 200);
   commit_expect();
@@ -511,10 +512,10 @@ task automatic test_event_table();
 
   // Overflow and COMMIT met by FORCE: a device read, a store into a full set and a COMMIT
   // presented together
-  for (int w = 0; w < RB_BUFFER_WAYS; w++) do_write(make_write(set_line(40, w), 0, 4));
+  for (int w = 0; w < TB_BUFFER_WAYS; w++) do_write(make_write(set_line(40, w), 0, 4));
   @(negedge clk);
   manager.read(make_read(DEVICE_BASE + 40'h10, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
-  manager.write(make_write(set_line(40, RB_BUFFER_WAYS), 0, 4));
+  manager.write(make_write(set_line(40, TB_BUFFER_WAYS), 0, 4));
   wait_idle();
   wait_state(RB_EPOCH_FIXED, 200);
   commit_expect();
@@ -586,7 +587,7 @@ task automatic test_irrevocable_late_event();
   device = make_write(DEVICE_BASE + 40'h40, 7, 4, AXI_BURST_INCR, CACHE_DEVICE);
   send_write(device);
   while (device.w_sent < device.beats.size()) @(negedge clk);
-  cycles(RB_CONFIRM_CYCLES + RB_ARM_SETTLE_CYCLES + 4);
+  cycles(model.confirm_cycles + RB_ARM_SETTLE_CYCLES + 4);
   error_event(1);
   cycles(4);
   memory.w_mode = READY_ALWAYS;
@@ -606,7 +607,7 @@ task automatic test_irrevocable_waiting_beats();
                       CACHE_DEVICE);
   send_write(device);
   while (device.w_sent < device.beats.size()) @(negedge clk);
-  cycles(RB_CONFIRM_CYCLES + RB_ARM_SETTLE_CYCLES + 4);
+  cycles(model.confirm_cycles + RB_ARM_SETTLE_CYCLES + 4);
   error_event(1);
   cycles(4);
   memory.w_mode = READY_ALWAYS;
@@ -630,12 +631,12 @@ task automatic test_irrevocable_overflow();
   rb_write_item device;
   start_unit(1, 0);
   manager.w_gap_percent = 100;
-  for (int w = 0; w <= RB_BUFFER_WAYS; w++) send_write(make_write(set_line(50, w), 0, 4));
+  for (int w = 0; w <= TB_BUFFER_WAYS; w++) send_write(make_write(set_line(50, w), 0, 4));
   // More beats than the W input register holds between the overflowing beat and the device's
   send_write(make_write(set_line(51, 0), 2, 4));
   device = make_write(DEVICE_BASE + 40'h80, 0, 3, AXI_BURST_INCR, CACHE_DEVICE);
   send_write(device);
-  cycles(RB_CONFIRM_CYCLES + RB_ARM_SETTLE_CYCLES + 6);
+  cycles(model.confirm_cycles + RB_ARM_SETTLE_CYCLES + 6);
   manager.w_gap_percent = 0;
   wait_write(device, 2000);
   wait_idle(2000);

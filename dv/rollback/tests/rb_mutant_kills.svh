@@ -45,7 +45,7 @@ task automatic test_event_in_drain();
   // A commit of lines, an empty commit and a commit from FIXED, each with an event after its
   // drain started and a request right after its answer
   for (int unsigned round = 0; round < 3; round++) begin
-    for (int unsigned delay = RB_CONFIRM_CYCLES; delay < RB_CONFIRM_CYCLES + 6; delay++) begin
+    for (int unsigned delay = model.confirm_cycles; delay < model.confirm_cycles + 6; delay++) begin
       if (round == 2) do_write(make_write(DEVICE_BASE, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
       if (round != 1)
         for (int unsigned l = 0; l < 4; l++) send_write(make_write(MEM_BASE + 40'h2000 + l * 16, 0, 4));
@@ -73,16 +73,16 @@ task automatic test_event_in_drain();
   item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
   @(negedge clk);
   manager.write(item);
-  error_event(RB_CONFIRM_CYCLES + 3);
-  error_event(RB_CONFIRM_CYCLES + 6);
+  error_event(model.confirm_cycles + 3);
+  error_event(model.confirm_cycles + 6);
   wait_write(item);
   wait_idle();
   wait_state(RB_EPOCH_REVOCABLE, 200);
   reg_expect(RB_REG_ROLLBACKS, model.rollbacks);
   commit_expect();
   // An overflow's forced drain with an event once its first beat showed
-  for (int w = 0; w < RB_BUFFER_WAYS; w++) do_write(make_write(set_line(9, w), 0, 4));
-  send_write(make_write(set_line(9, RB_BUFFER_WAYS), 0, 4));
+  for (int w = 0; w < TB_BUFFER_WAYS; w++) do_write(make_write(set_line(9, w), 0, 4));
+  send_write(make_write(set_line(9, TB_BUFFER_WAYS), 0, 4));
   while (model.pass_first_beat == NEVER || !model.pass_active) @(negedge clk);
   error_event(1);
   send_read(make_read(set_line(9, 0), 0, 4));
@@ -104,8 +104,8 @@ task automatic test_event_in_unlock();
     item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
     @(negedge clk);
     manager.write(item);
-    error_event(RB_CONFIRM_CYCLES + 2 + delay % 4);
-    cycles(RB_CONFIRM_CYCLES + delay % 6);
+    error_event(model.confirm_cycles + 2 + delay % 4);
+    cycles(model.confirm_cycles + delay % 6);
     pins.locked = 0;
     wait_write(item);
     send_write(make_write(MEM_BASE + 40'h5400, 0, 4));

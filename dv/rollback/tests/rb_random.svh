@@ -12,6 +12,9 @@ task automatic random_setup();
   manager.w_gap_percent = stimulus.below(40);
 endtask
 
+// A region of traffic holds half the buffer's lines
+localparam int unsigned RANDOM_REGION = TB_BUFFER_LINES * 8;
+
 task automatic test_random();
   int unsigned epochs;
   start_unit(stimulus.chance(70), 1);
@@ -23,12 +26,13 @@ task automatic test_random();
     int unsigned action;
     axi_addr_t base;
     // A narrow range of sets makes overflows
-    base = stimulus.chance(30) ? set_line(stimulus.below(4), 0) : MEM_BASE + 40'h1000 * stimulus.below(4);
+    base = stimulus.chance(30) ? set_line(stimulus.below(4), 0) :
+        MEM_BASE + axi_addr_t'(RANDOM_REGION) * stimulus.below(4);
     if (model.path == PATH_FREE && stimulus.chance(70)) begin
       random_traffic(10 + stimulus.below(30), base, 2048, 1 + stimulus.below(6), 10, 5);
       pins.locked = 1;
     end
-    random_traffic(20 + stimulus.below(60), base, stimulus.chance(30) ? 16 : 4096,
+    random_traffic(20 + stimulus.below(60), base, stimulus.chance(30) ? 16 : RANDOM_REGION,
                    stimulus.chance(30) ? 1 : 1 + stimulus.below(8), stimulus.chance(40) ? 5 : 0,
                    stimulus.chance(30) ? 3 : 0, 40);
     if (stimulus.chance(15)) memory.write_error[line_of(base + 16 * stimulus.below(64))] =
@@ -51,7 +55,7 @@ task automatic test_random();
         rb_status_t word;
         send_read(make_read(window_addr(RB_WIN_OFS_STATUS), 0, 3));
       end
-      8: for (int w = 0; w <= RB_BUFFER_WAYS; w++)
+      8: for (int w = 0; w <= TB_BUFFER_WAYS; w++)
         send_write(make_write(set_line(100 + epoch % 8, w), 0, 4));
       default: if (stimulus.chance(50)) error_event(1 + stimulus.below(4), rb_pin_fault_e'(1 + stimulus.below(7)));
     endcase

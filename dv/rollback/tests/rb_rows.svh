@@ -31,12 +31,12 @@ task automatic test_merge_generation();
 
   // Across the forced drain of an overflow, whose beat then waits for the clean copies
   do_write(make_store(x + 8, 3, 64'h0123_4567_89AB_CDEF));
-  for (int w = 1; w < RB_BUFFER_WAYS; w++) do_write(make_write(set_line(9, w), 0, 4));
+  for (int w = 1; w < TB_BUFFER_WAYS; w++) do_write(make_write(set_line(9, w), 0, 4));
   read = make_read(x, 0, 4);
   send_read(read);
   cycles(5);
-  do_write(make_write(set_line(9, RB_BUFFER_WAYS), 0, 4));
-  send_read(make_read(set_line(9, RB_BUFFER_WAYS), 0, 4));
+  do_write(make_write(set_line(9, TB_BUFFER_WAYS), 0, 4));
+  send_read(make_read(set_line(9, TB_BUFFER_WAYS), 0, 4));
   send_read(make_read(x, 0, 4));
   wait_read(read);
   wait_idle();
@@ -101,6 +101,7 @@ endtask
 
 // RB-5 and the targets: added cycles on each channel, throughput and the commit bound
 task automatic test_latency();
+  axi_addr_t bursts;
   targets.require("free_added_aw");
   targets.require("free_added_w");
   targets.require("free_added_ar");
@@ -125,9 +126,12 @@ task automatic test_latency();
     send_write(make_write(MEM_BASE + 40'h6000 + i * 16, 0, 4));
   end
   wait_idle();
+  // With more than 128 sets the bursts use sets that the single writes left free, so that a
+  // buffer of one way does not overflow
+  bursts = MEM_BASE + 40'h7000 + axi_addr_t'(TB_BUFFER_SETS - 128) * 16;
   for (int i = 0; i < 8; i++) begin
-    send_write(make_write(MEM_BASE + 40'h7000 + i * 256, 15, 4));
-    send_read(make_read(MEM_BASE + 40'h7000 + i * 256, 15, 4));
+    send_write(make_write(bursts + i * 256, 15, 4));
+    send_read(make_read(bursts + i * 256, 15, 4));
   end
   wait_idle();
   commit_expect();

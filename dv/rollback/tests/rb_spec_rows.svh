@@ -44,7 +44,7 @@ endtask
 // commit drains.
 task automatic commit_overflow_round(int unsigned set, bit aw_first, int unsigned lines,
                                      ref rb_write_item written[$]);
-  rb_write_item fill[RB_BUFFER_WAYS];
+  rb_write_item fill[TB_BUFFER_WAYS];
   rb_write_item late;
   rb_write_item commit_item;
   logic [31:0] overflows;
@@ -52,12 +52,12 @@ task automatic commit_overflow_round(int unsigned set, bit aw_first, int unsigne
   int unsigned waited;
 
   reg_read(RB_REG_OVERFLOWS, overflows);
-  for (int w = 0; w < RB_BUFFER_WAYS; w++) begin
+  for (int w = 0; w < TB_BUFFER_WAYS; w++) begin
     fill[w] = make_write(set_line(set, w), 0, 4);
     do_write(fill[w]);
     written.push_back(fill[w]);
   end
-  late = make_write(set_line(set, RB_BUFFER_WAYS), 0, 4);
+  late = make_write(set_line(set, TB_BUFFER_WAYS), 0, 4);
   written.push_back(late);
   commit_item = make_write(window_addr(RB_WIN_OFS_COMMIT), 0, 3);
   late.w_held = aw_first;
@@ -83,9 +83,9 @@ task automatic commit_overflow_round(int unsigned set, bit aw_first, int unsigne
     tb_error($sformatf("COMMIT with an overflowing earlier beat answered %0d, expected OKAY",
                        commit_item.resp));
   // The drain does not wait for the overflowing beat, so the commit bound holds
-  if (commit_item.b_cycle > handshake + RB_CONFIRM_CYCLES + lines + 16)
+  if (commit_item.b_cycle > handshake + model.confirm_cycles + lines + 16)
     tb_error($sformatf("COMMIT of %0d lines with an overflowing earlier beat answered %0d cycles after its handshake, the bound is %0d",
-                       lines, commit_item.b_cycle - handshake, RB_CONFIRM_CYCLES + lines + 16));
+                       lines, commit_item.b_cycle - handshake, model.confirm_cycles + lines + 16));
 
   expect_epoch(RB_EPOCH_FIXED, 1, "after a commit during which an earlier beat overflowed");
   reg_expect(RB_REG_OVERFLOWS, overflows + 1);
@@ -109,8 +109,8 @@ endtask
 task automatic test_commit_overflow();
   rb_write_item written[$];
   start_unit();
-  commit_overflow_round(21, 0, RB_BUFFER_WAYS, written);
-  commit_overflow_round(37, 1, RB_BUFFER_WAYS + 1, written);
+  commit_overflow_round(21, 0, TB_BUFFER_WAYS, written);
+  commit_overflow_round(37, 1, TB_BUFFER_WAYS + 1, written);
   commit_expect();
   wait_state(RB_EPOCH_REVOCABLE, 50);
   expect_epoch(RB_EPOCH_REVOCABLE, 0, "after the next commit");
@@ -121,7 +121,7 @@ endtask
 // pass drains the set, then the beat is stored and drained in a pass of its own, and the port
 // returns to free.
 task automatic test_unlock_overflow();
-  rb_write_item fill[RB_BUFFER_WAYS];
+  rb_write_item fill[TB_BUFFER_WAYS];
   rb_write_item late;
   rb_write_item after;
   logic [31:0] overflows;
@@ -131,11 +131,11 @@ task automatic test_unlock_overflow();
 
   start_unit();
   reg_read(RB_REG_OVERFLOWS, overflows);
-  for (int w = 0; w < RB_BUFFER_WAYS; w++) begin
+  for (int w = 0; w < TB_BUFFER_WAYS; w++) begin
     fill[w] = make_write(set_line(44, w), 0, 4);
     do_write(fill[w]);
   end
-  late = make_write(set_line(44, RB_BUFFER_WAYS), 0, 4);
+  late = make_write(set_line(44, TB_BUFFER_WAYS), 0, 4);
   late.w_held = 1;
   send_write(late);
   waited = 0;
@@ -178,8 +178,8 @@ task automatic test_unlock_overflow();
   reg_expect(RB_REG_OVERFLOWS, overflows + 1);
 
   // Pass-through again
-  after = make_write(set_line(44, RB_BUFFER_WAYS + 1), 0, 4);
+  after = make_write(set_line(44, TB_BUFFER_WAYS + 1), 0, 4);
   do_write(after);
   expect_in_memory(after, "after a write on the free port");
-  do_read(make_read(set_line(44, RB_BUFFER_WAYS), 0, 4));
+  do_read(make_read(set_line(44, TB_BUFFER_WAYS), 0, 4));
 endtask
