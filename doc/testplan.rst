@@ -477,6 +477,18 @@ compared with the expected image at every commit, at the end of every discard an
 unlock. Added cycles are measured against the specification's targets and printed as
 ``TARGET`` lines, and a missed target fails the test.
 
+The list runs its tests on two builds of the unit. The first has the package's defaults, 512
+lines in 4 ways (128 sets) and a detection bound of 5 cycles. The second has 256 lines in one
+way (256 sets) and a bound of 15 cycles, which the defines ``RB_TB_BUFFER_LINES``,
+``RB_TB_BUFFER_WAYS`` and ``RB_TB_CONFIRM_CYCLES`` select. Its runs carry the suffix
+``_256x1_15`` (unit_rb_overflow_256x1_15 runs unit_rb_overflow there), and a run whose suffix
+does not match the geometry of its build fails at once. The model, the scoreboard and the
+tests take the sets and ways from the build, and a cycle count that the specification gives
+for the default bound, such as those of the commit table, moves with the bound. Every test of
+the list runs on both builds except unit_rb_irrevocable_confirmed_beat_15, whose second run
+would repeat unit_rb_irrevocable_confirmed_beat_256x1_15. ``make coverage`` runs both, each in
+a Verilator build of its own.
+
 The cover points live in ``dv/rollback/tb/pdl_rb_cover.svh`` and are sampled from the
 model once per cycle, for each event the model took in that cycle, with the state the
 event found. ``make coverage`` runs the unit's tests under Verilator as well, after the
