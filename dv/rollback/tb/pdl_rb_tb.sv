@@ -163,6 +163,7 @@ module pdl_rb_tb;
   `include "rb_counts.svh"
   `include "rb_answers.svh"
   `include "rb_spec_rows.svh"
+  `include "rb_geometry.svh"
 
   // The digits of text, or -1 when it is empty or holds anything else
   function automatic int decimal(string text);
@@ -265,6 +266,7 @@ module pdl_rb_tb;
       "unit_rb_read_after_irrevocable": test_read_after_irrevocable();
       "unit_rb_commit_overflow": test_commit_overflow();
       "unit_rb_unlock_overflow": test_unlock_overflow();
+      "unit_rb_drain_set_order", "unit_rb_drain_refill_order": run_geometry_test(name);
       default: run_mutant_kill_test(name);
     endcase
   endtask
