@@ -680,6 +680,18 @@ The directed tests follow the specification's table of epoch events and its revi
      - A beat owed to an AW taken before the lock drops finds its set full in UNLOCK. The
        set is drained, then the beat is stored and drained, memory holds every byte and
        the port is free again.
+   * - unit_rb_drain_set_order
+     - Dirty lines in both end sets, at the edges of every group of eight sets, across each
+       128-set block boundary, in runs of neighbouring sets, in every way of some sets and
+       at random density, written in a shuffled order and committed with the interconnect
+       always ready, randomly ready or read during the drain. The drain's AWs come in
+       non-decreasing set order, each dirty line once, and one line per cycle where
+       nothing stalls the drain. The order of lines within one set is not checked, because
+       the ports do not show the way.
+   * - unit_rb_drain_refill_order
+     - The same order check across a discarded full buffer refilled and committed, an error
+       event after a commit's first drain write, and the forced, unlock and overflow
+       drains, and a second commit while slow reads keep the last pass's clean copies.
 
 Holes
 =====
