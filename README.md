@@ -98,7 +98,7 @@ commit that carries this README.
 | exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
 | an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts, with the members' RREADY high, low on random cycles, and holding the SUCCESS beat for 3 or 5 cycles | `make test` |
 | unit and top-level tests, directed and random | all pass | 25 unit runs and 296 top-level runs pass, among them 44 random runs of about 16,500 cycles each (`top_random_*`); none is listed as known to fail | `make test` |
-| planted faults | every one caught, proved equivalent or waived (at most two) | 48 rows of the frame: 44 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 12 rows, 60 rows and 2 waivers in all | `make mutants` |
+| planted faults | every one caught, proved equivalent or waived (at most two) | 48 rows of the frame: 44 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 13 rows, 61 rows and 2 waivers in all | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines (553 of 553) and 98.2 percent of branches (821 of 836), Verilator, 295 passing runs counted; `top_cst_status_first_read` fails under Verilator and is left out (see known issues) | `make coverage` |
 | cover points of the test plan | every bin hit | 230 of 230 bins hit, none listed as a hole | `make coverage` |
 | every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), also while the voted path is flushed, with a bounded check to depth 10 of a path flushed in every cycle (`triple.flushed`); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
@@ -127,14 +127,14 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | added cycles on a locked port, read data per beat, merged or not | at most 3 | 3 | `make test` |
 | buffered write's B after its last W beat | within 4 cycles | 4 | `make test` |
 | throughput on a locked port | one beat per cycle on W and R | no W stall and no R gap in a burst | `make test` |
-| COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L) | at most 13 + L | `make test` |
-| tests of the unit alone, directed and random | all pass | 78 runs pass, among them `unit_rb_random` on fourteen seeds with backpressure on every channel; none is listed as known to fail | `make test` |
+| COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L at the default 5, 31 + L at 15) | at most 13 + L at CONFIRM_CYCLES 5, at most 23 + L at 15 | `make test` |
+| tests of the unit alone, directed and random | all pass | 163 runs pass: 82 at the defaults (512 lines in 4 ways, CONFIRM_CYCLES 5) and 81 at 256 lines in one way with CONFIRM_CYCLES 15 (`_256x1_15`), among them `unit_rb_random` on fourteen seeds at each with backpressure on every channel; none is listed as known to fail | `make test` |
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
-| planted faults of the unit | every one caught, proved equivalent or waived | 12 rows: 10 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
-| RTL line and branch coverage of the unit | 90 percent | 98.1 percent of lines (212 of 216), 97.1 percent of branches (395 of 407), Verilator, procedural code only, 78 passing runs counted, none left out | `make coverage` |
+| planted faults of the unit | every one caught, proved equivalent or waived | 13 rows: 11 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
+| RTL line and branch coverage of the unit | 90 percent | 99.1 percent of lines (214 of 216), 98.5 percent of branches (401 of 407), Verilator, procedural code only, over both builds, 163 passing runs counted, none left out | `make coverage` |
 | cover points of the unit's test plan | every bin hit or listed | 69 of 93 bins hit; the other 24 are epoch state and event pairs that cannot occur, listed with their reasons in `dv/rollback/coverage_holes.txt` | `make coverage` |
-| lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box | `make lint`, `make elab` |
+| lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box, each at the defaults and at CONFIRM_CYCLES 15, BUFFER_LINES 256, BUFFER_WAYS 1 | `make lint`, `make elab` |
 
 ## Known issues
 
@@ -323,6 +323,26 @@ Each line is a test, target or feature that is not met or not built, with its re
 - The protocol model of the epochs (`model/rb_epoch.m`) runs one set with one way, two
   addresses, one ID and single beats, with two stores and two reads per part; parts with
   three stores were stopped at the five-minute limit (`model/README.rst`).
+- Tests, lint and elaboration build the unit at two geometries, the defaults and 256 lines
+  in one way with CONFIRM_CYCLES 15. Legal parameters that give the RTL another shape are
+  not tested: 2 ways (a find-first tree of one level), 3, 5, 6 or 7 ways (a padded
+  find-first tree), 512 sets or more (a block index of two bits or more), CONFIRM_CYCLES 1
+  (slot ages that never count) and CONFIRM_CYCLES 2, 6 or 14 (a final slot age of all
+  ones). Scratch runs of Verilator -Wall, slang and the elaboration check on 21 geometries,
+  outside `make`, all passed. At 1, 3, 5 and 6 ways the elaboration check warns twice of a
+  read past the last way, which the RTL masks (`tools/README.rst`).
+- CONFIRM_CYCLES outside 1 to 15 is accepted with no message. At 16 the epoch controller's
+  four-bit confirm count wraps to 0, so a write counts as confirmed at once. Only the
+  testbench's bound checker refuses such a value.
+- Verilator -Wall and slang do not report part of a packed two-dimensional array left
+  undriven (mutant M63, the drain pick's padding bits). Only `make elab` does, at the
+  second geometry. Verilator's simulation starts such bits at 0, so the coverage runs do not
+  show it either, while the simulator's four-state runs show unknown values at the ports.
+- The drain-order tests check the order of sets only, because the ports do not show the way
+  a line was stored in.
+- The buffer's and the front's own testbenches in `dv/rollback/unit/` are not run or linted
+  by any make target. A scratch run of the buffer's testbench at 384 lines in 3 ways passed
+  and caught M63's fault; at one way it does not build.
 
 ## Release 1.0
 
