@@ -107,7 +107,7 @@ commit that carries this README.
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
 | join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`) | `make model` |
-| CI from a clean clone with an empty HOME | passes | passed in 20 minutes 35 seconds on this commit's code: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 419 s), `make coverage`, `make test` and all 60 mutants | `.ci/run` |
+| CI from a clean clone with an empty HOME | passes | passed in 41 minutes 28 seconds on this commit's code on a shared machine: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 495 s), `make coverage` (the rollback unit in three Verilator builds), `make test` (484 runs) and all 61 mutants | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +3.6 ps worst setup slack, 0 ps total negative slack; 129,166 cells (19,226 registers), area 17,504; hold -8.9 ps before repair, reported only (see known issues); excerpt in `tools/logs/synth_excerpt.txt` | `make synth` |
