@@ -315,7 +315,7 @@ class rb_model;
     foreach (clean_line_pass[line]) if (clean_line_pass[line] <= pass) lines.push_back(line);
     foreach (lines[i]) begin
       clean_line_pass.delete(lines[i]);
-      clean_count[int'(lines[i] % TB_BUFFER_SETS)]--;
+      clean_count[set_of_line(lines[i])]--;
     end
   endfunction
 
@@ -466,7 +466,7 @@ class rb_model;
         pass_bytes.push_back(addr);
       end
     end
-    set = int'(line % TB_BUFFER_SETS);
+    set = set_of_line(line);
     dirty_line[line] = 0;
     dirty_count[set]--;
     if (!clean_line_pass.exists(line)) begin

@@ -100,8 +100,12 @@ function automatic longint unsigned line_of(axi_addr_t addr);
   return longint'(addr[AXI_ADDR_W-1:RB_OFFSET_W]);
 endfunction
 
+function automatic int unsigned set_of_line(longint unsigned line);
+  return int'(line % TB_BUFFER_SETS);
+endfunction
+
 function automatic int unsigned set_of(axi_addr_t addr);
-  return int'(line_of(addr) % TB_BUFFER_SETS);
+  return set_of_line(line_of(addr));
 endfunction
 
 // Default contents of memory that nobody wrote

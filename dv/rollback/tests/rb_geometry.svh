@@ -155,7 +155,7 @@ function automatic void check_pass(string label, bit gapless);
     longint unsigned line;
     int unsigned set;
     line = line_of(drain_addrs[i]);
-    set = int'(line % TB_BUFFER_SETS);
+    set = set_of_line(line);
     if (i > 0 && set < last_set)
       tb_error($sformatf("%s: drain write %0d of line %h (set %0d) after set %0d", label, i,
                          line, set, last_set));
@@ -170,8 +170,7 @@ function automatic void check_pass(string label, bit gapless);
   end
   foreach (plan_written[line])
     if (!seen.exists(line))
-      tb_error($sformatf("%s: line %h (set %0d) was not drained", label, line,
-                         int'(line % TB_BUFFER_SETS)));
+      tb_error($sformatf("%s: line %h (set %0d) was not drained", label, line, set_of_line(line)));
   tb_info($sformatf("%s: %0d lines in %0d sets drained", label, drain_addrs.size(),
                     plan_lines.size()));
 endfunction
