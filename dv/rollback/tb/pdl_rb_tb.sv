@@ -164,6 +164,7 @@ module pdl_rb_tb;
   `include "rb_answers.svh"
   `include "rb_spec_rows.svh"
   `include "rb_geometry.svh"
+  `include "rb_commit_confirm.svh"
 
   // The digits of text, or -1 when it is empty or holds anything else
   function automatic int decimal(string text);
@@ -267,6 +268,9 @@ module pdl_rb_tb;
       "unit_rb_commit_overflow": test_commit_overflow();
       "unit_rb_unlock_overflow": test_unlock_overflow();
       "unit_rb_drain_set_order", "unit_rb_drain_refill_order": run_geometry_test(name);
+      "unit_rb_commit_confirm_late", "unit_rb_commit_confirm_edge", "unit_rb_commit_confirm_fenced",
+          "unit_rb_commit_confirm_two_events", "unit_rb_commit_confirm_fixed":
+        run_confirm_test(name);
       default: run_mutant_kill_test(name);
     endcase
   endtask
