@@ -173,6 +173,7 @@ class rb_model;
   rb_request commit_waiting;
   longint unsigned commit_h;
   bit commit_confirmed;
+  bit commit_drain_started;
   bit commit_abandoned;
   bit commit_failed;
   bit commit_answer_due;
@@ -258,6 +259,7 @@ class rb_model;
     commit_request = null;
     commit_waiting = null;
     commit_confirmed = 0;
+    commit_drain_started = 0;
     commit_abandoned = 0;
     commit_failed = 0;
     commit_answer_due = 0;
@@ -305,7 +307,7 @@ class rb_model;
     if (!arm_enable || err_status != 0 || count >= limit) return 0;
     if (irrevocable_held != 0 || overflow_waiting) return 0;
     if (state == RB_EPOCH_REVOCABLE) return 1;
-    return state == RB_EPOCH_COMMIT && (commit_confirmed || prior == RB_EPOCH_REVOCABLE) &&
+    return state == RB_EPOCH_COMMIT && (commit_drain_started || prior == RB_EPOCH_REVOCABLE) &&
         !commit_abandoned;
   endfunction
 

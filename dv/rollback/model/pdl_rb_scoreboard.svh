@@ -894,6 +894,14 @@ class rb_scoreboard;
   bit wait_clean_seen;
 
   longint unsigned commit_begun;
+  bit commit_pass_begun;
+
+  // The cycles h to h+CONFIRM_CYCLES-1 alone decide the confirmation. The count restarts with
+  // it, so an event after it counts even while the drain still waits for a store.
+  function void confirm_commit();
+    model.commit_confirmed = 1;
+    model.count = 0;
+  endfunction
 
   function void begin_commit(rb_request request, longint unsigned handshake);
     hold_writes(cycle + 1);
@@ -904,6 +912,8 @@ class rb_scoreboard;
     model.prior = model.state;
     model.state = RB_EPOCH_COMMIT;
     model.commit_confirmed = 0;
+    model.commit_drain_started = 0;
+    commit_pass_begun = 0;
     model.commit_abandoned = 0;
     model.commit_failed = 0;
     model.commit_answer_due = 0;
@@ -1662,6 +1672,9 @@ class rb_scoreboard;
       RB_EPOCH_FIXED: discard(0, 1, unsettled);
       RB_EPOCH_REVOCABLE: discard(1);
       RB_EPOCH_COMMIT: begin
+        if (!model.commit_confirmed && !model.commit_abandoned &&
+            at >= model.commit_h + model.confirm_cycles)
+          confirm_commit();
         if (!model.commit_confirmed) begin
           model.commit_abandoned = 1;
           discard(model.prior == RB_EPOCH_REVOCABLE, 1, unsettled);
@@ -1909,13 +1922,17 @@ class rb_scoreboard;
       finish_commit(!(model.commit_failed || model.pass_bus_error));
 
     // Commit confirmation and drain, in the cycle after COMMIT is entered at the earliest
-    if (model.state == RB_EPOCH_COMMIT && !model.commit_confirmed && !model.commit_abandoned &&
+    if (model.state == RB_EPOCH_COMMIT && !commit_pass_begun && !model.commit_abandoned &&
         cycle >= model.commit_h + model.confirm_cycles && cycle > commit_begun + 1) begin
-      model.commit_confirmed = 1;
-      model.count = 0;
+      if (!model.commit_confirmed) confirm_commit();
+      commit_pass_begun = 1;
       model.commit_lines = model.dirty_lines();
       start_pass(RB_DRAIN_COMMIT);
     end
+    // The drain itself starts once every beat taken is stored, except an overflowing one
+    if (model.state == RB_EPOCH_COMMIT && commit_pass_begun && !model.commit_drain_started &&
+        (deferred.size() == 0 || model.overflow_waiting))
+      model.commit_drain_started = 1;
     // A pass takes its start command and its finish pulse, so it lasts two cycles at least. A
     // commit's pass starts in the model in the cycle before its start command is seen.
     if (model.pass_active && !model.dirty() && model.drain_out == 0 &&
