@@ -234,8 +234,8 @@ task automatic late_event_round(axi_addr_t x, bit forced, int offsets[$]);
       tb_error($sformatf("drain write of X in %0d, before the slow read that holds its clean copy returned",
                          watched_drain_cycle[drain]));
     if (drains_since(h) != 1) tb_error($sformatf("%0d drain writes after the COMMIT, expected 1", drains_since(h)));
-    check_not_empty(h + 5, watched_drain_cycle[drain]);
   end
+  check_not_empty(h + 5, drain >= 0 ? watched_drain_cycle[drain] : commit_item.b_cycle);
   bound = (slow.beat_cycles[$] > h ? slow.beat_cycles[$] : h) + model.confirm_cycles + 1 + 16;
   if (commit_item.b_cycle > bound)
     tb_error($sformatf("COMMIT answered in %0d, later than %0d", commit_item.b_cycle, bound));
