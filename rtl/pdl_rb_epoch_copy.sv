@@ -160,6 +160,8 @@ module pdl_rb_epoch_copy
   logic drain_fresh;
   logic pass_ecc;
   logic pass_failed;
+  logic commit_confirmed;
+  logic count_restart;
 
   assign buffered = buffer_epoch_stat_i.dirty || buffer_epoch_stat_i.wait_clean
                     || front_epoch_stat_i.store_pending;
@@ -191,6 +193,13 @@ module pdl_rb_epoch_copy
   assign pass_ecc = state.pass_ecc || (drain_fresh && drain_epoch_stat_i.ecc_stop);
   assign pass_failed = pass_ecc || state.pass_bus_error
                        || (drain_fresh && drain_epoch_stat_i.bus_error);
+
+  // In COMMIT the COMMIT write is the last write taken, so the confirmation count tells when
+  // it is confirmed. An event after that restarts the count, so the discard-after flag it sets
+  // keeps the confirmation from then on. The rollback count restarts with the confirmation.
+  assign commit_confirmed = confirmed || state.confirm == CONFIRM_DONE || state.discard_after;
+  assign count_restart = state.ctrl.state == RB_EPOCH_COMMIT && !state.pass && commit_confirmed
+                         && !state.discard_after;
 
   // Epoch events
   rb_epoch_state_e next;
@@ -255,7 +264,7 @@ module pdl_rb_epoch_copy
       end
 
       RB_EPOCH_COMMIT: begin
-        if (!state.pass) begin
+        if (!state.pass && !commit_confirmed) begin
           if (event_now) begin
             next = RB_EPOCH_DISCARD;
             discard = 1'b1;
@@ -263,13 +272,12 @@ module pdl_rb_epoch_copy
             count_hit = state.before_revocable || unsettled;
             answer = 1'b1;
             answer_error = 1'b1;
-          end else if (confirmed && stores_done) begin
-            start = 1'b1;
           end
         end else begin
-          // Once the drain runs, the rollback goes to the new checkpoint
+          // Once the COMMIT is confirmed, the rollback goes to the new checkpoint
           count_hit = event_now;
           discard_after = state.discard_after || event_now;
+          start = !state.pass && stores_done;
           if (finish) begin
             pass_end = 1'b1;
             answer = 1'b1;
@@ -404,8 +412,10 @@ module pdl_rb_epoch_copy
     state_d.confirm = confirm_d;
     state_d.settle = settle_d;
     state_d.quiet = quiet_d;
-    if (free_next || (start && state.ctrl.state == RB_EPOCH_COMMIT)) begin
+    if (free_next) begin
       state_d.count = '0;
+    end else if (count_restart) begin
+      state_d.count = RB_COUNT_W'(count_hit);
     end else if (count_hit && state.count != COUNT_MAX) begin
       state_d.count = state.count + RB_COUNT_W'(1);
     end
