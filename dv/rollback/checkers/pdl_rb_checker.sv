@@ -456,15 +456,23 @@ module pdl_rb_checker
       route_count_q < (W_INDEX_W + 1)'(W_DEPTH));
 
   // A drain starts only with every write taken confirmed: the last write handshake is
-  // CONFIRM_CYCLES + 1 cycles old and no event showed in its window
-  logic [HISTORY_W-1:0] start_window;
+  // CONFIRM_CYCLES + 1 cycles old and no event showed in its window. Events after the window
+  // do not matter.
+  logic write_tainted_q;
+  logic write_tainted;
 
-  assign start_window = HISTORY_W'(((1 << CONFIRM_CYCLES) - 1) << 1);
+  assign write_tainted = (group_aw_fire || group_w_fire)
+                         ? event_pin
+                         : write_tainted_q || (event_pin && write_age_q < AGE_W'(CONFIRM_CYCLES));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) write_tainted_q <= 1'b0;
+    else write_tainted_q <= write_tainted;
+  end
 
   a_drain_start_confirmed :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      epoch_drain_cmd.start |-> write_age >= CONFIRMED_AGE
-      && (event_history_q & start_window) == '0);
+      epoch_drain_cmd.start |-> write_age >= CONFIRMED_AGE && !write_tainted);
 
   // Arm settle: no forced or unlock drain beat and no irrevocable request at the manager
   // port before the arm pair has shown not armed for RB_ARM_SETTLE_CYCLES + 1 cycles
