@@ -238,15 +238,31 @@ module pdl_rb_checker
       && (rb_frame_rsp_o.ar_ready == port_rb_rsp_i.ar_ready
           || (port_rb_rsp_i.ar_ready && ar_full_held)));
 
-  // Writes and their age
+  // The last write that can drain: its age, and whether an event showed in its confirmation
+  // window. A discard drops every write taken before it, and a sunk write never drains.
+  logic write_live;
   logic [AGE_W-1:0] write_age_q;
   logic [AGE_W-1:0] write_age;
+  logic write_tainted_q;
+  logic write_tainted;
 
-  assign write_age = (group_aw_fire || group_w_fire) ? '0 : write_age_q;
+  assign write_live = (group_aw_fire || group_w_fire) && !epoch_front_ctrl.sink;
+  assign write_age = write_live ? '0 : write_age_q;
+  assign write_tainted = write_live
+                         ? event_pin
+                         : write_tainted_q || (event_pin && write_age_q < AGE_W'(CONFIRM_CYCLES));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) write_age_q <= AGE_MAX;
-    else write_age_q <= older(write_age);
+    if (!rst_ni) begin
+      write_age_q <= AGE_MAX;
+      write_tainted_q <= 1'b0;
+    end else if (epoch_front_ctrl.discard) begin
+      write_age_q <= AGE_MAX;
+      write_tainted_q <= 1'b0;
+    end else begin
+      write_age_q <= older(write_age);
+      write_tainted_q <= write_tainted;
+    end
   end
 
   // Sorting mirror: each request taken on the locked path is sorted in the next cycle with
@@ -458,18 +474,6 @@ module pdl_rb_checker
   // A drain starts only with every write taken confirmed: the last write handshake is
   // CONFIRM_CYCLES + 1 cycles old and no event showed in its window. Events after the window
   // do not matter.
-  logic write_tainted_q;
-  logic write_tainted;
-
-  assign write_tainted = (group_aw_fire || group_w_fire)
-                         ? event_pin
-                         : write_tainted_q || (event_pin && write_age_q < AGE_W'(CONFIRM_CYCLES));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) write_tainted_q <= 1'b0;
-    else write_tainted_q <= write_tainted;
-  end
-
   a_drain_start_confirmed :
   assert property (@(posedge clk_i) disable iff (!checking_q)
       epoch_drain_cmd.start |-> write_age >= CONFIRMED_AGE && !write_tainted);
