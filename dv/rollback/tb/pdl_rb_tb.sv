@@ -269,7 +269,8 @@ module pdl_rb_tb;
       "unit_rb_unlock_overflow": test_unlock_overflow();
       "unit_rb_drain_set_order", "unit_rb_drain_refill_order": run_geometry_test(name);
       "unit_rb_commit_confirm_late", "unit_rb_commit_confirm_edge", "unit_rb_commit_confirm_fenced",
-          "unit_rb_commit_confirm_two_events", "unit_rb_commit_confirm_fixed":
+          "unit_rb_commit_confirm_two_events", "unit_rb_commit_confirm_fixed",
+          "unit_rb_drain_after_revoked_write", "unit_rb_drain_after_sunk_write":
         run_confirm_test(name);
       default: run_mutant_kill_test(name);
     endcase

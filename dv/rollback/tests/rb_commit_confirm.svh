@@ -1,5 +1,5 @@
 // Error events around the confirmation of a COMMIT, with and without a store that holds the
-// commit's drain back
+// commit's drain back, and drains that follow a revoked write
 
 task automatic run_confirm_test(string name);
   case (name)
@@ -8,6 +8,8 @@ task automatic run_confirm_test(string name);
     "unit_rb_commit_confirm_fenced": test_commit_confirm_fenced();
     "unit_rb_commit_confirm_two_events": test_commit_confirm_two_events();
     "unit_rb_commit_confirm_fixed": test_commit_confirm_fixed();
+    "unit_rb_drain_after_revoked_write": test_drain_after_revoked_write(0);
+    "unit_rb_drain_after_sunk_write": test_drain_after_revoked_write(1);
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -381,4 +383,31 @@ task automatic test_commit_confirm_fenced();
     commit_expect();
     wait_state(RB_EPOCH_REVOCABLE, 50);
   end
+endtask
+
+// A store revoked by an event in its window is discarded, or, with sunk set, taken while a
+// discard sinks, and a device read in REVOCABLE then starts a forced drain of the empty
+// buffer. No write is left to confirm, so that drain may start.
+task automatic test_drain_after_revoked_write(bit sunk);
+  rb_write_item item;
+  start_unit();
+  if (sunk) begin
+    error_event(1);
+    cycles(2);
+    wait_state(RB_EPOCH_DISCARD, 20);
+    cycles(2);
+  end
+  item = make_write(MEM_BASE + 40'h40, 0, 4);
+  @(negedge clk);
+  manager.write(item);
+  error_event(3);
+  wait_write(item);
+  if (!sunk) wait_state(RB_EPOCH_DISCARD, 40);
+  wait_state(RB_EPOCH_REVOCABLE, 200);
+  cycles(4);
+  tb_info("device read in REVOCABLE after the discard");
+  do_read(make_read(DEVICE_BASE, 0, 3, AXI_BURST_INCR, CACHE_DEVICE));
+  wait_idle();
+  wait_state(RB_EPOCH_FIXED, 200);
+  commit_expect();
 endtask
