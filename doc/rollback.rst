@@ -523,9 +523,11 @@ and either the state is REVOCABLE or the state is COMMIT and either the commit's
 started or the state before the commit was REVOCABLE. The arm pair shows the value one
 cycle later.
 
-During a commit's drain the rollback goes to the new checkpoint: its lines were confirmed,
-and the COMMIT write's B, which the frame's flush waits for, is given only when the drain
-is complete. The rollback count restarts at 0 when the drain starts.
+Once the COMMIT write is confirmed, the rollback goes to the new checkpoint. Every write of
+the epoch was confirmed with it, and the COMMIT write's B, which the frame's flush waits
+for, is given only when the drain is complete. The rollback count restarts at 0 at the
+confirmation. That is the cycle in which the drain starts, unless a W beat taken is still on
+its way to the buffer and the drain starts later.
 
 Arming is exact in time. Let d be the last cycle in which the arm pair shows armed. The
 unit presents no forced-drain beat and no irrevocable beat at the manager port before cycle
@@ -555,7 +557,8 @@ Reads keep flowing.
    * - h to h+4
      - An error event here abandons the commit (see below).
    * - h+6
-     - Confirmed. The drain starts, the rollback count restarts at 0.
+     - Confirmed, and the rollback count restarts at 0. The drain starts. An error event
+       from h+5 on no longer abandons the commit.
    * - h+8 to h+7+L
      - One drain write per line: AW and W (one 16-byte beat, strobes = the line's byte
        mask) in the same cycle.
@@ -639,7 +642,9 @@ Discard
 
 An error event sampled in cycle e discards the buffer: the state is DISCARD from e+2, every
 line is invalid from e+3, and every store still in flight is dropped. Nothing goes to
-memory. An event that finds a pass running waits for its end (see `Events in each state`_).
+memory. An event that finds a pass running waits for its end, and an event after the
+COMMIT write's confirmation waits for the end of the commit's drain, also when the drain
+has not yet started (see `Events in each state`_).
 The discard then comes at the later of e+2 and two cycles after the pass's last B, and a
 request sorted before it is handled as in the state before.
 
@@ -758,11 +763,13 @@ so. "Revocable" in the count column means the count increments and ROLLBACKS cou
      - Discard. COMMIT answered SLVERR. Count if the state before was REVOCABLE.
      - DISCARD
    * - COMMIT
-     - error event after the drain started
-     - The drain finishes and the COMMIT write is answered, then the buffer (clean copies
-       only) is discarded. Count (the count restarted at 0, so it becomes 1), at the event,
-       and every further event before the discard counts as well. The rollback goes to the
-       new checkpoint.
+     - error event after confirmation (h+5 on)
+     - The commit goes on. A drain not yet started still starts once every W beat taken
+       has been stored. The drain finishes and the COMMIT write is answered as without
+       the event (OKAY unless the drain failed), then the buffer (clean copies only) is
+       discarded. Count at the event (the count restarted at 0 at the confirmation, so it
+       becomes 1), and every further event before the discard counts as well. The
+       rollback goes to the new checkpoint.
      - DISCARD
    * - COMMIT
      - drain write answered SLVERR or DECERR
@@ -881,16 +888,17 @@ Rollback count and limit
 ------------------------
 
 The rollback count counts the error events that found the epoch revocable since the last
-commit's drain started. An error event that arrives in FIXED, COMMIT or FORCE before the
-arm settle has passed counts as well, because the frame may have judged it while the arm
-pair showed armed and then restarts the members all the same. This happens only after a
-commit whose drain failed (a bus error or an uncorrectable byte), which ends in FIXED with
-no forced drain to wait for the arm settle. After such a discard the state is FIXED, memory
-holds the new checkpoint except the lines whose drain writes failed, and STATUS shows the
-count and the bus error to the restore code. While the count equals ROLLBACK_LIMIT (default
-2) the unit is not armed, and the next error takes the frame's safe state, so a permanent
-fault cannot loop. A limit of 0 never arms the unit. The count saturates at 15 and clears
-in FREE.
+COMMIT write was confirmed. An event after the confirmation counts for the new checkpoint,
+also while the commit's drain has not yet started. An error event that arrives in FIXED,
+COMMIT or FORCE before the arm settle has passed counts as well, because the frame may have
+judged it while the arm pair showed armed and then restarts the members all the same. This
+happens only after a commit whose drain failed (a bus error or an uncorrectable byte),
+which ends in FIXED with no forced drain to wait for the arm settle. After such a discard
+the state is FIXED, memory holds the new checkpoint except the lines whose drain writes
+failed, and STATUS shows the count and the bus error to the restore code. While the count
+equals ROLLBACK_LIMIT (default 2) the unit is not armed, and the next error takes the
+frame's safe state, so a permanent fault cannot loop. A limit of 0 never arms the unit. The
+count saturates at 15 and clears in FREE.
 
 Requests in each state
 ----------------------
@@ -1760,6 +1768,10 @@ A drain command (``rb_drain_cmd_t``) is a one-cycle ``start`` with the kind of t
 pass counts as a drain running from its start command to its finish, also when it finds no
 dirty line, so the empty pair shows not empty for the two cycles of a commit of an empty
 buffer.
+The COMMIT write is the last write taken, so the controller takes the COMMIT as confirmed
+once the confirmation count has reached CONFIRM_CYCLES in COMMIT. An event after that
+restarts the count, but it also sets the flag ``discard_after``, which asks for the discard
+at the commit's end, and the controller takes that flag as the confirmation from then on.
 The commit's drain starts once the COMMIT is confirmed and every W beat taken has been
 stored, except a beat held by an overflow. The drain cleans the set of such a beat, so
 ``buffer.overflow`` falls while the beat still waits for a clean copy to retire. The
