@@ -527,7 +527,7 @@ Once the COMMIT write is confirmed, the rollback goes to the new checkpoint. Eve
 the epoch was confirmed with it, and the COMMIT write's B, which the frame's flush waits
 for, is given only when the drain is complete. The rollback count restarts at 0 at the
 confirmation. That is the cycle in which the drain starts, unless a W beat taken is still on
-its way to the buffer and the drain starts later.
+its way to the buffer or waits for a clean copy to retire, and the drain starts later.
 
 Arming is exact in time. Let d be the last cycle in which the arm pair shows armed. The
 unit presents no forced-drain beat and no irrevocable beat at the manager port before cycle
@@ -558,7 +558,7 @@ Reads keep flowing.
      - An error event here abandons the commit (see below).
    * - h+6
      - Confirmed, and the rollback count restarts at 0. The drain starts. An error event
-       from h+5 on no longer abandons the commit.
+       from h+5 on does not abandon the commit.
    * - h+8 to h+7+L
      - One drain write per line: AW and W (one 16-byte beat, strobes = the line's byte
        mask) in the same cycle.
