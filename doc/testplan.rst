@@ -486,8 +486,10 @@ does not match the geometry of its build fails at once. The model, the scoreboar
 tests take the sets and ways from the build, and a cycle count that the specification gives
 for the default bound, such as those of the commit table, moves with the bound. Every test of
 the list runs on both builds except unit_rb_irrevocable_confirmed_beat_15, whose second run
-would repeat unit_rb_irrevocable_confirmed_beat_256x1_15. ``make coverage`` runs both, each in
-a Verilator build of its own.
+would repeat unit_rb_irrevocable_confirmed_beat_256x1_15. The tests of an error event around
+a COMMIT's confirmation and of a drain after a revoked write also run on a third build, with
+the default buffer and a bound of one cycle (suffix ``_512x4_1``). ``make coverage`` runs
+every build, each in a Verilator build of its own.
 
 The cover points live in ``dv/rollback/tb/pdl_rb_cover.svh`` and are sampled from the
 model once per cycle, for each event the model took in that cycle, with the state the
@@ -692,6 +694,31 @@ The directed tests follow the specification's table of epoch events and its revi
      - The same order check across a discarded full buffer refilled and committed, an error
        event after a commit's first drain write, and the forced, unlock and overflow
        drains, and a second commit while slow reads keep the last pass's clean copies.
+   * - unit_rb_commit_confirm_late
+     - A new store of a line whose clean copy a slow read keeps, a COMMIT right behind it
+       with no fence, and an error event in h + CONFIRM_CYCLES, after the confirmation but
+       before the drain can start. The drain waits for the store and writes the line with
+       its bytes, the COMMIT is answered OKAY within the bound counted from the slow read's
+       return, the empty pair shows not empty until the drain write, and the unit then
+       discards to REVOCABLE with STATUS.count 1, COMMITS and ROLLBACKS one higher and
+       memory holding the store.
+   * - unit_rb_commit_confirm_two_events
+     - The same with a second event three cycles later: STATUS.count 2 after the discard.
+   * - unit_rb_commit_confirm_fixed
+     - The same for the first commit after the lock, entered from FIXED, with a forced drain
+       having made the line a clean copy. The unit arms only once the drain has started.
+   * - unit_rb_commit_confirm_edge
+     - The same stimulus with the event in h + CONFIRM_CYCLES - 1, the window's last
+       cycle: the COMMIT is answered SLVERR, the store is dropped, and memory keeps the
+       checkpoint, also after the clean copy retires and the next commit.
+   * - unit_rb_commit_confirm_fenced
+     - Three buffered writes, a fence and a COMMIT, with an event just after the window
+       (OKAY, three drain writes, then the discard) and then in its last cycle (SLVERR, no
+       drain write, memory unchanged).
+   * - unit_rb_drain_after_revoked_write, unit_rb_drain_after_sunk_write
+     - A store revoked by an event in its window, discarded or taken while a discard sinks,
+       then a device read that forces the drain of the empty buffer. The drain-start check
+       must accept that drain, because no write is left to confirm.
 
 Holes
 =====
