@@ -756,7 +756,8 @@ end;
 -- drain passes
 
 rule "commit drain starts"
-  state = COMMIT & !drain_started & !unconfirmed & !beat_waiting_apart_from_overflow() &
+  state = COMMIT & !drain_started & (!unconfirmed | discard_waiting) &
+  !beat_waiting_apart_from_overflow() &
   pass_may_start()
 ==>
 begin
@@ -903,7 +904,10 @@ end;
 rule "error event reaches the unit"
   event_flight
 ==>
+var
+  confirmed : boolean;
 begin
+  confirmed := !unconfirmed;
   event_flight := false;
   unconfirmed := true;
   -- everything the group has outstanding is sunk by the frame
@@ -918,7 +922,8 @@ begin
   case REVOCABLE:
     discard(true, true);
   case COMMIT:
-    if drain_started then
+    -- once the COMMIT is confirmed the commit finishes, also when its drain has not started
+    if drain_started | confirmed | discard_waiting then
       discard_waiting := true;
     else
       discard(entered_revocable, entered_revocable | !settled);
@@ -1074,7 +1079,9 @@ cover "second rollback after a commit"
 cover "overflow"
   overflowed;
 cover "error during a commit drain"
-  state = COMMIT & discard_waiting;
+  state = COMMIT & discard_waiting & drain_started;
+cover "error after a COMMIT is confirmed, before its drain"
+  state = COMMIT & discard_waiting & !drain_started;
 cover "error during a forced drain"
   state = FORCE & discard_waiting;
 cover "COMMIT waits behind a forced drain"
