@@ -98,7 +98,7 @@ commit that carries this README.
 | exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
 | an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts, with the members' RREADY high, low on random cycles, and holding the SUCCESS beat for 3 or 5 cycles | `make test` |
 | unit and top-level tests, directed and random | all pass | 25 unit runs and 296 top-level runs pass, among them 44 random runs of about 16,500 cycles each (`top_random_*`); none is listed as known to fail | `make test` |
-| planted faults | every one caught, proved equivalent or waived (at most two) | 48 rows of the frame: 44 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 13 rows, 61 rows and 2 waivers in all | `make mutants` |
+| planted faults | every one caught, proved equivalent or waived (at most two) | 48 rows of the frame: 44 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 16 rows, 64 rows and 2 waivers in all | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines (553 of 553) and 98.2 percent of branches (821 of 836), Verilator, 295 passing runs counted; `top_cst_status_first_read` fails under Verilator and is left out (see known issues) | `make coverage` |
 | cover points of the test plan | every bin hit | 230 of 230 bins hit, none listed as a hole | `make coverage` |
 | every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), also while the voted path is flushed, with a bounded check to depth 10 of a path flushed in every cycle (`triple.flushed`); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
@@ -128,10 +128,10 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | buffered write's B after its last W beat | within 4 cycles | 4 | `make test` |
 | throughput on a locked port | one beat per cycle on W and R | no W stall and no R gap in a burst | `make test` |
 | COMMIT answered after its handshake, L buffered lines, interconnect always ready | CONFIRM_CYCLES + L + 16 (21 + L at the default 5, 31 + L at 15) | at most 13 + L at CONFIRM_CYCLES 5, at most 23 + L at 15 | `make test` |
-| tests of the unit alone, directed and random | all pass | 163 runs pass: 82 at the defaults (512 lines in 4 ways, CONFIRM_CYCLES 5) and 81 at 256 lines in one way with CONFIRM_CYCLES 15 (`_256x1_15`), among them `unit_rb_random` on fourteen seeds at each with backpressure on every channel; none is listed as known to fail | `make test` |
+| tests of the unit alone, directed and random | all pass | 184 runs pass: 89 at the defaults (512 lines in 4 ways, CONFIRM_CYCLES 5), 88 at 256 lines in one way with CONFIRM_CYCLES 15 (`_256x1_15`) and the 7 runs of the COMMIT confirmation and revoked-write drain tests at CONFIRM_CYCLES 1 (`_512x4_1`), among them `unit_rb_random` on fourteen seeds at each of the first two with backpressure on every channel; none is listed as known to fail | `make test` |
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
-| epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 13,923,860 states in all (`model/README.rst`) | `make model` |
-| planted faults of the unit | every one caught, proved equivalent or waived | 13 rows: 11 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
+| epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 14,079,740 states in all (`model/README.rst`) | `make model` |
+| planted faults of the unit | every one caught, proved equivalent or waived | 16 rows: 14 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage of the unit | 90 percent | 99.1 percent of lines (214 of 216), 98.5 percent of branches (401 of 407), Verilator, procedural code only, over both builds, 163 passing runs counted, none left out | `make coverage` |
 | cover points of the unit's test plan | every bin hit or listed | 69 of 93 bins hit; the other 24 are epoch state and event pairs that cannot occur, listed with their reasons in `dv/rollback/coverage_holes.txt` | `make coverage` |
 | lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box, each at the defaults and at CONFIRM_CYCLES 15, BUFFER_LINES 256, BUFFER_WAYS 1 | `make lint`, `make elab` |
@@ -291,8 +291,11 @@ Each line is a test, target or feature that is not met or not built, with its re
 
 ### Checkpoint-and-rollback unit
 
-- Random seeds beyond the listed ones were run once by hand on this commit: seeds 11 to 200
-  of `unit_rb_random` pass.
+- Random seeds beyond the listed ones were run once from a scratch test list on this
+  commit's RTL and testbench: seeds 11 to 200 of `unit_rb_random` pass at the defaults, and
+  at 256 lines in one way with CONFIRM_CYCLES 15 all but seed 57 pass. Seed 57 there fails
+  with "irrevocable AR presented before its forced drain ended", also on the commit before
+  the COMMIT confirmation repair. Its cause was not looked for.
 - An irrevocable write is held until every older write has handed over its W beats and they
   are stored and drained, so an irrevocable read that waits beside such a write is held
   until that write's forced drain ends as well. A read sorted in FIXED with no dirty line
@@ -324,13 +327,38 @@ Each line is a test, target or feature that is not met or not built, with its re
   addresses, one ID and single beats, with two stores and two reads per part; parts with
   three stores were stopped at the five-minute limit (`model/README.rst`).
 - Tests, lint and elaboration build the unit at two geometries, the defaults and 256 lines
-  in one way with CONFIRM_CYCLES 15. Legal parameters that give the RTL another shape are
-  not tested: 2 ways (a find-first tree of one level), 3, 5, 6 or 7 ways (a padded
-  find-first tree), 512 sets or more (a block index of two bits or more), CONFIRM_CYCLES 1
-  (slot ages that never count) and CONFIRM_CYCLES 2, 6 or 14 (a final slot age of all
-  ones). Scratch runs of Verilator -Wall, slang and the elaboration check on 21 geometries,
+  in one way with CONFIRM_CYCLES 15, and only the seven COMMIT confirmation and
+  revoked-write drain tests run a third build with CONFIRM_CYCLES 1. Legal parameters that
+  give the RTL another shape are not tested: 2 ways (a find-first tree of one level), 3, 5,
+  6 or 7 ways (a padded find-first tree), 512 sets or more (a block index of two bits or
+  more), the rest of the list at CONFIRM_CYCLES 1 (slot ages that never count) and
+  CONFIRM_CYCLES 2, 6 or 14 (a final slot age of all ones). Scratch runs of Verilator -Wall, slang and the elaboration check on 21 geometries,
   outside `make`, all passed. At 1, 3, 5 and 6 ways the elaboration check warns twice of a
   read past the last way, which the RTL masks (`tools/README.rst`).
+- A scratch run of the whole test list at CONFIRM_CYCLES 1 and at 2, with `unit_rb_random`
+  on 30 more seeds at 1, failed 11 of 236 runs, each the same before the COMMIT
+  confirmation repair. Eight are an unlock drain pass that starts after an event in UNLOCK
+  has discarded the lines, so the empty pair shows not empty for the pass's two cycles
+  where the reference model has empty (`unit_rb_event_in_unlock`,
+  `unit_rb_model_unlock_irrevocable`, `unit_rb_unlock_trickle`). The specification does
+  not say whether such a pass may start. Two are `unit_rb_random` seed 5, where the unit
+  discards on an event just after an irrevocable read moved the epoch to FORCE while the
+  model takes the forced drain as started. One is `unit_rb_commit_timing` at 1, which
+  answers one cycle later than the test's commit table scaled down to that bound, a table
+  that the specification gives at the default bound only.
+- A commit entered from FIXED is not armed between its COMMIT's confirmation and the start
+  of its drain, which a store still on its way or waiting for a clean copy can delay, as
+  the arming rule says. An error event in that gap lets the commit finish and counts, so
+  STATUS.count reads 1 after the discard although the frame saw the unit disarmed.
+- A COMMIT that waits behind a forced drain is answered SLVERR when an error event
+  discards that drain's epoch, also when the event came after the COMMIT's own
+  confirmation, as the FORCE rows of the event table say. The Window offsets table does
+  not list that case among the reasons for SLVERR. The same holds for an event in the one
+  FIXED cycle between the forced drain's end and the waiting COMMIT's start.
+- The specification gives no bound on the COMMIT's answer when its drain waits for a
+  store held behind a clean copy. The COMMIT confirmation tests bound it by the slow read's
+  return plus CONFIRM_CYCLES + 17 cycles, and require the empty pair to show not empty from
+  five cycles after the COMMIT's handshake, both allowances of the tests.
 - CONFIRM_CYCLES outside 1 to 15 is accepted with no message. At 16 the epoch controller's
   four-bit confirm count wraps to 0, so a write counts as confirmed at once. Only the
   testbench's bound checker refuses such a value.
