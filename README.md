@@ -132,7 +132,7 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 14,079,740 states in all (`model/README.rst`) | `make model` |
 | planted faults of the unit | every one caught, proved equivalent or waived | 16 rows: 14 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
-| RTL line and branch coverage of the unit | 90 percent | 99.1 percent of lines (214 of 216), 98.5 percent of branches (401 of 407), Verilator, procedural code only, over both builds, 163 passing runs counted, none left out | `make coverage` |
+| RTL line and branch coverage of the unit | 90 percent | 99.1 percent of lines (214 of 216), 98.5 percent of branches (401 of 407), Verilator, procedural code only, over the three builds, 184 passing runs counted, none left out | `make coverage` |
 | cover points of the unit's test plan | every bin hit or listed | 69 of 93 bins hit; the other 24 are epoch state and event pairs that cannot occur, listed with their reasons in `dv/rollback/coverage_holes.txt` | `make coverage` |
 | lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box, each at the defaults and at CONFIRM_CYCLES 15, BUFFER_LINES 256, BUFFER_WAYS 1 | `make lint`, `make elab` |
 
