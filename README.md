@@ -98,7 +98,7 @@ commit that carries this README.
 | exit of a triple, full and degraded, after the last exit read | 8 cycles | 8 | `make test` |
 | an error judged in or before the exit answer's decision cycle wins over the answer | always | every offset from 8 cycles before the answer to 4 after it, for a pair leader and checker, each slot of a full triple and both members of a degraded one, as the reference model predicts, with the members' RREADY high, low on random cycles, and holding the SUCCESS beat for 3 or 5 cycles | `make test` |
 | unit and top-level tests, directed and random | all pass | 25 unit runs and 296 top-level runs pass, among them 44 random runs of about 16,500 cycles each (`top_random_*`); none is listed as known to fail | `make test` |
-| planted faults | every one caught, proved equivalent or waived (at most two) | 48 rows of the frame: 44 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 16 rows, 64 rows and 2 waivers in all | `make mutants` |
+| planted faults | every one caught, proved equivalent or waived (at most two) | 48 rows of the frame: 44 caught, 3 proved equivalent (`make mutants-equiv`), 1 waived; with the rollback unit's 15 rows, 63 rows and 2 waivers in all | `make mutants` |
 | RTL line and branch coverage over the top-level tests | 90 percent | 100.0 percent of lines (553 of 553) and 98.2 percent of branches (821 of 836), Verilator, 295 passing runs counted; `top_cst_status_first_read` fails under Verilator and is left out (see known issues) | `make coverage` |
 | cover points of the test plan | every bin hit | 230 of 230 bins hit, none listed as a hole | `make coverage` |
 | every divergence detected within the bound (proof) | t+4 in a pair, t+5 in a triple | pairs proved by k-induction, depth 5; triples proved by k-induction, depth 6 (`triple.prove`), also while the voted path is flushed, with a bounded check to depth 10 of a path flushed in every cycle (`triple.flushed`); idle entries never report, proved by k-induction, depth 2 (`detect.idle`) | `make formal-ci`, `make formal` for `triple.flushed` |
@@ -107,7 +107,7 @@ commit that carries this README.
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
 | join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`) | `make model` |
-| CI from a clean clone with an empty HOME | passes | passed in 41 minutes 28 seconds on this commit's code on a shared machine: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 495 s), `make coverage` (the rollback unit in three Verilator builds), `make test` (484 runs) and all 61 mutants | `.ci/run` |
+| CI from a clean clone with an empty HOME | passes | passed in 51 minutes 16 seconds on this commit's code on a shared machine: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 375 s), `make coverage` (the rollback unit in four Verilator builds), `make test` (505 runs) and all 63 mutants | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +3.6 ps worst setup slack, 0 ps total negative slack; 129,166 cells (19,226 registers), area 17,504; hold -8.9 ps before repair, reported only (see known issues); excerpt in `tools/logs/synth_excerpt.txt` | `make synth` |
@@ -131,7 +131,7 @@ Measured on the unit alone, in its own testbench (`dv/rollback/`), on the RTL of
 | tests of the unit alone, directed and random | all pass | 184 runs pass: 89 at the defaults (512 lines in 4 ways, CONFIRM_CYCLES 5), 88 at 256 lines in one way with CONFIRM_CYCLES 15 (`_256x1_15`) and the 7 runs of the COMMIT confirmation and revoked-write drain tests at CONFIRM_CYCLES 1 (`_512x4_1`), among them `unit_rb_random` on fourteen seeds at each of the first two with backpressure on every channel; none is listed as known to fail | `make test` |
 | containment, exactly-once answers and the merge rule (proofs) | proved | not on this commit: bounded proofs were written and are not merged yet | `make formal` |
 | epoch protocol (Rumur) | no error, no deadlock | 4 model parts pass, every cover reached, 14,079,740 states in all (`model/README.rst`) | `make model` |
-| planted faults of the unit | every one caught, proved equivalent or waived | 16 rows: 14 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
+| planted faults of the unit | every one caught, proved equivalent or waived | 15 rows: 13 caught, 1 proved equivalent (`make mutants-equiv`), 1 waived | `make mutants` |
 | RTL line and branch coverage of the unit | 90 percent | 99.1 percent of lines (214 of 216), 98.5 percent of branches (401 of 407), Verilator, procedural code only, over the three builds, 184 passing runs counted, none left out | `make coverage` |
 | cover points of the unit's test plan | every bin hit or listed | 69 of 93 bins hit; the other 24 are epoch state and event pairs that cannot occur, listed with their reasons in `dv/rollback/coverage_holes.txt` | `make coverage` |
 | lint and elaboration | clean | Verilator -Wall and slang clean, no latch, loop, undriven or multiply driven net, the register-file macro a black box, each at the defaults and at CONFIRM_CYCLES 15, BUFFER_LINES 256, BUFFER_WAYS 1 | `make lint`, `make elab` |
