@@ -238,33 +238,6 @@ module pdl_rb_checker
       && (rb_frame_rsp_o.ar_ready == port_rb_rsp_i.ar_ready
           || (port_rb_rsp_i.ar_ready && ar_full_held)));
 
-  // The last write that can drain: its age, and whether an event showed in its confirmation
-  // window. A discard drops every write taken before it, and a sunk write never drains.
-  logic write_live;
-  logic [AGE_W-1:0] write_age_q;
-  logic [AGE_W-1:0] write_age;
-  logic write_tainted_q;
-  logic write_tainted;
-
-  assign write_live = (group_aw_fire || group_w_fire) && !epoch_front_ctrl.sink;
-  assign write_age = write_live ? '0 : write_age_q;
-  assign write_tainted = write_live
-                         ? event_pin
-                         : write_tainted_q || (event_pin && write_age_q < AGE_W'(CONFIRM_CYCLES));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_age_q <= AGE_MAX;
-      write_tainted_q <= 1'b0;
-    end else if (epoch_front_ctrl.discard) begin
-      write_age_q <= AGE_MAX;
-      write_tainted_q <= 1'b0;
-    end else begin
-      write_age_q <= older(write_age);
-      write_tainted_q <= write_tainted;
-    end
-  end
-
   // Sorting mirror: each request taken on the locked path is sorted in the next cycle with
   // the window base of that cycle; requests taken while sinking are answered locally
   logic aw_taken_q;
@@ -471,12 +444,29 @@ module pdl_rb_checker
   assert property (@(posedge clk_i) disable iff (!checking_q)
       route_count_q < (W_INDEX_W + 1)'(W_DEPTH));
 
+  // The last write that can drain, aged from its handshake like a held access. A discard
+  // drops every write taken before it, and a sunk write never drains.
+  localparam held_t WRITE_NONE = '{valid: 1'b0, age: AGE_MAX, tainted: 1'b0};
+
+  logic write_live;
+  held_t write_held_q;
+  held_t write_held;
+
+  assign write_live = (group_aw_fire || group_w_fire) && !epoch_front_ctrl.sink;
+  assign write_held = write_live ? '{valid: 1'b1, age: '0, tainted: 1'b0} : write_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) write_held_q <= WRITE_NONE;
+    else if (epoch_front_ctrl.discard) write_held_q <= WRITE_NONE;
+    else write_held_q <= held_next(write_held, event_pin);
+  end
+
   // A drain starts only with every write taken confirmed: the last write handshake is
   // CONFIRM_CYCLES + 1 cycles old and no event showed in its window. Events after the window
   // do not matter.
   a_drain_start_confirmed :
   assert property (@(posedge clk_i) disable iff (!checking_q)
-      epoch_drain_cmd.start |-> write_age >= CONFIRMED_AGE && !write_tainted);
+      epoch_drain_cmd.start |-> write_held.age >= CONFIRMED_AGE && !write_held.tainted);
 
   // Arm settle: no forced or unlock drain beat and no irrevocable request at the manager
   // port before the arm pair has shown not armed for RB_ARM_SETTLE_CYCLES + 1 cycles
