@@ -107,7 +107,7 @@ commit that carries this README.
 | both sequencer copies and lock rails agree (proof) | always | proved by k-induction, depth 2, with group-table invariants | `make formal-ci` |
 | no single faulty input changes a lock indicator (proof) | never, or bounded to 88 cycles | lock rule proved by k-induction, depth 2, and unlock rule by k-induction, depth 3 | `make formal-ci` |
 | join and leave protocol, four cores, one faulty requester | no error, no deadlock | 10 model parts pass, every cover reached: join model 1,384,416 states in four parts (one per faulty core), pipeline model 5,857,956 states in six parts (pair and triple, safe-state errors and outvotes, with and without self-test) (`model/README.rst`) | `make model` |
-| CI from a clean clone with an empty HOME | passes | passed in 51 minutes 16 seconds on this commit's code on a shared machine: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 375 s), `make coverage` (the rollback unit in four Verilator builds), `make test` (505 runs) and all 63 mutants | `.ci/run` |
+| CI from a clean clone with an empty HOME | passes | passed in 49 minutes 50 seconds on this commit's code on a shared machine: lint, elaboration, `make formal-ci` (14 tasks and the simulator runs of their properties, longest task `vote.prove` 333 s), `make coverage` (the rollback unit in four Verilator builds), `make test` (505 runs) and all 63 mutants | `.ci/run` |
 | elaboration | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | lint | Verilator -Wall and slang clean | clean on the RTL, the top-level testbench and every unit testbench, each waiver in `dv/lint_tb.vlt` named by file or signal with its reason | `make lint` |
 | synthesis at 600 MHz, ASAP7 slow corner | no negative setup slack | met: +3.6 ps worst setup slack, 0 ps total negative slack; 129,166 cells (19,226 registers), area 17,504; hold -8.9 ps before repair, reported only (see known issues); excerpt in `tools/logs/synth_excerpt.txt` | `make synth` |
